@@ -1,0 +1,42 @@
+BUILD ?= build
+JOBS ?= $(shell nproc)
+SEED ?= 1
+TEST_TIMEOUT ?= 600
+TOP_TB ?= tb_ocn
+BUILDS := rtl/ocn.f rtl/ocn_lean.f
+
+export BUILD JOBS SEED TEST_TIMEOUT TOP_TB
+export TMPDIR := /tmp
+
+.PHONY: lint test elab model mutants mutants-ci clean
+
+lint:
+	@bash scripts/check.sh lint $(BUILDS)
+
+test:
+	@bash scripts/test.sh
+
+elab:
+	@bash scripts/check.sh elab $(BUILDS)
+
+# protocol models, outside CI
+model:
+	@command -v rumur >/dev/null || { echo "rumur not found (apt-get install rumur)"; exit 1; }
+	@mkdir -p $(BUILD)/model
+	@set -e; for model in dv/murphi/*.m; do \
+	  [ -f "$$model" ] || continue; \
+	  name=$$(basename $$model .m); \
+	  echo "== $$name"; \
+	  rumur --threads 2 $$model --output $(BUILD)/model/$$name.c; \
+	  cc -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
+	  $(BUILD)/model/$$name; \
+	done
+
+mutants:
+	@bash scripts/mutant_run.sh --all
+
+mutants-ci:
+	@bash scripts/mutant_run.sh
+
+clean:
+	rm -rf $(BUILD)

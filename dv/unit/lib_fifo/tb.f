@@ -1,0 +1,2 @@
+dv/unit/lib_fifo/tb_lib_fifo_harness.sv
+dv/unit/lib_fifo/tb_lib_fifo.sv

@@ -1,0 +1,1 @@
+dv/unit/lib_skid/tb_lib_skid.sv

@@ -1,0 +1,10 @@
+`verilator_config
+
+// package constants serve every unit, and no single module reads them all
+lint_off -rule UNUSEDPARAM -file "*/ocn_pkg.sv"
+
+// package helpers take a whole struct and read only the fields they need
+lint_off -rule UNUSEDSIGNAL -file "*/ocn_pkg.sv" -match "*function variable*"
+
+// library outputs a unit has no use for, such as a FIFO count, are left open by name
+lint_off -rule PINCONNECTEMPTY

@@ -1,0 +1,48 @@
+#!/bin/bash
+# usage: scripts/test.sh
+set -u
+build=$(realpath -m "${BUILD:-build}")/test
+known=dv/known_issues.txt
+export BUILD SEED TEST_TIMEOUT TOP_TB
+
+names() {
+  grep -v -e '^[[:space:]]*#' -e '^[[:space:]]*$' "$1" 2>/dev/null | awk '{print $1}'
+}
+
+units=()
+for list in dv/unit/*/tb.f; do
+  [ -f "$list" ] && units+=("$(basename "$(dirname "$list")")")
+done
+mapfile -t tops < <(names dv/tb/tests.list)
+tests=("${units[@]}" "${tops[@]}")
+
+mkdir -p "$build"
+if [ ${#tops[@]} -gt 0 ]; then
+  bash scripts/run_test.sh --build-top
+fi
+printf '%s\n' "${tests[@]}" | xargs -r -P "${JOBS:-2}" -I{} bash scripts/run_test.sh {}
+
+# summary
+passed=0
+failed=0
+listed_failing=()
+listed_passing=()
+for name in "${tests[@]}"; do
+  result=$(cat "$build/$name/result" 2>/dev/null || echo missing)
+  listed=0
+  names "$known" | grep -qx "$name" && listed=1
+  if [ "${result%% *}" = pass ]; then
+    passed=$((passed + 1))
+    [ $listed -eq 1 ] && listed_passing+=("$name")
+  elif [ $listed -eq 1 ]; then
+    listed_failing+=("$name")
+  else
+    failed=$((failed + 1))
+  fi
+done
+echo "known issues: ${#listed_failing[@]} failing as listed${listed_failing[*]:+: ${listed_failing[*]}}"
+if [ ${#listed_passing[@]} -gt 0 ]; then
+  echo "listed as known issues but passed: ${listed_passing[*]}"
+fi
+echo "$passed passed, $failed failed"
+[ $failed -eq 0 ]
