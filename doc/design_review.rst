@@ -1,0 +1,185 @@
+Design review
+=============
+
+The architecture plan was reviewed before any RTL was written by working
+concrete cases through it, and was reviewed again after changes to the
+firmware interface, the data length of admin commands and the SGL engine.
+Every fault shown is listed below with its fix. Rows 1 to 16 come from the
+first review and rows 17 to 21 from the second. A test named "planned" does
+not exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 32 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - Twenty completions park on a CQ that a VF has stopped draining, and
+       the VF is then reset by CC.EN or FLR. Park lists replay only on a
+       head doorbell, which a function in reset ignores, so the tags are
+       never freed and the drain never ends.
+     - critical
+     - At reset start the completion engine walks every park list of the
+       function, releases each tag without a CQE and reports when done. The
+       drain waits for that report.
+     - planned: top_reset_parked
+   * - 2
+     - A 4096 + 8 byte PI block exceeds the 4 KB chunk limit, and with
+       512 + 8 byte blocks a block straddles the page at 4096. No chunk can
+       end on both a block and a page boundary, so the transfer hangs.
+     - critical
+     - PI chunks hold whole blocks, exactly one when a block exceeds 4 KB,
+       and may span host pages as several host segments.
+     - planned: top_pi_formats
+   * - 3
+     - An SQ at the head of a ready list is deleted, re-created and rung. It
+       is appended again while still linked, which cuts its neighbour out of
+       the list for good. An SQ in service at delete also went back to
+       queued.
+     - critical
+     - Ready lists are doubly linked and unlinked at delete and reset. An SQ
+       in service when deleted goes idle, and the delete waits for idle.
+     - planned: tb_fetch_arb delete_relink
+   * - 4
+     - SQEs already fetched from a deleting SQ were dropped at the parser
+       although their CQ still existed, so they never got a CQE.
+     - critical
+     - They complete with Command Aborted due to SQ Deletion. Only a
+       controller reset or FLR discards CQEs, and only of its own function.
+     - planned: top_sq_delete
+   * - 5
+     - The back end sends a transfer for a tag and, one cycle later on a
+       separate queue, its completion. The completion reaches the tag pool
+       first, finds no transfer and posts the CQE before the data moves.
+     - critical
+     - Each source sends transfers and completions on one ordered queue, and
+       a transfer is admitted and recorded in one step.
+     - planned: top_cpl_behind_xfer, and the message model of the protocol
+       models
+   * - 6
+     - At fetch position 60 of a page-aligned SQ with 8 entries posted, one
+       read covers bytes 3840 to 4351 and crosses 512 B and 4 KB.
+     - major
+     - The fetch count is also limited to the entries before the next
+       8-entry boundary.
+     - planned: tb_sqe_fetch alignment, and the host AXI monitor
+   * - 7
+     - With an Arbitration Burst of one, each read carries one SQE and holds
+       its slot for about L + 11 cycles, so two fetch slots give one command
+       per 272 cycles against 142.
+     - major
+     - 32 fetch slots, with a default limit of 6 per function.
+     - planned: top_throughput with one function, 64 SQs and AB 0
+   * - 8
+     - A saturating H2B function with 96 data reads keeps about 1,000 beats
+       queued ahead of a light function's SQE fetch, which then waits about
+       L + 1,044 cycles against L + 600.
+     - major
+     - Data reads are limited to 80 bursts and 24 KB in flight, which still
+       covers full rate at the slowest host latency.
+     - planned: top_light_latency with another function saturating H2B
+   * - 9
+     - A doorbell, a grant and an SQE arrival on three SQs in one cycle each
+       rewrite one shared pointer word, and a stale fetch position written
+       back refetches SQEs and duplicates CQEs. Head doorbells collide with
+       completions the same way.
+     - major
+     - Tail, fetch position and consumed head sit in separate RAMs with one
+       writer each. CQ head is kept apart from tail and phase, and head
+       doorbells run in the completion pipeline.
+     - planned: tb_sqe_fetch same_cycle, tb_cpl head_and_cpl
+   * - 10
+     - A completion held behind its transfer, or parked on a full CQ, has
+       nowhere to keep DW0, DW1 and status.
+     - major
+     - A completion word RAM of one entry per tag, written when the
+       completion arrives.
+     - planned: top_cpl_words
+   * - 11
+     - An abort entry for a CID already at the back end never hits. The host
+       reuses the CID and the stale entry aborts the new command. Entries
+       that never hit fill the table.
+     - major
+     - An entry records the SQ tail at install and retires as not found
+       once the fetch position passes it.
+     - planned: top_abort
+   * - 12
+     - With every tag of a function held by I/O, its admin SQ cannot be
+       fetched, so an Abort never reaches firmware.
+     - minor
+     - Tags set aside for the admin SQ of every function (see row 21).
+     - planned: top_abort_tags_exhausted
+   * - 13
+     - The coalescing sweep needs both ports of the coalescing RAM while
+       CQE events also use them.
+     - minor
+     - The sweep yields to CQE events and still visits every vector within
+       2,048 cycles.
+     - planned: tb_intr sweep_yield
+   * - 14
+     - Coalescing counts from before an FLR survive it and fire an early
+       interrupt after re-enable.
+     - minor
+     - Reset clears the function's coalescing state and FLR clears its PBA.
+     - planned: top_flr_coalescing
+   * - 15
+     - A controller reset by CC.EN cleared AQA, ASQ and ACQ, which the NVMe
+       base specification keeps.
+     - minor
+     - Only FLR and hardware reset return them to defaults.
+     - planned: top_regs_reset
+   * - 16
+     - A delete invalidates the SQ while SQEs fetched from it are still on
+       the way to the parser.
+     - major
+     - A delete marker follows those SQEs through the fetch engine and
+       parser, and the outstanding count is checked after it passes.
+     - planned: top_sq_delete with the delete in the cycle after a fetch
+       read issues
+   * - 17
+     - Firmware holds an Asynchronous Event Request of a function when CC.EN
+       is cleared. Firmware has no flush marker, keeps the tag, and the
+       controller reset never ends.
+     - critical
+     - The flush marker of the function is also sent on the admin command
+       queue behind earlier admin commands, and firmware must complete every
+       tag of the function.
+     - planned: top_reset_admin_held
+   * - 18
+     - Admin and non-LBA commands have no host data length, so PRP2 is
+       misread. A page-aligned 12 KB Get Log Page sent as three 4 KB
+       transfers takes PRP2 as a data page, not a list.
+     - critical
+     - Every transfer request carries the command's total host length and
+       direction. For commands that are not LBA based the first admitted
+       transfer fixes them, later transfers must agree, and PRP decoding
+       uses them.
+     - planned: top_admin_xfer_len
+   * - 19
+     - An SGL segment that points back to itself with zero-length data
+       blocks is walked forever, and FLR cannot end the walk.
+     - critical
+     - A command fails with Invalid SGL Segment Descriptor after 16
+       successive segment descriptors that supply no data, a walk stops when
+       its function enters reset, and a function may use at most 4 of the 16
+       list read slots. The SGL engine is not built yet.
+     - planned: top_sgl_loop
+   * - 20
+     - Byte-based DRR lets a tenant with fragmented SGLs take nearly all
+       data-path time, because tiny bursts cost a few bytes each.
+     - major
+     - A chunk holds at most 16 host bursts, and each burst is charged at
+       least 256 bytes. The SGL engine is not built yet.
+     - planned: top_sgl_fairness
+   * - 21
+     - Two admin-only tags do not let an Abort be fetched. A burst of 8 admin
+       SQEs needs 8 credits, and two AERs hold both tags.
+     - major
+     - Admin SQEs are granted one at a time, and every function has 6
+       admin-only tags, the AER limit of 4 plus 2.
+     - planned: top_abort_aer with four AERs held and the I/O tags
+       exhausted
