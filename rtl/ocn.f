@@ -5,3 +5,10 @@ rtl/lib/ocn_fifo.sv
 rtl/lib/ocn_fifo_ram.sv
 rtl/lib/ocn_skid.sv
 rtl/lib/ocn_rr_pick.sv
+rtl/host_rd/ocn_host_outstanding.sv
+rtl/host_rd/ocn_host_rd_reorder.sv
+rtl/host_rd/ocn_host_rd_stream.sv
+rtl/host_rd/ocn_host_rd.sv
+rtl/host_wr/ocn_host_wr.sv
+rtl/buf_axi/ocn_buf_split.sv
+rtl/buf_axi/ocn_buf_axi.sv

@@ -1,0 +1,600 @@
+module tb_host_wr;
+  import ocn_pkg::*;
+
+  localparam int FUNCS = NUM_FUNC;
+  localparam int CLIENTS = 3;
+  localparam int CL_DATA = 0;
+  localparam int CL_CQE = 1;
+  localparam int CL_MSIX = 2;
+  localparam int IDS = 2 ** HOST_ID_W;
+  // a waiting data write goes after at most this many CQE and MSI-X writes,
+  // plus the AW output queue
+  localparam int SMALL_RUN = 4;
+  localparam int AW_BUFFER = 2;
+  localparam longint WATCHDOG = 400_000;
+
+  typedef struct {
+    logic [63:0] addr;
+    int          len;
+    int          func;
+    bit          err;
+    int          beats;
+  } rq_t;
+
+  typedef struct {
+    int  client;
+    int  id;
+    rq_t r;
+  } aw_rec_t;
+
+  typedef struct {
+    data_t data;
+    strb_t strb;
+    logic  last;
+  } w_rec_t;
+
+  typedef struct {
+    int     id;
+    longint ready_at;
+    bit     err;
+  } b_rec_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  logic                      aw_valid[CLIENTS];
+  logic                      aw_ready[CLIENTS];
+  host_req_t                 aw      [CLIENTS];
+  logic                      w_valid [CLIENTS];
+  logic                      w_ready [CLIENTS];
+  wr_beat_t                  w       [CLIENTS];
+  logic                      b_valid [CLIENTS];
+  logic                      b_ready [CLIENTS];
+  logic                      b       [CLIENTS];
+
+  logic                      awvalid;
+  logic                      awready;
+  logic      [HOST_ID_W-1:0] awid;
+  haddr_t                    awaddr;
+  logic      [          7:0] awlen;
+  logic      [          2:0] awsize;
+  logic      [          1:0] awburst;
+  func_t                     awuser;
+  logic                      wvalid;
+  logic                      wready;
+  data_t                     wdata;
+  strb_t                     wstrb;
+  logic                      wlast;
+  logic                      bvalid;
+  logic                      bready;
+  logic      [HOST_ID_W-1:0] bid;
+  logic      [          1:0] bresp;
+  logic      [    FUNCS-1:0] wr_idle;
+
+  ocn_host_wr #(
+      .FUNCS(FUNCS)
+  ) dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_data_aw_valid(aw_valid[CL_DATA]),
+      .o_data_aw_ready(aw_ready[CL_DATA]),
+      .i_data_aw      (aw[CL_DATA]),
+      .i_data_w_valid (w_valid[CL_DATA]),
+      .o_data_w_ready (w_ready[CL_DATA]),
+      .i_data_w       (w[CL_DATA]),
+      .o_data_b_valid (b_valid[CL_DATA]),
+      .i_data_b_ready (b_ready[CL_DATA]),
+      .o_data_b       (b[CL_DATA]),
+      .i_cqe_aw_valid (aw_valid[CL_CQE]),
+      .o_cqe_aw_ready (aw_ready[CL_CQE]),
+      .i_cqe_aw       (aw[CL_CQE]),
+      .i_cqe_w_valid  (w_valid[CL_CQE]),
+      .o_cqe_w_ready  (w_ready[CL_CQE]),
+      .i_cqe_w        (w[CL_CQE]),
+      .o_cqe_b_valid  (b_valid[CL_CQE]),
+      .i_cqe_b_ready  (b_ready[CL_CQE]),
+      .o_cqe_b        (b[CL_CQE]),
+      .i_msix_aw_valid(aw_valid[CL_MSIX]),
+      .o_msix_aw_ready(aw_ready[CL_MSIX]),
+      .i_msix_aw      (aw[CL_MSIX]),
+      .i_msix_w_valid (w_valid[CL_MSIX]),
+      .o_msix_w_ready (w_ready[CL_MSIX]),
+      .i_msix_w       (w[CL_MSIX]),
+      .o_msix_b_valid (b_valid[CL_MSIX]),
+      .i_msix_b_ready (b_ready[CL_MSIX]),
+      .o_msix_b       (b[CL_MSIX]),
+      .o_host_awvalid (awvalid),
+      .i_host_awready (awready),
+      .o_host_awid    (awid),
+      .o_host_awaddr  (awaddr),
+      .o_host_awlen   (awlen),
+      .o_host_awsize  (awsize),
+      .o_host_awburst (awburst),
+      .o_host_awuser  (awuser),
+      .o_host_wvalid  (wvalid),
+      .i_host_wready  (wready),
+      .o_host_wdata   (wdata),
+      .o_host_wstrb   (wstrb),
+      .o_host_wlast   (wlast),
+      .i_host_bvalid  (bvalid),
+      .o_host_bready  (bready),
+      .i_host_bid     (bid),
+      .i_host_bresp   (bresp),
+      .o_wr_idle      (wr_idle)
+  );
+
+  // phase knobs
+  int lat_min = 20;
+  int lat_max = 400;
+  int awready_pct = 85;
+  int wready_pct = 85;
+  int b_rdy_pct[CLIENTS] = '{80, 80, 80};
+  int aw_gap_pct[CLIENTS] = '{20, 20, 20};
+  int w_gap_pct[CLIENTS] = '{15, 15, 15};
+  int to_send[CLIENTS] = '{0, 0, 0};
+  bit full_len = 1'b0;
+  int err_pct = 0;
+
+  // models
+  rq_t aw_exp[CLIENTS][$];
+  rq_t wq[CLIENTS][$];
+  int w_pos[CLIENTS];
+  bit b_exp[CLIENTS][$];
+  int bexp_func[CLIENTS][$];
+  aw_rec_t aw_list[$];
+  w_rec_t w_list[$];
+  int w_match_pos = 0;
+  b_rec_t b_pend[$];
+  bit id_busy[IDS];
+  int idle_cnt[FUNCS];
+  longint cycle = 0;
+  bit release_next = 1'b0;
+  bit expect_first = 1'b0;
+  bit rec_on = 1'b0;
+  int rec_cls[$];
+  bit measure = 1'b0;
+  longint meas_first, meas_last;
+  int meas_beats;
+  longint b_count[CLIENTS];
+  longint b_errs = 0;
+  bit b_busy = 1'b0;
+
+  bit failed = 1'b0;
+
+  // report only the first failure of the cycle
+  task automatic fail(string msg);
+    if (!failed) $display("TEST FAILED: %s (cycle %0d)", msg, cycle);
+    failed = 1'b1;
+    $finish;
+  endtask
+
+  function automatic logic [31:0] hash32(logic [63:0] value);
+    logic [63:0] x;
+    x = value ^ (value >> 29);
+    x = x * 64'hBF58476D1CE4E5B9;
+    x = x ^ (x >> 32);
+    x = x * 64'h94D049BB133111EB;
+    return x[63:32] ^ x[31:0];
+  endfunction
+
+  function automatic data_t beat_data(logic [63:0] addr, int beat);
+    data_t value;
+    for (int word = 0; word < 8; word++) begin
+      value[word*32+:32] =
+          hash32(addr + 64'(beat) * 64'h1_0000_0001 + 64'(word) * 64'h9E3779B97F4A7C15);
+    end
+    return value;
+  endfunction
+
+  // byte strobes of one beat of the request
+  function automatic strb_t beat_strb(rq_t r, int beat);
+    strb_t strb;
+    longint first, last, lane_addr;
+    first = longint'(r.addr[8:0]);
+    last  = first + longint'(r.len) - 1;
+    for (int lane = 0; lane < 32; lane++) begin
+      lane_addr  = longint'({r.addr[8:5], 5'd0}) + longint'(beat) * 32 + longint'(lane);
+      strb[lane] = lane_addr >= first && lane_addr <= last;
+    end
+    return strb;
+  endfunction
+
+  function automatic int rand_range(int low, int high);
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  // tag bits 63:60 name the client, bit 59 asks the slave for an error
+  function automatic rq_t gen_req(int client);
+    rq_t r;
+    int offset;
+    logic [49:0] page;
+    page = 50'({$urandom, $urandom});
+    case (client)
+      CL_CQE: begin
+        offset = rand_range(0, 31) * 16;
+        r.len  = 16;
+      end
+      CL_MSIX: begin
+        offset = rand_range(0, 127) * 4;
+        r.len  = 4;
+      end
+      default: begin
+        if (full_len) begin
+          offset = 0;
+          r.len  = MAX_BURST_BYTES;
+        end else begin
+          offset = rand_range(0, MAX_BURST_BYTES - 1);
+          r.len  = rand_range(1, MAX_BURST_BYTES - offset);
+        end
+      end
+    endcase
+    r.err   = rand_range(0, 99) < err_pct;
+    r.addr  = {4'(client + 1), r.err, page, 9'(offset)};
+    r.func  = rand_range(0, FUNCS - 1);
+    r.beats = ((offset % 32) + r.len - 1) / 32 + 1;
+    return r;
+  endfunction
+
+  task automatic clear_models();
+    for (int c = 0; c < CLIENTS; c++) begin
+      aw_exp[c].delete();
+      wq[c].delete();
+      b_exp[c].delete();
+      bexp_func[c].delete();
+      w_pos[c]   = 0;
+      to_send[c] = 0;
+    end
+    aw_list.delete();
+    w_list.delete();
+    b_pend.delete();
+    w_match_pos = 0;
+    b_busy = 1'b0;
+    for (int id = 0; id < IDS; id++) id_busy[id] = 1'b0;
+    for (int f = 0; f < FUNCS; f++) idle_cnt[f] = 0;
+  endtask
+
+  task automatic take_aw();
+    int cls;
+    aw_rec_t rec;
+    cls = int'(awaddr[63:60]) - 1;
+    if (cls < 0 || cls >= CLIENTS) fail("AW address with no client tag");
+    if (aw_exp[cls].size() == 0) fail("AW with no request pending");
+    rec.r = aw_exp[cls].pop_front();
+    rec.client = cls;
+    rec.id = int'(awid);
+    if (awaddr != rec.r.addr) fail("AW address wrong");
+    if (int'(awlen) != rec.r.beats - 1) fail("AWLEN wrong");
+    if (int'(awuser) != rec.r.func) fail("AWUSER is not the function");
+    if (awsize != 3'd5 || awburst != 2'b01) fail("AWSIZE or AWBURST wrong");
+    if (int'(awaddr[8:5]) + int'(awlen) > 15) fail("AW crosses 512 bytes");
+    if (awid >= HOST_ID_W'(HOST_WR_SLOTS)) fail("AWID outside the write slots");
+    if (id_busy[awid]) fail($sformatf("AWID %0d reused while outstanding", awid));
+    id_busy[awid] = 1'b1;
+    aw_list.push_back(rec);
+    if (rec_on) rec_cls.push_back(cls);
+  endtask
+
+  // W beats belong to AWs in AW order, whichever arrives first
+  task automatic match_w();
+    aw_rec_t head;
+    w_rec_t  beat;
+    b_rec_t  resp;
+    while (aw_list.size() != 0 && w_list.size() != 0) begin
+      head = aw_list[0];
+      beat = w_list.pop_front();
+      if (beat.data != beat_data(head.r.addr, w_match_pos)) fail("W data does not follow AW order");
+      if (beat.strb != beat_strb(head.r, w_match_pos)) fail("W strobes wrong");
+      if (beat.last != (w_match_pos == head.r.beats - 1)) fail("WLAST wrong");
+      if (w_match_pos == head.r.beats - 1) begin
+        void'(aw_list.pop_front());
+        w_match_pos = 0;
+        resp.id = head.id;
+        resp.err = head.r.err;
+        resp.ready_at = cycle + longint'(rand_range(lat_min, lat_max));
+        b_pend.push_back(resp);
+      end else begin
+        w_match_pos++;
+      end
+    end
+  endtask
+
+  task automatic drive_b();
+    int ready_idx[$];
+    int pick;
+    if (b_busy) begin
+      pick = -1;
+      foreach (b_pend[i]) begin
+        if (b_pend[i].id == int'(bid)) pick = i;
+      end
+      id_busy[bid] = 1'b0;
+      b_pend.delete(pick);
+      b_busy = 1'b0;
+    end
+    foreach (b_pend[i]) begin
+      if (b_pend[i].ready_at <= cycle) ready_idx.push_back(i);
+    end
+    if (ready_idx.size() == 0) begin
+      bvalid <= 1'b0;
+    end else begin
+      pick = ready_idx[rand_range(0, ready_idx.size()-1)];
+      bvalid <= 1'b1;
+      bid <= HOST_ID_W'(b_pend[pick].id);
+      bresp <= b_pend[pick].err ? (rand_range(0, 1) != 0 ? 2'b10 : 2'b11) : 2'b00;
+      b_busy = 1'b1;
+    end
+  endtask
+
+  task automatic drive_aw(int client, bit force_new);
+    rq_t r;
+    if (force_new || (to_send[client] > 0 && rand_range(0, 99) >= aw_gap_pct[client])) begin
+      r = gen_req(client);
+      aw_valid[client]  <= 1'b1;
+      aw[client].addr   <= r.addr;
+      aw[client].length <= blen_t'(r.len);
+      aw[client].func   <= func_t'(r.func);
+      if (!force_new) to_send[client]--;
+    end else begin
+      aw_valid[client] <= 1'b0;
+    end
+  endtask
+
+  task automatic take_client_aw(int client);
+    rq_t r;
+    r.addr  = aw[client].addr;
+    r.len   = int'(aw[client].length);
+    r.func  = int'(aw[client].func);
+    r.err   = r.addr[59];
+    r.beats = (int'(r.addr[4:0]) + r.len - 1) / 32 + 1;
+    aw_exp[client].push_back(r);
+    wq[client].push_back(r);
+    b_exp[client].push_back(r.err);
+    bexp_func[client].push_back(r.func);
+    idle_cnt[r.func]++;
+  endtask
+
+  // a client presents W only for AWs already accepted
+  task automatic drive_w(int client);
+    rq_t head;
+    if (wq[client].size() != 0 && rand_range(0, 99) >= w_gap_pct[client]) begin
+      head = wq[client][0];
+      w_valid[client] <= 1'b1;
+      w[client].data  <= beat_data(head.addr, w_pos[client]);
+      w[client].strb  <= beat_strb(head, w_pos[client]);
+      w[client].last  <= w_pos[client] == head.beats - 1;
+    end else begin
+      w_valid[client] <= 1'b0;
+    end
+  endtask
+
+  task automatic take_client_w(int client);
+    if (w_pos[client] == wq[client][0].beats - 1) begin
+      void'(wq[client].pop_front());
+      w_pos[client] = 0;
+    end else begin
+      w_pos[client]++;
+    end
+  endtask
+
+  task automatic take_client_b(int client);
+    int func;
+    if (b_exp[client].size() == 0) fail("B response with no write outstanding");
+    if (b[client] != b_exp[client].pop_front())
+      fail($sformatf("client %0d B error flag wrong", client));
+    func = bexp_func[client].pop_front();
+    idle_cnt[func]--;
+    b_count[client]++;
+    if (b[client]) b_errs++;
+  endtask
+
+  task automatic check_reset_outputs();
+    if (awvalid || wvalid || bready) fail("AXI output high in reset");
+    for (int c = 0; c < CLIENTS; c++) begin
+      if (aw_ready[c] || w_ready[c] || b_valid[c]) fail("client output high in reset");
+    end
+  endtask
+
+  always @(negedge clk) begin
+    if (!rst_n) check_reset_outputs();
+  end
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG) fail("watchdog");
+    if (!rst_n) begin
+      check_reset_outputs();
+      clear_models();
+      awready <= 1'b0;
+      wready  <= 1'b0;
+      bvalid  <= 1'b0;
+      for (int c = 0; c < CLIENTS; c++) begin
+        aw_valid[c] <= 1'b0;
+        w_valid[c]  <= 1'b0;
+        b_ready[c]  <= 1'b0;
+      end
+      if (release_next) begin
+        release_next = 1'b0;
+        expect_first = 1'b1;
+        drive_aw(CL_CQE, 1'b1);
+      end
+    end else begin
+      for (int f = 0; f < FUNCS; f++) begin
+        if (wr_idle[f] != (idle_cnt[f] == 0)) fail($sformatf("wr_idle[%0d] wrong", f));
+      end
+      if (!bready) fail("B not accepted");
+      if (expect_first) begin
+        expect_first = 1'b0;
+        if (!(aw_valid[CL_CQE] && aw_ready[CL_CQE]))
+          fail("no transfer in the first cycle after reset");
+      end
+
+      // transfers of this edge
+      if (awvalid && awready) take_aw();
+      if (wvalid && wready) begin
+        w_list.push_back('{wdata, wstrb, wlast});
+        if (measure) begin
+          if (meas_beats == 0) meas_first = cycle;
+          meas_last = cycle;
+          meas_beats++;
+        end
+      end
+      match_w();
+      for (int c = 0; c < CLIENTS; c++) begin
+        if (aw_valid[c] && aw_ready[c]) take_client_aw(c);
+        if (w_valid[c] && w_ready[c]) take_client_w(c);
+        if (b_valid[c] && b_ready[c]) take_client_b(c);
+      end
+
+      // next values
+      awready <= rand_range(0, 99) < awready_pct;
+      wready  <= rand_range(0, 99) < wready_pct;
+      if (!bvalid || bready) drive_b();
+      for (int c = 0; c < CLIENTS; c++) begin
+        if (!aw_valid[c] || aw_ready[c]) drive_aw(c, 1'b0);
+        if (!w_valid[c] || w_ready[c]) drive_w(c);
+        b_ready[c] <= rand_range(0, 99) < b_rdy_pct[c];
+      end
+    end
+  end
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  function automatic bit drained();
+    for (int c = 0; c < CLIENTS; c++) begin
+      if (to_send[c] != 0 || b_exp[c].size() != 0 || aw_valid[c]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic wait_drain(string phase);
+    longint start;
+    start = cycle;
+    wait_cycles(2);
+    while (!drained()) begin
+      @(posedge clk);
+      if (cycle - start > 150_000) fail({"phase did not drain: ", phase});
+    end
+    wait_cycles(4);
+    for (int f = 0; f < FUNCS; f++) begin
+      if (!wr_idle[f]) fail($sformatf("wr_idle[%0d] low after %s", f, phase));
+    end
+  endtask
+
+  task automatic do_reset(int cycles);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    wait_cycles(cycles);
+    #1 release_next = 1'b1;
+    @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic start_all(int data_n, int cqe_n, int msix_n);
+    to_send[CL_DATA] = data_n;
+    to_send[CL_CQE]  = cqe_n;
+    to_send[CL_MSIX] = msix_n;
+  endtask
+
+  initial begin
+    awready = 1'b0;
+    wready = 1'b0;
+    bvalid = 1'b0;
+    bid = '0;
+    bresp = '0;
+    for (int c = 0; c < CLIENTS; c++) begin
+      aw_valid[c] = 1'b0;
+      aw[c] = '0;
+      w_valid[c] = 1'b0;
+      w[c] = '0;
+      b_ready[c] = 1'b0;
+      b_count[c] = 0;
+    end
+    wait_cycles(5);
+    do_reset(3);
+    wait_drain("first request");
+
+    // three clients with back-pressure, out-of-order B and errors
+    err_pct = 12;
+    start_all(600, 600, 600);
+    wait_drain("mixed long latency");
+    lat_min = 1;
+    lat_max = 12;
+    start_all(600, 600, 600);
+    wait_drain("mixed short latency");
+
+    // full rate: 4 KB of data plus one CQE and one MSI-X per transfer, no bubble
+    err_pct = 0;
+    lat_min = 10;
+    lat_max = 150;
+    awready_pct = 100;
+    wready_pct = 100;
+    aw_gap_pct = '{0, 0, 0};
+    w_gap_pct = '{0, 0, 0};
+    b_rdy_pct = '{100, 100, 100};
+    full_len = 1'b1;
+    meas_beats = 0;
+    measure = 1'b1;
+    start_all(128, 16, 16);
+    wait_drain("full rate");
+    measure = 1'b0;
+    $display("W channel: %0d beats in %0d cycles", meas_beats, meas_last - meas_first + 1);
+    if (meas_beats != 128 * 16 + 32) fail("full-rate phase lost beats");
+    if (meas_last - meas_first + 1 != longint'(meas_beats)) fail("bubble on the W channel");
+
+    // cqe and msi-x go first, data still gets its turn
+    lat_min  = 1;
+    lat_max  = 4;
+    full_len = 1'b0;
+    rec_cls.delete();
+    rec_on = 1'b1;
+    start_all(100, 300, 300);
+    wait_cycles(600);
+    rec_on = 1'b0;
+    begin
+      int run, max_run, data_n;
+      run = 0;
+      max_run = 0;
+      data_n = 0;
+      foreach (rec_cls[i]) begin
+        if (rec_cls[i] == CL_DATA) begin
+          data_n++;
+          run = 0;
+        end else begin
+          run++;
+          if (run > max_run) max_run = run;
+        end
+      end
+      $display("AW mix under load: %0d of %0d data, longest run without data %0d", data_n,
+               rec_cls.size(), max_run);
+      if (max_run > SMALL_RUN + AW_BUFFER) fail("data starved by CQE and MSI-X writes");
+      if (data_n * (SMALL_RUN + 1) > rec_cls.size() + SMALL_RUN + AW_BUFFER)
+        fail("data went ahead of waiting CQE and MSI-X writes");
+    end
+    wait_drain("priority");
+
+    // reset in mid-traffic, then traffic again
+    awready_pct = 80;
+    wready_pct = 80;
+    aw_gap_pct = '{10, 10, 10};
+    w_gap_pct = '{10, 10, 10};
+    b_rdy_pct = '{70, 70, 70};
+    lat_min = 5;
+    lat_max = 200;
+    err_pct = 10;
+    start_all(300, 300, 300);
+    wait_cycles(500);
+    do_reset(4);
+    wait_cycles(2);
+    start_all(300, 300, 300);
+    wait_drain("after reset");
+
+    if (b_errs == 0) fail("no error was injected");
+    $display("B responses: data %0d cqe %0d msix %0d, %0d with error", b_count[0], b_count[1],
+             b_count[2], b_errs);
+    if (!failed) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,579 @@
+module ocn_host_wr
+  import ocn_pkg::*;
+#(
+    parameter int FUNCS = NUM_FUNC
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // b2h data client
+    input  logic      i_data_aw_valid,
+    output logic      o_data_aw_ready,
+    input  host_req_t i_data_aw,
+    input  logic      i_data_w_valid,
+    output logic      o_data_w_ready,
+    input  wr_beat_t  i_data_w,
+    output logic      o_data_b_valid,
+    input  logic      i_data_b_ready,
+    output logic      o_data_b,
+
+    // cqe client
+    input  logic      i_cqe_aw_valid,
+    output logic      o_cqe_aw_ready,
+    input  host_req_t i_cqe_aw,
+    input  logic      i_cqe_w_valid,
+    output logic      o_cqe_w_ready,
+    input  wr_beat_t  i_cqe_w,
+    output logic      o_cqe_b_valid,
+    input  logic      i_cqe_b_ready,
+    output logic      o_cqe_b,
+
+    // msi-x client
+    input  logic      i_msix_aw_valid,
+    output logic      o_msix_aw_ready,
+    input  host_req_t i_msix_aw,
+    input  logic      i_msix_w_valid,
+    output logic      o_msix_w_ready,
+    input  wr_beat_t  i_msix_w,
+    output logic      o_msix_b_valid,
+    input  logic      i_msix_b_ready,
+    output logic      o_msix_b,
+
+    // host write channels
+    output logic                   o_host_awvalid,
+    input  logic                   i_host_awready,
+    output logic   [HOST_ID_W-1:0] o_host_awid,
+    output haddr_t                 o_host_awaddr,
+    output logic   [          7:0] o_host_awlen,
+    output logic   [          2:0] o_host_awsize,
+    output logic   [          1:0] o_host_awburst,
+    output func_t                  o_host_awuser,
+    output logic                   o_host_wvalid,
+    input  logic                   i_host_wready,
+    output data_t                  o_host_wdata,
+    output strb_t                  o_host_wstrb,
+    output logic                   o_host_wlast,
+    input  logic                   i_host_bvalid,
+    output logic                   o_host_bready,
+    input  logic   [HOST_ID_W-1:0] i_host_bid,
+    input  logic   [          1:0] i_host_bresp,
+
+    output logic [FUNCS-1:0] o_wr_idle
+);
+
+  localparam int BEAT_BYTES = DATA_W / 8;
+  localparam int BEAT_SHIFT = $clog2(BEAT_BYTES);
+  localparam int BURST_BEATS = MAX_BURST_BYTES / BEAT_BYTES;
+  localparam int BEAT_W = $clog2(BURST_BEATS);
+  localparam int OFFSET_W = $clog2(MAX_BURST_BYTES);
+  localparam int SLOTS = HOST_WR_SLOTS;
+  localparam int SLOT_W = $clog2(SLOTS);
+
+  // clients, with a cap on the slots each may hold
+  localparam int CLIENTS = 3;
+  localparam int CL_DATA = 0;
+  localparam int CL_CQE = 1;
+  localparam int CL_MSIX = 2;
+  localparam int CLIENT_W = 2;
+  localparam int CAP_W = $clog2(SLOTS + 1);
+  localparam int CLIENT_CAP[CLIENTS] = '{56, 24, 16};
+
+  // data goes ahead of waiting CQE and MSI-X writes after this many of them
+  localparam int SMALL_RUN = 4;
+  localparam int SMALL_RUN_W = $clog2(SMALL_RUN + 1);
+  localparam int W_ORDER_DEPTH = 16;
+  localparam int OUTST_W = $clog2(SLOTS + 2 * CLIENTS + 1);
+
+  localparam logic [1:0] AXI_INCR = 2'b01;
+  localparam logic [1:0] AXI_OKAY = 2'b00;
+  localparam logic [2:0] AXI_SIZE_BEAT = 3'(BEAT_SHIFT);
+
+  typedef logic [BEAT_W-1:0] beat_t;
+  typedef logic [SLOT_W-1:0] slot_t;
+
+  typedef struct packed {
+    host_req_t req;
+    beat_t     len;
+  } wr_req_t;
+
+  typedef struct packed {
+    slot_t  slot;
+    haddr_t addr;
+    beat_t  len;
+    func_t  user;
+  } aw_t;
+
+  typedef struct packed {
+    logic [CLIENT_W-1:0] client;
+    beat_t               len;
+  } w_order_t;
+
+  typedef struct packed {
+    data_t data;
+    strb_t strb;
+    logic  last;
+  } w_t;
+
+  function automatic beat_t burst_len(logic [OFFSET_W-1:0] offset, blen_t length);
+    return beat_t'(({1'b0, offset} + (OFFSET_W + 1)'(length) - 1'b1) >> BEAT_SHIFT) -
+        offset[OFFSET_W-1:BEAT_SHIFT];
+  endfunction
+
+  // client ports as arrays
+  logic      [                CLIENTS-1:0] aw_valid;
+  host_req_t                               aw_req        [CLIENTS];
+  logic      [                CLIENTS-1:0] w_valid;
+  wr_beat_t                                w_beat        [CLIENTS];
+  logic      [                CLIENTS-1:0] w_ready;
+  logic      [                CLIENTS-1:0] b_ready;
+
+  // request queues and arbitration
+  logic      [                CLIENTS-1:0] aw_in_ready;
+  logic      [                CLIENTS-1:0] q_valid;
+  wr_req_t                                 q_req         [CLIENTS];
+  logic      [                CLIENTS-1:0] client_ok;
+  logic      [                CLIENTS-1:0] pick;
+  logic      [                  CAP_W-1:0] client_count_r[CLIENTS];
+  logic                                    small_ok;
+  logic                                    data_first;
+  logic                                    pick_small;
+  logic                                    pick_any;
+  logic                                    grant_ready;
+  logic      [            SMALL_RUN_W-1:0] small_run_r;
+  logic                                    small_turn_r;
+  wr_req_t                                 pick_req;
+  logic      [               CLIENT_W-1:0] pick_client;
+
+  // slots
+  logic      [                  SLOTS-1:0] free_r;
+  slot_t                                   free_pick;
+  logic      [                  SLOTS-1:0] resp_done_r;
+  logic      [                  SLOTS-1:0] resp_err_r;
+  func_t                                   slot_func_r   [  SLOTS];
+
+  // aw and w
+  logic                                    aw_in_valid;
+  aw_t                                     aw_in;
+  logic                                    aw_skid_ready;
+  logic                                    aw_out_valid;
+  aw_t                                     aw_out;
+  logic                                    w_order_ready;
+  logic                                    w_order_valid;
+  w_order_t                                w_order_in;
+  w_order_t                                w_order_head;
+  logic      [$clog2(W_ORDER_DEPTH+1)-1:0] w_order_count;
+  logic                                    w_order_pop;
+  beat_t                                   w_beat_r;
+  logic                                    w_in_ready;
+  logic                                    w_sel_valid;
+  wr_beat_t                                w_sel;
+  logic                                    w_push;
+  w_t                                      w_in;
+  logic                                    w_out_valid;
+  w_t                                      w_out;
+
+  // b
+  logic                                    b_valid_r;
+  logic      [              HOST_ID_W-1:0] b_id_r;
+  slot_t                                   b_slot;
+  logic                                    b_err_r;
+  logic      [                CLIENTS-1:0] b_order_ready;
+  logic      [                CLIENTS-1:0] b_order_valid;
+  slot_t                                   b_order_slot  [CLIENTS];
+  logic      [                CLIENTS-1:0] b_load;
+  logic      [                CLIENTS-1:0] b_out_valid_r;
+  logic      [                CLIENTS-1:0] b_out_err_r;
+  func_t                                   b_out_func_r  [CLIENTS];
+  logic      [                CLIENTS-1:0] accept_valid;
+  func_t     [                CLIENTS-1:0] accept_func;
+  logic      [                CLIENTS-1:0] release_valid;
+  func_t     [                CLIENTS-1:0] release_func;
+
+  assign aw_valid[CL_DATA] = i_data_aw_valid;
+  assign aw_valid[CL_CQE] = i_cqe_aw_valid;
+  assign aw_valid[CL_MSIX] = i_msix_aw_valid;
+  assign aw_req[CL_DATA] = i_data_aw;
+  assign aw_req[CL_CQE] = i_cqe_aw;
+  assign aw_req[CL_MSIX] = i_msix_aw;
+  assign w_valid[CL_DATA] = i_data_w_valid;
+  assign w_valid[CL_CQE] = i_cqe_w_valid;
+  assign w_valid[CL_MSIX] = i_msix_w_valid;
+  assign w_beat[CL_DATA] = i_data_w;
+  assign w_beat[CL_CQE] = i_cqe_w;
+  assign w_beat[CL_MSIX] = i_msix_w;
+  assign b_ready[CL_DATA] = i_data_b_ready;
+  assign b_ready[CL_CQE] = i_cqe_b_ready;
+  assign b_ready[CL_MSIX] = i_msix_b_ready;
+
+  assign o_data_aw_ready = aw_in_ready[CL_DATA] && i_rst_n;
+  assign o_cqe_aw_ready = aw_in_ready[CL_CQE] && i_rst_n;
+  assign o_msix_aw_ready = aw_in_ready[CL_MSIX] && i_rst_n;
+  assign o_data_w_ready = w_ready[CL_DATA] && i_rst_n;
+  assign o_cqe_w_ready = w_ready[CL_CQE] && i_rst_n;
+  assign o_msix_w_ready = w_ready[CL_MSIX] && i_rst_n;
+  assign o_data_b_valid = b_out_valid_r[CL_DATA] && i_rst_n;
+  assign o_cqe_b_valid = b_out_valid_r[CL_CQE] && i_rst_n;
+  assign o_msix_b_valid = b_out_valid_r[CL_MSIX] && i_rst_n;
+  assign o_data_b = b_out_err_r[CL_DATA];
+  assign o_cqe_b = b_out_err_r[CL_CQE];
+  assign o_msix_b = b_out_err_r[CL_MSIX];
+
+  // per-client request queue, slot count and b order
+  for (genvar client = 0; client < CLIENTS; client++) begin : g_client
+    wr_req_t                                    in_req;
+    logic    [$clog2(CLIENT_CAP[client]+1)-1:0] order_count;
+
+    assign in_req.req = aw_req[client];
+    assign in_req.len = burst_len(aw_req[client].addr[OFFSET_W-1:0], aw_req[client].length);
+
+    ocn_skid #(
+        .WIDTH($bits(wr_req_t))
+    ) u_aw_q (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_in_valid (aw_valid[client]),
+        .o_in_ready (aw_in_ready[client]),
+        .i_in_data  (in_req),
+        .o_out_valid(q_valid[client]),
+        .i_out_ready(pick[client]),
+        .o_out_data (q_req[client])
+    );
+
+    assign client_ok[client] = q_valid[client] && free_r != '0 &&
+        client_count_r[client] != CAP_W'(CLIENT_CAP[client]);
+
+    ocn_fifo #(
+        .WIDTH(SLOT_W),
+        .DEPTH(CLIENT_CAP[client])
+    ) u_b_order (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_in_valid (pick[client]),
+        .o_in_ready (b_order_ready[client]),
+        .i_in_data  (free_pick),
+        .o_out_valid(b_order_valid[client]),
+        .i_out_ready(b_load[client]),
+        .o_out_data (b_order_slot[client]),
+        .o_count    (order_count)
+    );
+
+    // b responses leave in issue order
+    assign b_load[client] = b_order_valid[client] && resp_done_r[b_order_slot[client]] &&
+        (!b_out_valid_r[client] || b_ready[client]);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        client_count_r[client] <= '0;
+        b_out_valid_r[client]  <= 1'b0;
+      end else begin
+        if (pick[client] && !b_load[client]) begin
+          client_count_r[client] <= client_count_r[client] + 1'b1;
+        end else if (b_load[client] && !pick[client]) begin
+          client_count_r[client] <= client_count_r[client] - 1'b1;
+        end
+        if (b_load[client]) begin
+          b_out_valid_r[client] <= 1'b1;
+        end else if (b_ready[client]) begin
+          b_out_valid_r[client] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (b_load[client]) begin
+        b_out_err_r[client]  <= resp_err_r[b_order_slot[client]];
+        b_out_func_r[client] <= slot_func_r[b_order_slot[client]];
+      end
+    end
+
+    assign accept_valid[client] = aw_valid[client] && aw_in_ready[client] && i_rst_n;
+    assign accept_func[client] = aw_req[client].func;
+    assign release_valid[client] = b_out_valid_r[client] && b_ready[client];
+    assign release_func[client] = b_out_func_r[client];
+
+    assign w_ready[client] = w_order_valid && w_order_head.client == CLIENT_W'(client) && w_in_ready;
+  end
+
+  // aw arbitration: cqe and msi-x first, data after a run of them
+  assign grant_ready = aw_skid_ready && w_order_ready;
+  assign small_ok = client_ok[CL_CQE] || client_ok[CL_MSIX];
+  assign data_first = client_ok[CL_DATA] && small_run_r == SMALL_RUN_W'(SMALL_RUN);
+  assign pick[CL_DATA] = grant_ready && client_ok[CL_DATA] && (!small_ok || data_first);
+  assign pick_small = grant_ready && small_ok && !pick[CL_DATA];
+  assign pick[CL_CQE] = pick_small && client_ok[CL_CQE] && (!client_ok[CL_MSIX] || small_turn_r);
+  assign pick[CL_MSIX] = pick_small && !pick[CL_CQE];
+  assign pick_any = pick[CL_DATA] || pick_small;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      small_run_r  <= '0;
+      small_turn_r <= 1'b0;
+    end else begin
+      if (pick[CL_DATA] || !client_ok[CL_DATA]) begin
+        small_run_r <= '0;
+      end else if (pick_small && small_run_r != SMALL_RUN_W'(SMALL_RUN)) begin
+        small_run_r <= small_run_r + 1'b1;
+      end
+      if (pick_small) begin
+        small_turn_r <= pick[CL_MSIX];
+      end
+    end
+  end
+
+  always_comb begin
+    pick_req    = q_req[CL_DATA];
+    pick_client = CLIENT_W'(CL_DATA);
+    if (pick[CL_CQE]) begin
+      pick_req    = q_req[CL_CQE];
+      pick_client = CLIENT_W'(CL_CQE);
+    end else if (pick[CL_MSIX]) begin
+      pick_req    = q_req[CL_MSIX];
+      pick_client = CLIENT_W'(CL_MSIX);
+    end
+  end
+
+  // lowest free slot
+  always_comb begin
+    free_pick = '0;
+    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
+      if (free_r[slot]) begin
+        free_pick = slot_t'(slot);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_r <= '1;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (pick_any && free_pick == slot_t'(slot)) begin
+          free_r[slot] <= 1'b0;
+        end
+        for (int client = 0; client < CLIENTS; client++) begin
+          if (b_load[client] && b_order_slot[client] == slot_t'(slot)) begin
+            free_r[slot] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pick_any) begin
+      slot_func_r[free_pick] <= pick_req.req.func;
+    end
+  end
+
+  // aw channel
+  assign aw_in_valid = pick_any;
+  assign aw_in.slot  = free_pick;
+  assign aw_in.addr  = pick_req.req.addr;
+  assign aw_in.len   = pick_req.len;
+  assign aw_in.user  = pick_req.req.func;
+
+  ocn_skid #(
+      .WIDTH($bits(aw_t))
+  ) u_aw (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_in_valid (aw_in_valid),
+      .o_in_ready (aw_skid_ready),
+      .i_in_data  (aw_in),
+      .o_out_valid(aw_out_valid),
+      .i_out_ready(i_host_awready),
+      .o_out_data (aw_out)
+  );
+
+  assign o_host_awvalid = aw_out_valid && i_rst_n;
+  assign o_host_awid = HOST_ID_W'(aw_out.slot);
+  assign o_host_awaddr = aw_out.addr;
+  assign o_host_awlen = 8'(aw_out.len);
+  assign o_host_awsize = AXI_SIZE_BEAT;
+  assign o_host_awburst = AXI_INCR;
+  assign o_host_awuser = aw_out.user;
+
+  // w beats follow aw order
+  assign w_order_in.client = pick_client;
+  assign w_order_in.len = pick_req.len;
+
+  ocn_fifo #(
+      .WIDTH($bits(w_order_t)),
+      .DEPTH(W_ORDER_DEPTH)
+  ) u_w_order (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_in_valid (pick_any),
+      .o_in_ready (w_order_ready),
+      .i_in_data  (w_order_in),
+      .o_out_valid(w_order_valid),
+      .i_out_ready(w_order_pop),
+      .o_out_data (w_order_head),
+      .o_count    (w_order_count)
+  );
+
+  always_comb begin
+    w_sel_valid = w_valid[CL_DATA];
+    w_sel = w_beat[CL_DATA];
+    if (w_order_head.client == CLIENT_W'(CL_CQE)) begin
+      w_sel_valid = w_valid[CL_CQE];
+      w_sel = w_beat[CL_CQE];
+    end else if (w_order_head.client == CLIENT_W'(CL_MSIX)) begin
+      w_sel_valid = w_valid[CL_MSIX];
+      w_sel = w_beat[CL_MSIX];
+    end
+  end
+
+  assign w_push = w_order_valid && w_sel_valid && w_in_ready;
+  assign w_order_pop = w_push && w_beat_r == w_order_head.len;
+  assign w_in.data = w_sel.data;
+  assign w_in.strb = w_sel.strb;
+  assign w_in.last = w_beat_r == w_order_head.len;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_beat_r <= '0;
+    end else if (w_order_pop) begin
+      w_beat_r <= '0;
+    end else if (w_push) begin
+      w_beat_r <= w_beat_r + 1'b1;
+    end
+  end
+
+  ocn_skid #(
+      .WIDTH($bits(w_t))
+  ) u_w (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_in_valid (w_push),
+      .o_in_ready (w_in_ready),
+      .i_in_data  (w_in),
+      .o_out_valid(w_out_valid),
+      .i_out_ready(i_host_wready),
+      .o_out_data (w_out)
+  );
+
+  assign o_host_wvalid = w_out_valid && i_rst_n;
+  assign o_host_wdata = w_out.data;
+  assign o_host_wstrb = w_out.strb;
+  assign o_host_wlast = w_out.last;
+
+  // write responses: B is always taken
+  assign b_slot = slot_t'(b_id_r);
+  assign o_host_bready = i_rst_n;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_valid_r <= 1'b0;
+    end else begin
+      b_valid_r <= i_host_bvalid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    b_id_r  <= i_host_bid;
+    b_err_r <= i_host_bresp != AXI_OKAY;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      resp_done_r <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (b_valid_r && b_slot == slot_t'(slot)) begin
+          resp_done_r[slot] <= 1'b1;
+        end
+        for (int client = 0; client < CLIENTS; client++) begin
+          if (b_load[client] && b_order_slot[client] == slot_t'(slot)) begin
+            resp_done_r[slot] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (b_valid_r) begin
+      resp_err_r[b_slot] <= b_err_r;
+    end
+  end
+
+  // outstanding writes per function, from aw accepted to b taken
+  ocn_host_outstanding #(
+      .FUNCS  (FUNCS),
+      .INCS   (CLIENTS),
+      .DECS   (CLIENTS),
+      .COUNT_W(OUTST_W)
+  ) u_outstanding (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_inc_valid(accept_valid),
+      .i_inc_func (accept_func),
+      .i_dec_valid(release_valid),
+      .i_dec_func (release_func),
+      .o_idle     (o_wr_idle)
+  );
+
+`ifndef SYNTHESIS
+  function automatic logic req_legal(logic [OFFSET_W-1:0] offset, blen_t length);
+    return length != '0 && length <= blen_t'(MAX_BURST_BYTES) &&
+        {1'b0, offset} + (OFFSET_W + 1)'(length) <= (OFFSET_W + 1)'(MAX_BURST_BYTES);
+  endfunction
+
+  for (genvar client = 0; client < CLIENTS; client++) begin : g_client_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_valid[client] |-> req_legal(
+        aw_req[client].addr[OFFSET_W-1:0], aw_req[client].length
+    ))
+    else $error("ocn_host_wr: illegal write request from client %0d", client);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(g_client[client].order_count) == 32'(client_count_r[client]))
+    else $error("ocn_host_wr: b order of client %0d does not match its slot count", client);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) pick[client] |-> b_order_ready[client])
+    else $error("ocn_host_wr: b order overflow on client %0d", client);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        client_count_r[client] <= CAP_W'(CLIENT_CAP[client]))
+    else $error("ocn_host_wr: client %0d over its slot cap", client);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        b_out_valid_r[client] && !b_ready[client] |=> b_out_valid_r[client] && $stable(
+        b_out_err_r[client]
+    ))
+    else $error("ocn_host_wr: b response changed while stalled");
+  end
+
+  // aw and w channels
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_host_awvalid && !i_host_awready |=> o_host_awvalid && $stable(
+      {o_host_awid, o_host_awaddr, o_host_awlen, o_host_awsize, o_host_awburst, o_host_awuser}
+  ))
+  else $error("ocn_host_wr: AW changed while stalled");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_host_awvalid |-> o_host_awburst == AXI_INCR && o_host_awsize == AXI_SIZE_BEAT &&
+      o_host_awlen < 8'(BURST_BEATS) &&
+      {1'b0, o_host_awaddr[OFFSET_W-1:BEAT_SHIFT]} + o_host_awlen[BEAT_W:0] < (BEAT_W + 1)'(BURST_BEATS))
+  else $error("ocn_host_wr: AW burst crosses 512 bytes");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_host_wvalid && !i_host_wready |=> o_host_wvalid && $stable(
+      {o_host_wdata, o_host_wstrb, o_host_wlast}
+  ))
+  else $error("ocn_host_wr: W changed while stalled");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_push |-> w_sel.last == w_in.last)
+  else $error("ocn_host_wr: client last beat does not match its burst");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(w_order_count) <= W_ORDER_DEPTH)
+  else $error("ocn_host_wr: w order overflow");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_any |-> w_order_ready && aw_skid_ready)
+  else $error("ocn_host_wr: grant without room");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_any |-> free_r[free_pick])
+  else $error("ocn_host_wr: slot taken twice");
+
+  // b channel
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b_valid_r |-> b_id_r[HOST_ID_W-1:SLOT_W] == '0 && !free_r[b_slot] && !resp_done_r[b_slot])
+  else $error("ocn_host_wr: B for a slot not outstanding");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      free_r
+  ) + 32'(client_count_r[CL_DATA]) + 32'(client_count_r[CL_CQE]) + 32'(client_count_r[CL_MSIX]) ==
+      SLOTS)
+  else $error("ocn_host_wr: write slot lost");
+`endif
+
+endmodule
