@@ -3,6 +3,10 @@
 // package constants serve every unit, and no single module reads them all
 lint_off -rule UNUSEDPARAM -file "*/ocn_pkg.sv"
 
+// a unit package names every state and constant of its unit, and a module
+// linted on its own reads only some of them
+lint_off -rule UNUSEDPARAM -file "*/ocn_*_pkg.sv"
+
 // package helpers take a whole struct and read only the fields they need
 lint_off -rule UNUSEDSIGNAL -file "*/ocn_pkg.sv" -match "*function variable*"
 

@@ -1,4 +1,6 @@
 rtl/pkg/ocn_pkg.sv
+rtl/fetch_arb/ocn_fetch_arb_pkg.sv
+rtl/sqe_fetch/ocn_sqe_fetch_pkg.sv
 rtl/lib/ocn_ram_1r1w.sv
 rtl/lib/ocn_ram_1rw.sv
 rtl/lib/ocn_fifo.sv
@@ -12,3 +14,10 @@ rtl/host_rd/ocn_host_rd.sv
 rtl/host_wr/ocn_host_wr.sv
 rtl/buf_axi/ocn_buf_split.sv
 rtl/buf_axi/ocn_buf_axi.sv
+rtl/fetch_arb/ocn_fetch_arb_cfg.sv
+rtl/fetch_arb/ocn_fetch_arb_credit.sv
+rtl/fetch_arb/ocn_fetch_arb_sel.sv
+rtl/fetch_arb/ocn_fetch_arb_list.sv
+rtl/fetch_arb/ocn_fetch_arb.sv
+rtl/sqe_fetch/ocn_sqe_fetch_emit.sv
+rtl/sqe_fetch/ocn_sqe_fetch.sv

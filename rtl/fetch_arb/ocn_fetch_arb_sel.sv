@@ -1,0 +1,301 @@
+module ocn_fetch_arb_sel
+  import ocn_pkg::*;
+  import ocn_fetch_arb_pkg::*;
+#(
+    parameter int FUNCS = NUM_FUNC
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // settings and function state
+    input arb_cfg_t [FUNCS-1:0] i_cfg,
+    input logic     [FUNCS-1:0] i_func_rst,
+
+    // ready lists
+    input logic [FUNCS-1:0][LISTS-1:0] i_list_nonempty,
+
+    // credits
+    input logic      [FUNCS-1:0][3:0] i_tag_cap,
+    input logic      [FUNCS-1:0][3:0] i_tag_res,
+    input logic      [FUNCS-1:0]      i_adm_room,
+    input logic      [FUNCS-1:0]      i_slot_room,
+    input logic      [FUNCS-1:0]      i_reading,
+    input tag_cnt_t                   i_ovf_free,
+    input slot_cnt_t                  i_slots_used,
+    input logic      [      4:0]      i_adm_oq_used,
+    input logic      [      6:0]      i_be_oq_used,
+
+    // deficit refunds of SQEs not fetched
+    input logic  i_refund_valid,
+    input func_t i_refund_func,
+    input fcnt_t i_refund_count,
+
+    // no pick while the grant queue may fill or settings settle
+    input logic i_hold,
+
+    output logic  o_pick_valid,
+    output pick_t o_pick
+);
+
+  localparam int FIDX_W = (FUNCS > 1) ? $clog2(FUNCS) : 1;
+  localparam int WEIGHT_W = 9;
+
+  typedef logic [1:0] wclass_t;
+  typedef logic [WEIGHT_W-1:0] weight_t;
+
+  localparam wclass_t WC_HIGH = 2'd0;
+  localparam wclass_t WC_MEDIUM = 2'd1;
+  localparam wclass_t WC_LOW = 2'd2;
+
+  // candidate stage
+  logic        [  FUNCS-1:0] elig_r;
+  logic        [  FUNCS-1:0] backlog_r;
+  pick_t                     cand_r       [FUNCS];
+
+  // pick stage
+  logic        [  FUNCS-1:0] lock;
+  logic        [  FUNCS-1:0] positive;
+  logic        [  FUNCS-1:0] pick_req;
+  logic        [ FIDX_W-1:0] pick_index;
+  logic                      pick_any;
+  logic                      pick_slot;
+  logic                      pick_go;
+  logic                      refill_go;
+  logic                      pick_valid_r;
+  pick_t                     pick_r;
+  logic                      refill_r;
+
+  // per-function arbitration state
+  logic        [        1:0] lock_r       [FUNCS];
+  deficit_t                  deficit_r    [FUNCS];
+  wclass_t                   wclass_r     [FUNCS];
+  weight_t                   wleft_r      [FUNCS];
+
+  // credits left after the pick still being applied
+  logic        [        3:0] take_io;
+  logic                      take_adm;
+  logic signed [        7:0] be_free;
+  logic        [        3:0] be_room;
+  logic                      adm_oq_room;
+  logic                      slots_room;
+  logic signed [TAG_LIM_W:0] ovf_free;
+  logic        [        3:0] ovf_room;
+
+  function automatic weight_t class_weight(logic [7:0] hpw, logic [7:0] mpw, logic [7:0] lpw,
+                                           wclass_t wclass);
+    case (wclass)
+      WC_HIGH:   return weight_t'(hpw) + 1'b1;
+      WC_MEDIUM: return weight_t'(mpw) + 1'b1;
+      default:   return weight_t'(lpw) + 1'b1;
+    endcase
+  endfunction
+
+  function automatic wclass_t class_after(wclass_t wclass);
+    return (wclass == WC_LOW) ? WC_HIGH : wclass + 1'b1;
+  endfunction
+
+  function automatic logic [3:0] min4(logic [3:0] a, logic [3:0] b);
+    return (a < b) ? a : b;
+  endfunction
+
+  assign take_io = (pick_valid_r && !pick_r.admin) ? 4'(pick_r.count) : 4'd0;
+  assign take_adm = pick_valid_r && pick_r.admin;
+
+  // global rooms, net of the pick made in the previous cycle
+  assign be_free = 8'(BE_CMD_DEPTH) - $signed({1'b0, i_be_oq_used}) - $signed({4'b0, take_io});
+  assign be_room = (be_free <= 0) ? 4'd0 : ((be_free >= 8) ? 4'd8 : 4'(be_free));
+  assign adm_oq_room = 6'(i_adm_oq_used) + 6'(take_adm) < 6'(ADM_CMD_DEPTH);
+  assign slots_room = 7'(i_slots_used) + 7'(pick_valid_r) < 7'(FETCH_RD_SLOTS);
+  assign ovf_free = $signed({2'b00, i_ovf_free}) - $signed({11'b0, take_io});
+  assign ovf_room = (ovf_free <= 0) ? 4'd0 : ((ovf_free >= 8) ? 4'd8 : 4'(ovf_free));
+
+  // candidate stage: what each function would be granted
+  for (genvar f = 0; f < FUNCS; f++) begin : g_cand
+    logic [3:0] tags;
+    logic [3:0] res_ovf;
+    logic [3:0] burst;
+    logic [3:0] io_count;
+    logic io_ok;
+    logic adm_ok;
+    logic wrr_any;
+    list_t wrr_list;
+    logic [LISTS-1:0] nonempty;
+    pick_t cand;
+    logic elig;
+
+    assign nonempty = i_list_nonempty[f];
+    assign res_ovf = (5'(i_tag_res[f]) + 5'(ovf_room) >= 5'd8) ? 4'd8 : i_tag_res[f] + ovf_room;
+    assign tags = min4(i_tag_cap[f], res_ovf);
+
+    // A grant is one read of at most 8 SQEs, so an Arbitration Burst above 8
+    // (AB 3 to 7, 7 meaning no limit) is served as several turns of 8.
+    assign burst = (i_cfg[f].ab >= 3'd3) ? 4'd8 : 4'(4'd1 << i_cfg[f].ab);
+    assign io_count = min4(min4(burst, tags), be_room);
+    assign io_ok = io_count != '0 && i_slot_room[f] && slots_room;
+    assign adm_ok = i_adm_room[f] && adm_oq_room && i_slot_room[f] && slots_room;
+
+    // weighted round robin among high, medium and low, from the current class
+    assign wrr_any = nonempty[LIST_HIGH] || nonempty[LIST_MEDIUM] || nonempty[LIST_LOW];
+
+    always_comb begin
+      case (wclass_r[f])
+        WC_HIGH:
+        wrr_list = nonempty[LIST_HIGH] ? LIST_HIGH : (nonempty[LIST_MEDIUM] ? LIST_MEDIUM : LIST_LOW);
+        WC_MEDIUM:
+        wrr_list = nonempty[LIST_MEDIUM] ? LIST_MEDIUM : (nonempty[LIST_LOW] ? LIST_LOW : LIST_HIGH);
+        default:
+        wrr_list = nonempty[LIST_LOW] ? LIST_LOW : (nonempty[LIST_HIGH] ? LIST_HIGH : LIST_MEDIUM);
+      endcase
+    end
+
+    // admin first, then urgent (every I/O SQ under round robin), then the classes
+    always_comb begin
+      cand = '{func: func_t'(f), list: LIST_ADMIN, count: fcnt_t'(1), admin: 1'b1};
+      elig = 1'b0;
+      if (nonempty[LIST_ADMIN] && adm_ok) begin
+        elig = 1'b1;
+      end else if (io_ok && nonempty[LIST_URGENT]) begin
+        elig = 1'b1;
+        cand = '{func: func_t'(f), list: LIST_URGENT, count: fcnt_t'(io_count), admin: 1'b0};
+      end else if (io_ok && wrr_any) begin
+        elig = 1'b1;
+        cand = '{func: func_t'(f), list: wrr_list, count: fcnt_t'(io_count), admin: 1'b0};
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        elig_r[f] <= 1'b0;
+        backlog_r[f] <= 1'b0;
+      end else begin
+        elig_r[f] <= elig && !i_func_rst[f];
+        backlog_r[f] <= ((|nonempty) || i_reading[f]) && !i_func_rst[f];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      cand_r[f] <= cand;
+    end
+
+    assign lock[f] = lock_r[f] != '0;
+    assign positive[f] = deficit_r[f] > 0;
+
+`ifndef SYNTHESIS
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        elig_r[f] |-> cand_r[f].count != '0 && cand_r[f].count <= fcnt_t'(MAX_FETCH_SQES))
+    else $error("ocn_fetch_arb_sel: grant count out of range");
+`endif
+  end
+
+  // Deficit round robin across functions. A function that was picked in the
+  // last three cycles is locked, because its candidate does not show that
+  // pick yet. A locked function with deficit left holds off the refill. A
+  // function with reads out counts as backlogged, so its deficit survives a
+  // refill that comes while every one of its SQs is in service.
+  assign pick_req = elig_r & positive & ~lock;
+  assign pick_slot = !pick_valid_r && !refill_r;
+  assign pick_go = pick_slot && !i_hold && pick_any;
+  assign refill_go = pick_slot && !pick_any && |(elig_r & ~lock) &&
+      !(|((elig_r | (lock & backlog_r)) & positive));
+
+  // the library picker needs at least two requesters
+  if (FUNCS > 1) begin : g_func_pick
+    ocn_rr_pick #(
+        .N(FUNCS)
+    ) u_func_pick (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_req    (pick_req),
+        .i_advance(pick_go),
+        .o_valid  (pick_any),
+        .o_grant  (),
+        .o_index  (pick_index)
+    );
+  end else begin : g_one_func
+    assign pick_any   = pick_req[0];
+    assign pick_index = '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_valid_r <= 1'b0;
+      refill_r <= 1'b0;
+    end else begin
+      pick_valid_r <= pick_go;
+      refill_r <= refill_go;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pick_go) begin
+      pick_r <= cand_r[pick_index];
+    end
+  end
+
+  // per-function state, updated from the pick and refill registers
+  for (genvar f = 0; f < FUNCS; f++) begin : g_state
+    logic hit;
+    logic [3:0] take;
+    logic [3:0] refund;
+    deficit_t quantum;
+    wclass_t pick_class;
+    weight_t pick_weight;
+    weight_t next_weight;
+
+    assign hit = pick_valid_r && pick_r.func == func_t'(f);
+    assign take = hit ? 4'(pick_r.count) : 4'd0;
+    assign refund = (i_refund_valid && i_refund_func == func_t'(f)) ? 4'(i_refund_count) : 4'd0;
+    assign quantum = (refill_r && !positive[f]) ? deficit_t'({2'b00, i_cfg[f].quantum}) : '0;
+
+    // An idle function holds exactly its quantum, so new work is picked at
+    // once instead of waiting for a refill, and no credit builds up.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        lock_r[f] <= '0;
+        deficit_r[f] <= deficit_t'(1);
+      end else begin
+        lock_r[f] <= hit ? 2'd2 : (lock[f] ? lock_r[f] - 1'b1 : 2'd0);
+        if (!backlog_r[f]) begin
+          deficit_r[f] <= deficit_t'({2'b00, i_cfg[f].quantum});
+        end else begin
+          deficit_r[f] <= deficit_r[f] - deficit_t'({1'b0, take}) + deficit_t'({1'b0, refund}) + quantum;
+        end
+      end
+    end
+
+    assign pick_class = wclass_t'(pick_r.list - LIST_HIGH);
+    assign pick_weight = class_weight(i_cfg[f].hpw, i_cfg[f].mpw, i_cfg[f].lpw, pick_class);
+    assign next_weight = class_weight(
+        i_cfg[f].hpw, i_cfg[f].mpw, i_cfg[f].lpw, class_after(pick_class)
+    );
+
+    // a class that was empty when its turn came loses the turn
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        wclass_r[f] <= WC_HIGH;
+        wleft_r[f]  <= weight_t'(1);
+      end else if (hit && pick_r.list >= LIST_HIGH) begin
+        if (pick_class == wclass_r[f] ? wleft_r[f] <= weight_t'(1) : pick_weight == weight_t'(1)) begin
+          wclass_r[f] <= class_after(pick_class);
+          wleft_r[f]  <= next_weight;
+        end else begin
+          wclass_r[f] <= pick_class;
+          wleft_r[f]  <= (pick_class == wclass_r[f] ? wleft_r[f] : pick_weight) - 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_pick_valid = pick_valid_r;
+  assign o_pick = pick_r;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_go |-> !refill_go)
+  else $error("ocn_fetch_arb_sel: pick and refill together");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_valid_r |=> !pick_valid_r)
+  else $error("ocn_fetch_arb_sel: picks in back-to-back cycles");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_go |-> elig_r[pick_index] && !lock[pick_index])
+  else $error("ocn_fetch_arb_sel: pick of a function that is not eligible");
+`endif
+
+endmodule
