@@ -1,6 +1,7 @@
 rtl/pkg/ocn_pkg.sv
 rtl/fetch_arb/ocn_fetch_arb_pkg.sv
 rtl/sqe_fetch/ocn_sqe_fetch_pkg.sv
+rtl/tag_pool/ocn_tag_pool_pkg.sv
 rtl/lib/ocn_ram_1r1w.sv
 rtl/lib/ocn_ram_1rw.sv
 rtl/lib/ocn_fifo.sv
@@ -21,3 +22,12 @@ rtl/fetch_arb/ocn_fetch_arb_list.sv
 rtl/fetch_arb/ocn_fetch_arb.sv
 rtl/sqe_fetch/ocn_sqe_fetch_emit.sv
 rtl/sqe_fetch/ocn_sqe_fetch.sv
+rtl/cmd_parse/ocn_parse_tables.sv
+rtl/cmd_parse/ocn_parse_abort.sv
+rtl/cmd_parse/ocn_cmd_parse.sv
+rtl/tag_pool/ocn_tag_free.sv
+rtl/tag_pool/ocn_tag_ctx.sv
+rtl/tag_pool/ocn_tag_count.sv
+rtl/tag_pool/ocn_tag_intake.sv
+rtl/tag_pool/ocn_tag_step.sv
+rtl/tag_pool/ocn_tag_pool.sv
