@@ -55,7 +55,8 @@ module ocn_rr_pick #(
   end
 
   // the pointer moves to just past the grant
-  assign grant_above = prefix_or(o_grant) << 1;
+  // a concatenation, because a shift by one is out of range at N = 1
+  assign grant_above = N'({prefix_or(o_grant), 1'b0});
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
