@@ -2,6 +2,10 @@ rtl/pkg/ocn_pkg.sv
 rtl/fetch_arb/ocn_fetch_arb_pkg.sv
 rtl/sqe_fetch/ocn_sqe_fetch_pkg.sv
 rtl/tag_pool/ocn_tag_pool_pkg.sv
+rtl/qctx/ocn_qctx_pkg.sv
+rtl/regs/ocn_regs_pkg.sv
+rtl/prp/ocn_prp_pkg.sv
+rtl/dma/ocn_dma_pkg.sv
 rtl/lib/ocn_ram_1r1w.sv
 rtl/lib/ocn_ram_1rw.sv
 rtl/lib/ocn_fifo.sv
@@ -31,3 +35,22 @@ rtl/tag_pool/ocn_tag_count.sv
 rtl/tag_pool/ocn_tag_intake.sv
 rtl/tag_pool/ocn_tag_step.sv
 rtl/tag_pool/ocn_tag_pool.sv
+rtl/qctx/ocn_qctx_del.sv
+rtl/qctx/ocn_qctx_lookup.sv
+rtl/qctx/ocn_qctx.sv
+rtl/regs/ocn_regs_bar.sv
+rtl/regs/ocn_regs_db.sv
+rtl/regs/ocn_regs.sv
+rtl/rst_err/ocn_rst_err.sv
+rtl/prp/ocn_prp_walk.sv
+rtl/prp/ocn_prp_gen.sv
+rtl/prp/ocn_prp.sv
+rtl/dma/ocn_dma_sched.sv
+rtl/dma/ocn_dma_front.sv
+rtl/dma/ocn_dma_pack.sv
+rtl/dma/ocn_dma_align.sv
+rtl/dma/ocn_dma_bsplit.sv
+rtl/dma/ocn_dma_done.sv
+rtl/dma/ocn_dma_h2b.sv
+rtl/dma/ocn_dma_b2h.sv
+rtl/dma/ocn_dma.sv

@@ -1,0 +1,247 @@
+module ocn_regs_db
+  import ocn_pkg::*;
+  import ocn_qctx_pkg::*;
+  import ocn_regs_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // doorbell beat of a ready function
+    input logic               i_valid,
+    input func_t              i_func,
+    input logic  [      11:0] i_word,
+    input logic               i_sq_wr,
+    input logic               i_cq_wr,
+    input logic  [      15:0] i_sq_value,
+    input logic  [      15:0] i_cq_value,
+    input logic  [QIDX_W-2:0] i_qbase,
+    input logic  [QIDX_W-1:0] i_qcount,
+
+    // room for the beats in flight ahead of this unit and one more
+    input  logic [1:0] i_inflight,
+    output logic       o_room,
+
+    // queue context lookup
+    output logic    o_db_ctx_rd_valid,
+    output qidx_t   o_db_ctx_rd_qidx,
+    input  db_ctx_t i_db_ctx_rd_data,
+
+    // checked doorbells and refused ones
+    output logic   o_sq_db_valid,
+    input  logic   i_sq_db_ready,
+    output sq_db_t o_sq_db,
+    output logic   o_cq_db_valid,
+    input  logic   i_cq_db_ready,
+    output cq_db_t o_cq_db,
+    output logic   o_sq_evt_valid,
+    input  logic   i_sq_evt_ready,
+    output evt_t   o_sq_evt,
+    output logic   o_cq_evt_valid,
+    input  logic   i_cq_evt_ready,
+    output evt_t   o_cq_evt
+);
+
+  localparam int DEPTH = 8;
+  localparam int COUNT_W = $clog2(DEPTH + 1);
+
+  typedef struct packed {
+    func_t       func;
+    logic        sq_wr;
+    logic        cq_wr;
+    logic        in_range;
+    logic [11:0] qid;
+    qidx_t       qidx;
+    logic [15:0] sq_value;
+    logic [15:0] cq_value;
+  } db_stage_t;
+
+  logic      [          11:0] qid;
+  logic      [      QIDX_W:0] sum;
+  db_stage_t                  entry;
+  logic      [LOOKUP_LAT-1:0] pipe_valid_r;
+  db_stage_t                  pipe_r          [LOOKUP_LAT];
+  logic                       last_valid;
+  db_stage_t                  last;
+  logic      [           3:0] inflight;
+
+  logic                       sq_ok;
+  logic                       sq_bad;
+  logic      [           1:0] sq_reason;
+  logic                       cq_ok;
+  logic                       cq_bad;
+  logic      [           1:0] cq_reason;
+
+  logic                       sq_db_in_ready;
+  logic      [   COUNT_W-1:0] sq_db_count;
+  logic                       cq_db_in_ready;
+  logic      [   COUNT_W-1:0] cq_db_count;
+  logic                       sq_evt_in_ready;
+  logic      [   COUNT_W-1:0] sq_evt_count;
+  logic                       cq_evt_in_ready;
+  logic      [   COUNT_W-1:0] cq_evt_count;
+
+  // local QID to qidx through the function's range, QID 0 is the admin queue
+  assign qid = i_word - 12'h200;
+  assign sum = (QIDX_W + 1)'(i_qbase) + (QIDX_W + 1)'(qid[QIDX_W-1:0]) - 1'b1;
+
+  always_comb begin
+    entry.func = i_func;
+    entry.sq_wr = i_sq_wr;
+    entry.cq_wr = i_cq_wr;
+    entry.qid = qid;
+    entry.sq_value = i_sq_value;
+    entry.cq_value = i_cq_value;
+    if (qid == '0) begin
+      entry.in_range = 1'b1;
+      entry.qidx = admin_qidx(i_func);
+    end else begin
+      entry.in_range = 12'(i_qcount) >= qid && sum < (QIDX_W + 1)'(NUM_IOQ);
+      entry.qidx = qidx_t'(sum);
+    end
+  end
+
+  assign o_db_ctx_rd_valid = i_valid && entry.in_range;
+  assign o_db_ctx_rd_qidx  = entry.qidx;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pipe_valid_r <= '0;
+    end else begin
+      pipe_valid_r <= {pipe_valid_r[LOOKUP_LAT-2:0], i_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pipe_r[0] <= entry;
+    for (int stage = 1; stage < LOOKUP_LAT; stage++) begin
+      pipe_r[stage] <= pipe_r[stage-1];
+    end
+  end
+
+  // static checks with the looked-up context
+  assign last_valid = pipe_valid_r[LOOKUP_LAT-1];
+  assign last = pipe_r[LOOKUP_LAT-1];
+
+  always_comb begin
+    sq_ok = 1'b0;
+    sq_bad = 1'b0;
+    sq_reason = DB_NO_QUEUE;
+    if (last_valid && last.sq_wr) begin
+      if (!last.in_range || !i_db_ctx_rd_data.sq_valid) begin
+        sq_bad = 1'b1;
+      end else if (i_db_ctx_rd_data.sq_deleting) begin
+        sq_bad = 1'b0;
+      end else if (last.sq_value[15:12] != '0
+          || last.sq_value[11:0] > i_db_ctx_rd_data.sq_size_m1) begin
+        sq_bad = 1'b1;
+        sq_reason = DB_TOO_LARGE;
+      end else begin
+        sq_ok = 1'b1;
+      end
+    end
+    cq_ok = 1'b0;
+    cq_bad = 1'b0;
+    cq_reason = DB_NO_QUEUE;
+    if (last_valid && last.cq_wr) begin
+      if (!last.in_range || !i_db_ctx_rd_data.cq_valid) begin
+        cq_bad = 1'b1;
+      end else if (last.cq_value[15:12] != '0
+          || last.cq_value[11:0] > i_db_ctx_rd_data.cq_size_m1) begin
+        cq_bad = 1'b1;
+        cq_reason = DB_TOO_LARGE;
+      end else begin
+        cq_ok = 1'b1;
+      end
+    end
+  end
+
+  // output queues, each beat may leave one entry in every one of them
+  assign inflight = 4'(i_inflight) + 4'($countones(pipe_valid_r));
+  assign o_room = 32'(sq_db_count) + 32'(inflight) < DEPTH && 32'(cq_db_count) + 32'(inflight) < DEPTH
+      && 32'(sq_evt_count) + 32'(inflight) < DEPTH && 32'(cq_evt_count) + 32'(inflight) < DEPTH;
+
+  ocn_fifo #(
+      .WIDTH($bits(sq_db_t)),
+      .DEPTH(DEPTH)
+  ) u_sq_db_fifo (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_in_valid (sq_ok),
+      .o_in_ready (sq_db_in_ready),
+      .i_in_data  ({last.qidx, last.sq_value[QPTR_W-1:0]}),
+      .o_out_valid(o_sq_db_valid),
+      .i_out_ready(i_sq_db_ready),
+      .o_out_data (o_sq_db),
+      .o_count    (sq_db_count)
+  );
+
+  ocn_fifo #(
+      .WIDTH($bits(cq_db_t)),
+      .DEPTH(DEPTH)
+  ) u_cq_db_fifo (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_in_valid (cq_ok),
+      .o_in_ready (cq_db_in_ready),
+      .i_in_data  ({last.qidx, last.cq_value[QPTR_W-1:0]}),
+      .o_out_valid(o_cq_db_valid),
+      .i_out_ready(i_cq_db_ready),
+      .o_out_data (o_cq_db),
+      .o_count    (cq_db_count)
+  );
+
+  ocn_fifo #(
+      .WIDTH($bits(evt_t)),
+      .DEPTH(DEPTH)
+  ) u_sq_evt_fifo (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_in_valid (sq_bad),
+      .o_in_ready (sq_evt_in_ready),
+      .i_in_data  ({EVT_SQ_DB_INVALID, last.func, last.sq_value, 2'b00, sq_reason, last.qid}),
+      .o_out_valid(o_sq_evt_valid),
+      .i_out_ready(i_sq_evt_ready),
+      .o_out_data (o_sq_evt),
+      .o_count    (sq_evt_count)
+  );
+
+  ocn_fifo #(
+      .WIDTH($bits(evt_t)),
+      .DEPTH(DEPTH)
+  ) u_cq_evt_fifo (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_in_valid (cq_bad),
+      .o_in_ready (cq_evt_in_ready),
+      .i_in_data  ({EVT_CQ_DB_INVALID, last.func, last.cq_value, 2'b00, cq_reason, last.qid}),
+      .o_out_valid(o_cq_evt_valid),
+      .i_out_ready(i_cq_evt_ready),
+      .o_out_data (o_cq_evt),
+      .o_count    (cq_evt_count)
+  );
+
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sq_ok |-> sq_db_in_ready)
+  else $error("ocn_regs_db: sq_db queue overflow");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cq_ok |-> cq_db_in_ready)
+  else $error("ocn_regs_db: cq_db queue overflow");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sq_bad |-> sq_evt_in_ready)
+  else $error("ocn_regs_db: SQ event queue overflow");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cq_bad |-> cq_evt_in_ready)
+  else $error("ocn_regs_db: CQ event queue overflow");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_sq_db_valid && !i_sq_db_ready |=> o_sq_db_valid && $stable(
+      o_sq_db
+  ))
+  else $error("ocn_regs_db: sq_db changed while stalled");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cq_db_valid && !i_cq_db_ready |=> o_cq_db_valid && $stable(
+      o_cq_db
+  ))
+  else $error("ocn_regs_db: cq_db changed while stalled");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_db_ctx_rd_valid |-> o_db_ctx_rd_qidx < qidx_t'(NUM_QSLOT))
+  else $error("ocn_regs_db: doorbell lookup out of range");
+`endif
+
+endmodule
