@@ -1,0 +1,165 @@
+package ocn_dma_pkg;
+
+  import ocn_pkg::*;
+
+  // chunk ids: bit 4 is the direction, so each direction owns sixteen
+  localparam int DIR_IDS = 16;
+  localparam int LID_W = CHUNK_ID_W - 1;
+  localparam int BYTES_W = 10;
+  localparam int CHARGE_W = 14;
+  localparam int DEFICIT_W = 26;
+  localparam int QUANTUM_W = 24;
+  localparam int MIN_BURST_CHARGE = 256;
+  localparam int SEG_FIFO_DEPTH = 64;
+
+  typedef logic [LID_W-1:0] lid_t;
+  typedef logic [BYTES_W-1:0] bytes_t;
+  typedef logic [QUANTUM_W-1:0] quantum_t;
+
+  // hardware error recorded for a transfer
+  typedef enum logic [1:0] {
+    EK_NONE = 2'd0,
+    EK_XFER = 2'd1,
+    EK_INTERNAL = 2'd2
+  } err_kind_e;
+
+  // queued transfer
+  typedef struct packed {
+    xlen_t  offset;
+    xlen_t  remain;
+    baddr_t buf_addr;
+    func_t  func;
+    logic   started;
+    logic   pi_en;
+    logic   pi_strip;
+    logic   blk_4k;
+  } desc_t;
+
+  // chunk as the pipes see it
+  typedef struct packed {
+    tag_t   tag;
+    func_t  func;
+    baddr_t buf_addr;
+    clen_t  host_len;
+    clen_t  buf_len;
+    logic   xfer_last;
+    logic   pi_en;
+  } dchunk_t;
+
+  // chunk cut by a scheduler, before the context lookup
+  typedef struct packed {
+    chunk_id_t id;
+    tag_t tag;
+    func_t func;
+    xlen_t offset;
+    clen_t length;
+    xlen_t end_offset;
+    logic first;
+    logic last;
+  } cut_t;
+
+  // end of a transfer without data, in order behind its chunks
+  typedef struct packed {
+    tag_t tag;
+    func_t func;
+    xdone_code_e code;
+  } term_t;
+
+  // what a chunk's end reports
+  typedef struct packed {
+    tag_t tag;
+    func_t func;
+    logic xfer_last;
+    xdone_code_e code;
+    logic err;
+    status_t status;
+  } cend_t;
+
+  // host burst from the front of a pipe
+  typedef struct packed {
+    haddr_t addr;
+    bytes_t bytes;
+    logic   skip;
+    logic   marker;
+    logic   chunk_end;
+    cend_t  info;
+  } burst_t;
+
+  // bytes expected from one read burst, or made up when fill is set
+  typedef struct packed {
+    logic [4:0] lane;
+    bytes_t bytes;
+    logic fill;
+    logic chunk_end;
+    logic err;
+    status_t status;
+    logic term;
+  } rdinfo_t;
+
+  // beat with the chunk's first byte on lane 0
+  typedef struct packed {
+    data_t data;
+    logic [5:0] count;
+    logic chunk_end;
+    logic err;
+    status_t status;
+    logic term;
+  } nbeat_t;
+
+  typedef enum logic [1:0] {
+    WD_WRITE   = 2'd0,
+    WD_DISCARD = 2'd1,
+    WD_MARKER  = 2'd2
+  } wkind_e;
+
+  // write burst for the aligner
+  typedef struct packed {
+    wkind_e kind;
+    logic [4:0] lane;
+    bytes_t bytes;
+    logic chunk_end;
+    cend_t info;
+  } wdesc_t;
+
+  // write waiting for its response, or a chunk end without one
+  typedef struct packed {
+    logic  no_b;
+    logic  chunk_end;
+    cend_t info;
+  } track_t;
+
+  typedef struct packed {
+    func_t func;
+    logic [CHARGE_W-1:0] amount;
+  } charge_t;
+
+  typedef struct packed {
+    xfer_end_t xend;
+    func_t func;
+  } xend_t;
+
+  typedef struct packed {
+    baddr_t addr;
+    clen_t  length;
+    logic   marker;
+    logic   chunk_end;
+    cend_t  info;
+  } bjob_t;
+
+  function automatic status_t err_status(err_kind_e kind);
+    return (kind == EK_INTERNAL) ? mk_status(SCT_GENERIC, SC_INTERNAL_ERROR) :
+        mk_status(SCT_GENERIC, SC_DATA_XFER_ERROR);
+  endfunction
+
+  function automatic err_kind_e err_kind(logic [7:0] sc);
+    return (sc == SC_INTERNAL_ERROR) ? EK_INTERNAL : EK_XFER;
+  endfunction
+
+  // bytes of a burst from addr that stays within its 512-byte block
+  function automatic bytes_t burst_bytes(logic [8:0] addr_lo, clen_t left);
+    logic [9:0] room;
+    room = 10'd512 - {1'b0, addr_lo};
+    return (clen_t'(room) < left) ? room : bytes_t'(left);
+  endfunction
+
+endpackage
