@@ -6,6 +6,7 @@ rtl/qctx/ocn_qctx_pkg.sv
 rtl/regs/ocn_regs_pkg.sv
 rtl/prp/ocn_prp_pkg.sv
 rtl/dma/ocn_dma_pkg.sv
+rtl/pi/ocn_pi_pkg.sv
 rtl/lib/ocn_ram_1r1w.sv
 rtl/lib/ocn_ram_1rw.sv
 rtl/lib/ocn_fifo.sv
@@ -54,3 +55,6 @@ rtl/dma/ocn_dma_done.sv
 rtl/dma/ocn_dma_h2b.sv
 rtl/dma/ocn_dma_b2h.sv
 rtl/dma/ocn_dma.sv
+rtl/pi/ocn_pi_crc.sv
+rtl/pi/ocn_pi_pack.sv
+rtl/pi/ocn_pi.sv
