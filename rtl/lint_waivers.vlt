@@ -12,3 +12,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/ocn_pkg.sv" -match "*function variable*"
 
 // library outputs a unit has no use for, such as a FIFO count, are left open by name
 lint_off -rule PINCONNECTEMPTY
+
+// with VIRT_EN = 0 one function exists, and the configuration levels of the
+// other functions at the top-level ports are left unread
+lint_off -rule UNUSEDSIGNAL -file "*/ocn_top.sv" -match "*'i_msix_en'*"
+lint_off -rule UNUSEDSIGNAL -file "*/ocn_top.sv" -match "*'i_func_mask'*"

@@ -7,6 +7,9 @@ rtl/regs/ocn_regs_pkg.sv
 rtl/prp/ocn_prp_pkg.sv
 rtl/dma/ocn_dma_pkg.sv
 rtl/pi/ocn_pi_pkg.sv
+rtl/intr/ocn_intr_pkg.sv
+rtl/cpl/ocn_cpl_pkg.sv
+rtl/sgl/ocn_sgl_pkg.sv
 rtl/lib/ocn_ram_1r1w.sv
 rtl/lib/ocn_ram_1rw.sv
 rtl/lib/ocn_fifo.sv
@@ -46,6 +49,10 @@ rtl/rst_err/ocn_rst_err.sv
 rtl/prp/ocn_prp_walk.sv
 rtl/prp/ocn_prp_gen.sv
 rtl/prp/ocn_prp.sv
+rtl/sgl/ocn_sgl_walk.sv
+rtl/sgl/ocn_sgl_fill.sv
+rtl/sgl/ocn_sgl_emit.sv
+rtl/sgl/ocn_sgl.sv
 rtl/dma/ocn_dma_sched.sv
 rtl/dma/ocn_dma_front.sv
 rtl/dma/ocn_dma_pack.sv
@@ -58,3 +65,11 @@ rtl/dma/ocn_dma.sv
 rtl/pi/ocn_pi_crc.sv
 rtl/pi/ocn_pi_pack.sv
 rtl/pi/ocn_pi.sv
+rtl/fw_if/ocn_fw_if.sv
+rtl/be_if/ocn_be_if.sv
+rtl/intr/ocn_intr_send.sv
+rtl/intr/ocn_intr.sv
+rtl/cpl/ocn_cpl_out.sv
+rtl/cpl/ocn_cpl_walk.sv
+rtl/cpl/ocn_cpl.sv
+rtl/top/ocn_top.sv

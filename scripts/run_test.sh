@@ -7,10 +7,12 @@ build=$(realpath -m "${BUILD:-build}")/test
 seed=${SEED:-1}
 flags=(--binary --assert --timing -Wall -Wno-fatal --x-assign unique --x-initial unique
   --build-jobs 1 rtl/lint_waivers.vlt -f rtl/ocn.f)
+# the top-level testbench is one large build, so it takes every core
+top_jobs=${JOBS:-$(nproc)}
 
 if [ "$1" = --build-top ]; then
   mkdir -p "$build/top"
-  verilator "${flags[@]}" -f dv/tb/tb.f --top-module "${TOP_TB:-tb_ocn}" \
+  verilator "${flags[@]}" --build-jobs "$top_jobs" -f dv/tb/tb.f --top-module "${TOP_TB:-tb_ocn}" \
     -Mdir "$build/top/obj" -o tb >"$build/top/build.log" 2>&1
   exit
 fi

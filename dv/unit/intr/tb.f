@@ -1,0 +1,8 @@
+rtl/pkg/ocn_pkg.sv
+rtl/lib/ocn_ram_1r1w.sv
+rtl/lib/ocn_fifo.sv
+rtl/lib/ocn_skid.sv
+rtl/intr/ocn_intr_pkg.sv
+rtl/intr/ocn_intr_send.sv
+rtl/intr/ocn_intr.sv
+dv/unit/intr/tb_intr.sv

@@ -1,0 +1,782 @@
+module ocn_intr
+  import ocn_pkg::*;
+  import ocn_intr_pkg::*;
+#(
+    parameter int FUNCS = NUM_FUNC
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // posted CQEs
+    input  logic      i_intr_evt_valid,
+    output logic      o_intr_evt_ready,
+    input  intr_evt_t i_intr_evt,
+
+    // msix table and pba accesses
+    input  logic                       i_msix_acc_valid,
+    output logic                       o_msix_acc_ready,
+    input  msix_acc_t                  i_msix_acc,
+    output logic                       o_msix_rsp_valid,
+    output logic      [BAR_DATA_W-1:0] o_msix_rsp,
+
+    // msix writes
+    output logic      o_msix_aw_valid,
+    input  logic      i_msix_aw_ready,
+    output host_req_t o_msix_aw,
+    output logic      o_msix_w_valid,
+    input  logic      i_msix_w_ready,
+    output wr_beat_t  o_msix_w,
+    input  logic      i_msix_b_valid,
+    output logic      o_msix_b_ready,
+    input  logic      i_msix_b,
+
+    // firmware control requests
+    input  logic     i_ctl_valid,
+    output logic     o_ctl_ready,
+    // coalescing settings and the tick have no second argument
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ctl_req_t i_ctl,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic     o_ctl_rsp_valid,
+    input  logic     i_ctl_rsp_ready,
+    output ctl_rsp_t o_ctl_rsp,
+
+    // events
+    output logic o_evt_valid,
+    input  logic i_evt_ready,
+    output evt_t o_evt,
+
+    // function reset
+    input  logic          i_intr_clear_valid,
+    output logic          o_intr_clear_ready,
+    input  func_rst_req_t i_intr_clear,
+    output logic          o_intr_clear_done_valid,
+    output func_t         o_intr_clear_done,
+
+    // levels
+    input func_res_t [FUNCS-1:0] i_func_res,
+    input logic      [FUNCS-1:0] i_msix_en,
+    input logic      [FUNCS-1:0] i_func_mask
+);
+
+  localparam int FIDX_W = (FUNCS > 1) ? $clog2(FUNCS) : 1;
+  localparam int SEND_DEPTH = 4;
+  localparam int SEND_COUNT_W = $clog2(SEND_DEPTH + 1);
+
+  function automatic logic op_may_send(intr_op_e kind);
+    return kind == IOP_CQE || kind == IOP_SWEEP || kind == IOP_TABLE_WR;
+  endfunction
+
+  // intake
+  logic                           cqe_in_valid;
+  intr_evt_t                      cqe_in;
+  logic                           cqe_in_pop;
+  logic        [         VEC_W:0] cqe_local;
+  logic                           cqe_owned;
+  logic                           cqe_valid;
+  intr_evt_t                      cqe;
+  logic                           acc_valid;
+  msix_acc_t                      acc;
+  logic                           acc_pop;
+  logic                           acc_keep;
+  vec_t                           acc_vbase;
+  logic        [         VEC_W:0] acc_vcount;
+  logic        [             9:0] acc_entry;
+  logic        [             3:0] acc_word;
+  logic        [       VEC_W+1:0] acc_left;
+  logic                           bar_valid_r;
+  intr_op_t                       bar_op_r;
+  intr_op_t                       bar_next;
+
+  // clear walk
+  logic                           clear_busy_r;
+  logic                           clear_start_r;
+  func_t                          clear_func_r;
+  logic                           clear_flr_r;
+  logic        [         VEC_W:0] clear_next_r;
+  logic        [         VEC_W:0] clear_end_r;
+  logic                           clear_valid;
+  intr_op_t                       clear_op;
+
+  // issue
+  logic                           room;
+  logic                           sweep_starved_r;
+  vec_t                           sweep_vector_r;
+  logic                           pick_sweep;
+  logic                           pick_bar;
+  logic                           pick_clear;
+  logic                           pick_cqe;
+  logic                           issue;
+  intr_op_t                       issue_op;
+  intr_op_t                       sweep_op;
+  intr_op_t                       cqe_op;
+
+  // stage 1: state and flags
+  logic                           s1_valid_r;
+  intr_op_t                       s1_r;
+  coal_state_t                    state_ram;
+  coal_cfg_t                      cfg_ram;
+  coal_state_t                    state;
+  logic                           state_ok;
+  coal_cfg_t                      cfg;
+  logic                           last_wr_valid_r;
+  vec_t                           last_wr_vector_r;
+  coal_state_t                    last_wr_state_r;
+  logic                           state_wr;
+  coal_state_t                    state_next;
+  logic        [             8:0] count_next;
+  tick_t                          elapsed;
+  func_t                          s1_func;
+  logic        [      FIDX_W-1:0] s1_fidx;
+  logic                           s1_entry_mask;
+  logic                           s1_masked;
+  logic                           s1_fire;
+  logic                           s1_pending;
+  logic                           s1_send;
+  logic                           table_wr_lo;
+  logic                           table_wr_hi;
+  logic                           table_wr_data;
+  logic                           table_wr_mask;
+  logic                           table_first;
+  logic        [            63:0] pba_low;
+  logic        [            63:0] pba_high;
+  logic        [     NUM_VEC-1:0] mask_r;
+  logic        [     NUM_VEC-1:0] pba_r;
+  logic        [     NUM_VEC-1:0] written_r;
+  logic        [     NUM_VEC-1:0] cfg_set_r;
+  logic        [     NUM_VEC-1:0] state_ok_r;
+
+  // stage 2: table data, writes and read answers
+  logic                           s2_valid_r;
+  intr_late_t                     s2_r;
+  logic                           s2_send_r;
+  logic                           s2_written_r;
+  logic                           s2_mask_r;
+  logic        [           127:0] s2_pba_r;
+  logic                           s2_data_wr_r;
+  logic        [            31:0] s2_data_r;
+  logic        [            29:0] addr_low;
+  logic        [            31:0] addr_high;
+  logic        [            31:0] msg_data;
+  logic        [            63:0] pba_word;
+  logic        [            63:0] pba_keep;
+  msix_msg_t                      send_msg;
+  logic        [SEND_COUNT_W-1:0] send_count;
+  logic                           rsp_valid_r;
+  logic        [            63:0] rsp_r;
+  logic                           clear_done_r;
+  func_t                          clear_done_func_r;
+
+  // coalescing tick
+  logic        [            31:0] tick_cycles_m1_r;
+  logic        [            31:0] tick_left_r;
+  tick_t                          tick_now_r;
+
+  // control requests
+  logic                           ctl_busy_r;
+  logic                           ctl_step_r;
+  ctl_op_e                        ctl_op_r;
+  func_t                          ctl_func_r;
+  logic        [            15:0] ctl_index_r;
+  logic        [            31:0] ctl_arg_r;
+  vec_t                           ctl_vbase;
+  logic        [         VEC_W:0] ctl_vcount;
+  vec_t                           ctl_vector;
+  logic                           ctl_vec_ok;
+  logic                           ctl_tick_ok;
+  logic                           ctl_rsp_valid_r;
+  ctl_rsp_t                       ctl_rsp_r;
+  logic                           cfg_wr;
+  logic                           tick_load;
+
+  // cqe events
+  ocn_skid #(
+      .WIDTH($bits(intr_evt_t))
+  ) u_cqe_in (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_in_valid (i_intr_evt_valid),
+      .o_in_ready (o_intr_evt_ready),
+      .i_in_data  (i_intr_evt),
+      .o_out_valid(cqe_in_valid),
+      .i_out_ready(cqe_in_pop),
+      .o_out_data (cqe_in)
+  );
+
+  // The admin CQ of a function without vectors still reports its CQEs, and
+  // they are dropped here.
+  assign cqe_local  = {1'b0, cqe_in.vector - i_func_res[FIDX_W'(cqe_in.func)].vbase};
+  assign cqe_owned  = cqe_local < i_func_res[FIDX_W'(cqe_in.func)].vcount;
+  assign cqe_in_pop = cqe_in_valid && (!cqe_valid || pick_cqe);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cqe_valid <= 1'b0;
+    end else if (cqe_in_pop) begin
+      cqe_valid <= cqe_owned;
+    end else if (pick_cqe) begin
+      cqe_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cqe_in_pop) begin
+      cqe <= cqe_in;
+    end
+  end
+
+  // bar accesses: local to global vector
+  ocn_skid #(
+      .WIDTH($bits(msix_acc_t))
+  ) u_acc_in (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_in_valid (i_msix_acc_valid),
+      .o_in_ready (o_msix_acc_ready),
+      .i_in_data  (i_msix_acc),
+      .o_out_valid(acc_valid),
+      .i_out_ready(acc_pop),
+      .o_out_data (acc)
+  );
+
+  assign acc_vbase  = i_func_res[FIDX_W'(acc.func)].vbase;
+  assign acc_vcount = i_func_res[FIDX_W'(acc.func)].vcount;
+  assign acc_entry  = acc.offset[13:4];
+  assign acc_word   = acc.offset[6:3];
+  assign acc_left   = {1'b0, acc_vcount} - {2'b00, acc_word, 6'd0};
+
+  always_comb begin
+    bar_next = '0;
+    bar_next.func = acc.func;
+    bar_next.half = acc.offset[3];
+    bar_next.wdata = acc.wdata;
+    bar_next.wstrb = acc.wstrb;
+    if (acc.region_pba) begin
+      bar_next.kind = IOP_PBA_RD;
+      bar_next.vector = acc_vbase + {acc_word, 6'd0};
+      bar_next.in_range = acc.offset[14:7] == '0 && !acc_left[VEC_W+1] && acc_left != '0;
+      bar_next.pba_bits = (acc_left >= (VEC_W + 2)'(64)) ? 7'd64 : 7'(acc_left);
+    end else begin
+      bar_next.kind = acc.write ? IOP_TABLE_WR : IOP_TABLE_RD;
+      bar_next.vector = acc_vbase + acc_entry;
+      bar_next.in_range = {1'b0, acc_entry} < acc_vcount && acc.offset[14] == 1'b0;
+    end
+  end
+
+  // writes outside the function's vectors, and to the PBA, are dropped here
+  assign acc_pop  = acc_valid && (!bar_valid_r || pick_bar);
+  assign acc_keep = !acc.write || (!acc.region_pba && bar_next.in_range);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bar_valid_r <= 1'b0;
+    end else if (acc_pop) begin
+      bar_valid_r <= acc_keep;
+    end else if (pick_bar) begin
+      bar_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (acc_pop) begin
+      bar_op_r <= bar_next;
+    end
+  end
+
+  // clear walk over the function's vectors
+  assign o_intr_clear_ready = i_rst_n && !clear_busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_busy_r  <= 1'b0;
+      clear_start_r <= 1'b0;
+    end else begin
+      clear_start_r <= i_intr_clear_valid && o_intr_clear_ready;
+      if (i_intr_clear_valid && o_intr_clear_ready) begin
+        clear_busy_r <= 1'b1;
+      end else if (pick_clear && clear_op.last) begin
+        clear_busy_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_intr_clear_valid && o_intr_clear_ready) begin
+      clear_func_r <= i_intr_clear.func;
+      clear_flr_r  <= i_intr_clear.flr;
+    end
+    if (clear_start_r) begin
+      clear_next_r <= {1'b0, i_func_res[FIDX_W'(clear_func_r)].vbase};
+      clear_end_r <= {1'b0, i_func_res[FIDX_W'(clear_func_r)].vbase} +
+          i_func_res[FIDX_W'(clear_func_r)].vcount;
+    end else if (pick_clear) begin
+      clear_next_r <= clear_next_r + 1'b1;
+    end
+  end
+
+  // a function without vectors still passes one empty operation for its done
+  assign clear_valid = clear_busy_r && !clear_start_r;
+
+  always_comb begin
+    clear_op = '0;
+    clear_op.kind = IOP_CLEAR;
+    clear_op.vector = vec_t'(clear_next_r);
+    clear_op.func = clear_func_r;
+    clear_op.flr = clear_flr_r;
+    clear_op.in_range = clear_next_r != clear_end_r;
+    clear_op.last = clear_next_r + 1'b1 >= clear_end_r;
+  end
+
+  // issue: the sweep gets every other slot at least
+  assign room = 32'(send_count) + 32'(s1_valid_r && op_may_send(
+      s1_r.kind
+  )) + 32'(s2_valid_r && op_may_send(
+      s2_r.kind
+  )) < SEND_DEPTH;
+
+  always_comb begin
+    pick_sweep = 1'b0;
+    pick_bar   = 1'b0;
+    pick_clear = 1'b0;
+    pick_cqe   = 1'b0;
+    if (sweep_starved_r && room) begin
+      pick_sweep = 1'b1;
+    end else if (bar_valid_r && (room || !op_may_send(bar_op_r.kind))) begin
+      pick_bar = 1'b1;
+    end else if (clear_valid) begin
+      pick_clear = 1'b1;
+    end else if (cqe_valid && room) begin
+      pick_cqe = 1'b1;
+    end else if (room) begin
+      pick_sweep = 1'b1;
+    end
+  end
+
+  assign issue = pick_sweep || pick_bar || pick_clear || pick_cqe;
+
+  always_comb begin
+    sweep_op = '0;
+    sweep_op.kind = IOP_SWEEP;
+    sweep_op.vector = sweep_vector_r;
+    cqe_op = '0;
+    cqe_op.kind = IOP_CQE;
+    cqe_op.vector = cqe.vector;
+    cqe_op.func = cqe.func;
+    cqe_op.admin = cqe.admin;
+    issue_op = sweep_op;
+    if (pick_bar) begin
+      issue_op = bar_op_r;
+    end else if (pick_clear) begin
+      issue_op = clear_op;
+    end else if (pick_cqe) begin
+      issue_op = cqe_op;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_starved_r <= 1'b0;
+      sweep_vector_r  <= '0;
+    end else begin
+      sweep_starved_r <= !pick_sweep;
+      if (pick_sweep) begin
+        sweep_vector_r <= sweep_vector_r + 1'b1;
+      end
+    end
+  end
+
+  // coalescing state and settings
+  ocn_ram_1r1w #(
+      .WIDTH($bits(coal_state_t)),
+      .DEPTH(NUM_VEC)
+  ) u_state (
+      .i_clk    (i_clk),
+      .i_wr_en  (state_wr),
+      .i_wr_addr(s1_r.vector),
+      .i_wr_data(state_next),
+      .i_rd_en  (issue),
+      .i_rd_addr(issue_op.vector),
+      .o_rd_data(state_ram)
+  );
+
+  ocn_ram_1r1w #(
+      .WIDTH($bits(coal_cfg_t)),
+      .DEPTH(NUM_VEC)
+  ) u_cfg (
+      .i_clk    (i_clk),
+      .i_wr_en  (cfg_wr),
+      .i_wr_addr(ctl_vector),
+      .i_wr_data(ctl_arg_r[16:0]),
+      .i_rd_en  (issue),
+      .i_rd_addr(issue_op.vector),
+      .o_rd_data(cfg_ram)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      s1_r <= issue_op;
+    end
+  end
+
+  // stage 1: the RAM misses only the write of the cycle before
+  always_comb begin
+    state = state_ram;
+    state_ok = state_ok_r[s1_r.vector];
+    if (last_wr_valid_r && last_wr_vector_r == s1_r.vector) begin
+      state = last_wr_state_r;
+      state_ok = 1'b1;
+    end
+    cfg = cfg_set_r[s1_r.vector] ? cfg_ram : COAL_CFG_DEFAULT;
+  end
+
+  assign count_next = 9'(state_ok ? state.count : 8'd0) + 9'd1;
+  assign elapsed = tick_now_r - state.stamp;
+  assign s1_func = (s1_r.kind == IOP_SWEEP) ? state.func : s1_r.func;
+  assign s1_fidx = FIDX_W'(s1_func);
+  assign s1_entry_mask = table_wr_mask ? s1_r.wdata[32] : mask_r[s1_r.vector];
+  assign s1_masked = s1_entry_mask || i_func_mask[s1_fidx] || !i_msix_en[s1_fidx];
+
+  always_comb begin
+    state_wr = 1'b0;
+    state_next = '0;
+    state_next.func = s1_func;
+    s1_fire = 1'b0;
+    s1_pending = 1'b0;
+    if (s1_valid_r) begin
+      unique case (s1_r.kind)
+        IOP_CQE: begin
+          state_wr = 1'b1;
+          s1_fire = s1_r.admin || cfg.coal_off || cfg.agg_time == '0 ||
+              count_next > {1'b0, cfg.agg_thr};
+          if (!s1_fire) begin
+            state_next.count  = count_next[7:0];
+            state_next.active = 1'b1;
+            state_next.stamp  = (state_ok && state.active) ? state.stamp : tick_now_r;
+          end
+        end
+        IOP_SWEEP: begin
+          s1_fire = state_ok && state.active &&
+              (cfg.coal_off || cfg.agg_time == '0 || elapsed >= tick_t'(cfg.agg_time));
+          state_wr = s1_fire;
+          s1_pending = state_ok && pba_r[s1_r.vector];
+        end
+        IOP_CLEAR: begin
+          state_wr = s1_r.in_range;
+        end
+        IOP_TABLE_WR: begin
+          s1_pending = pba_r[s1_r.vector] && table_wr_mask;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // a pending bit goes out with the next write of its vector
+  assign s1_send = (s1_fire || s1_pending) && !s1_masked;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_wr_valid_r <= 1'b0;
+    end else begin
+      last_wr_valid_r <= state_wr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    last_wr_vector_r <= s1_r.vector;
+    last_wr_state_r  <= state_next;
+  end
+
+  // per-vector flags
+  assign table_wr_lo   = s1_valid_r && s1_r.kind == IOP_TABLE_WR && !s1_r.half && s1_r.wstrb[0];
+  assign table_wr_hi   = s1_valid_r && s1_r.kind == IOP_TABLE_WR && !s1_r.half && s1_r.wstrb[4];
+  assign table_wr_data = s1_valid_r && s1_r.kind == IOP_TABLE_WR && s1_r.half && s1_r.wstrb[0];
+  assign table_wr_mask = s1_valid_r && s1_r.kind == IOP_TABLE_WR && s1_r.half && s1_r.wstrb[4];
+  assign table_first   = s1_valid_r && s1_r.kind == IOP_TABLE_WR && !written_r[s1_r.vector];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mask_r     <= '1;
+      pba_r      <= '0;
+      written_r  <= '0;
+      cfg_set_r  <= '0;
+      state_ok_r <= '0;
+    end else begin
+      if (state_wr) begin
+        state_ok_r[s1_r.vector] <= 1'b1;
+      end
+      if (s1_valid_r && s1_r.kind == IOP_TABLE_WR) begin
+        written_r[s1_r.vector] <= 1'b1;
+      end
+      if (table_wr_mask) begin
+        mask_r[s1_r.vector] <= s1_r.wdata[32];
+      end
+      if (s1_fire && s1_masked) begin
+        pba_r[s1_r.vector] <= 1'b1;
+      end else if (s1_send) begin
+        pba_r[s1_r.vector] <= 1'b0;
+      end
+      if (s1_valid_r && s1_r.kind == IOP_CLEAR && s1_r.in_range && s1_r.flr) begin
+        mask_r[s1_r.vector] <= 1'b1;
+        pba_r[s1_r.vector]  <= 1'b0;
+      end
+      if (cfg_wr) begin
+        cfg_set_r[ctl_vector] <= 1'b1;
+      end
+    end
+  end
+
+  // msix table, one RAM per dword. The first write to an entry clears the
+  // other dwords, which read zero until written.
+  ocn_ram_1r1w #(
+      .WIDTH(30),
+      .DEPTH(NUM_VEC)
+  ) u_addr_low (
+      .i_clk    (i_clk),
+      .i_wr_en  (table_wr_lo || table_first),
+      .i_wr_addr(s1_r.vector),
+      .i_wr_data(table_wr_lo ? s1_r.wdata[31:2] : '0),
+      .i_rd_en  (s1_valid_r),
+      .i_rd_addr(s1_r.vector),
+      .o_rd_data(addr_low)
+  );
+
+  ocn_ram_1r1w #(
+      .WIDTH(32),
+      .DEPTH(NUM_VEC)
+  ) u_addr_high (
+      .i_clk    (i_clk),
+      .i_wr_en  (table_wr_hi || table_first),
+      .i_wr_addr(s1_r.vector),
+      .i_wr_data(table_wr_hi ? s1_r.wdata[63:32] : '0),
+      .i_rd_en  (s1_valid_r),
+      .i_rd_addr(s1_r.vector),
+      .o_rd_data(addr_high)
+  );
+
+  ocn_ram_1r1w #(
+      .WIDTH(32),
+      .DEPTH(NUM_VEC)
+  ) u_data (
+      .i_clk    (i_clk),
+      .i_wr_en  (table_wr_data || table_first),
+      .i_wr_addr(s1_r.vector),
+      .i_wr_data(table_wr_data ? s1_r.wdata[31:0] : '0),
+      .i_rd_en  (s1_valid_r),
+      .i_rd_addr(s1_r.vector),
+      .o_rd_data(msg_data)
+  );
+
+  // pba words around the function's first vector of the read
+  assign pba_low  = pba_r[s1_r.vector[9:6]*64+:64];
+  assign pba_high = pba_r[(4'(s1_r.vector[9:6]+1'b1))*64+:64];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+      s2_send_r  <= 1'b0;
+    end else begin
+      s2_valid_r <= s1_valid_r;
+      s2_send_r  <= s1_valid_r && s1_send;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_valid_r) begin
+      s2_r.kind <= s1_r.kind;
+      s2_r.vector <= s1_r.vector;
+      s2_r.func <= s1_func;
+      s2_r.last <= s1_r.last;
+      s2_r.in_range <= s1_r.in_range;
+      s2_r.half <= s1_r.half;
+      s2_r.pba_bits <= s1_r.pba_bits;
+      s2_written_r <= written_r[s1_r.vector];
+      s2_mask_r <= mask_r[s1_r.vector];
+      s2_pba_r <= {pba_high, pba_low};
+      s2_data_wr_r <= table_wr_data;
+      s2_data_r <= s1_r.wdata[31:0];
+    end
+  end
+
+  // stage 2: send and answer
+  assign send_msg.addr = {addr_high, addr_low, 2'b00};
+  // an unmask that writes the data in the same access sends the new data
+  assign send_msg.data = s2_data_wr_r ? s2_data_r : msg_data;
+  assign send_msg.func = s2_r.func;
+  assign send_msg.local_vector = s2_r.vector - i_func_res[FIDX_W'(s2_r.func)].vbase;
+
+  ocn_intr_send #(
+      .DEPTH(SEND_DEPTH)
+  ) u_send (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_msg_valid    (s2_send_r),
+      .i_msg          (send_msg),
+      .o_count        (send_count),
+      .o_msix_aw_valid(o_msix_aw_valid),
+      .i_msix_aw_ready(i_msix_aw_ready),
+      .o_msix_aw      (o_msix_aw),
+      .o_msix_w_valid (o_msix_w_valid),
+      .i_msix_w_ready (i_msix_w_ready),
+      .o_msix_w       (o_msix_w),
+      .i_msix_b_valid (i_msix_b_valid),
+      .o_msix_b_ready (o_msix_b_ready),
+      .i_msix_b       (i_msix_b),
+      .o_evt_valid    (o_evt_valid),
+      .i_evt_ready    (i_evt_ready),
+      .o_evt          (o_evt)
+  );
+
+  assign pba_word = 64'(s2_pba_r >> s2_r.vector[5:0]);
+  assign pba_keep = (s2_r.pba_bits[6]) ? '1 : ((64'd1 << s2_r.pba_bits[5:0]) - 64'd1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_valid_r <= 1'b0;
+    end else begin
+      rsp_valid_r <= s2_valid_r && (s2_r.kind == IOP_TABLE_RD || s2_r.kind == IOP_PBA_RD);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s2_valid_r) begin
+      if (!s2_r.in_range) begin
+        rsp_r <= '0;
+      end else if (s2_r.kind == IOP_PBA_RD) begin
+        rsp_r <= pba_word & pba_keep;
+      end else if (s2_r.half) begin
+        rsp_r <= {31'd0, s2_mask_r, s2_written_r ? msg_data : 32'd0};
+      end else begin
+        rsp_r <= s2_written_r ? {addr_high, addr_low, 2'b00} : 64'd0;
+      end
+    end
+  end
+
+  assign o_msix_rsp_valid = rsp_valid_r;
+  assign o_msix_rsp = rsp_r;
+
+  // the clear is done once its last vector is written
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_done_r <= 1'b0;
+    end else begin
+      clear_done_r <= s2_valid_r && s2_r.kind == IOP_CLEAR && s2_r.last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    clear_done_func_r <= s2_r.func;
+  end
+
+  assign o_intr_clear_done_valid = clear_done_r;
+  assign o_intr_clear_done = clear_done_func_r;
+
+  // coalescing tick
+  // a new tick length starts a fresh tick at once
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tick_left_r <= 32'(DEF_TICK_CYCLES - 1);
+      tick_now_r  <= '0;
+    end else if (tick_load) begin
+      tick_left_r <= ctl_arg_r - 1'b1;
+    end else if (tick_left_r == '0) begin
+      tick_left_r <= tick_cycles_m1_r;
+      tick_now_r  <= tick_now_r + 1'b1;
+    end else begin
+      tick_left_r <= tick_left_r - 1'b1;
+    end
+  end
+
+  // control requests: coalescing settings and the tick
+  assign o_ctl_ready = i_rst_n && !ctl_busy_r;
+  assign ctl_vbase = i_func_res[FIDX_W'(ctl_func_r)].vbase;
+  assign ctl_vcount = i_func_res[FIDX_W'(ctl_func_r)].vcount;
+  assign ctl_vector = ctl_vbase + ctl_index_r[VEC_W-1:0];
+  assign ctl_vec_ok = 32'(ctl_func_r) < FUNCS && ctl_index_r < 16'(ctl_vcount);
+  assign ctl_tick_ok = ctl_arg_r != '0;
+  assign tick_load = ctl_step_r && ctl_op_r == CTL_TICK && ctl_tick_ok;
+  assign cfg_wr = ctl_step_r && ctl_op_r == CTL_VEC_COAL && ctl_vec_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctl_busy_r <= 1'b0;
+      ctl_step_r <= 1'b0;
+      ctl_rsp_valid_r <= 1'b0;
+      tick_cycles_m1_r <= 32'(DEF_TICK_CYCLES - 1);
+    end else begin
+      ctl_step_r <= i_ctl_valid && o_ctl_ready;
+      if (i_ctl_valid && o_ctl_ready) begin
+        ctl_busy_r <= 1'b1;
+      end else if (ctl_rsp_valid_r && i_ctl_rsp_ready) begin
+        ctl_busy_r <= 1'b0;
+      end
+      if (ctl_step_r) begin
+        ctl_rsp_valid_r <= 1'b1;
+      end else if (i_ctl_rsp_ready) begin
+        ctl_rsp_valid_r <= 1'b0;
+      end
+      if (tick_load) begin
+        tick_cycles_m1_r <= ctl_arg_r - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_ctl_valid && o_ctl_ready) begin
+      ctl_op_r    <= i_ctl.op;
+      ctl_func_r  <= i_ctl.func;
+      ctl_index_r <= i_ctl.index;
+      ctl_arg_r   <= i_ctl.arg0[31:0];
+    end
+    if (ctl_step_r) begin
+      ctl_rsp_r.op <= ctl_op_r;
+      ctl_rsp_r.func <= ctl_func_r;
+      ctl_rsp_r.index <= ctl_index_r;
+      ctl_rsp_r.data <= '0;
+      if (ctl_op_r == CTL_VEC_COAL) begin
+        ctl_rsp_r.rc <= ctl_vec_ok ? CR_OK : CR_INVALID;
+      end else if (ctl_op_r == CTL_TICK) begin
+        ctl_rsp_r.rc <= ctl_tick_ok ? CR_OK : CR_INVALID;
+      end else begin
+        ctl_rsp_r.rc <= CR_INVALID;
+      end
+    end
+  end
+
+  assign o_ctl_rsp_valid = ctl_rsp_valid_r;
+  assign o_ctl_rsp = ctl_rsp_r;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ctl_rsp_valid && !i_ctl_rsp_ready |=> o_ctl_rsp_valid && $stable(
+      o_ctl_rsp
+  ))
+  else $error("ocn_intr: control response changed while stalled");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_send_r |-> 32'(send_count) < SEND_DEPTH)
+  else $error("ocn_intr: write queue overflow");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {pick_sweep, pick_bar, pick_clear, pick_cqe}
+  ))
+  else $error("ocn_intr: two operations issued in one slot");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_starved_r && room |-> pick_sweep)
+  else $error("ocn_intr: sweep passed over twice");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_send |-> !s1_masked)
+  else $error("ocn_intr: write sent for a masked vector");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_valid_r && s1_r.kind == IOP_CQE |-> 32'(s1_r.func) < FUNCS)
+  else $error("ocn_intr: CQE event for an unknown function");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_intr_clear_valid && o_intr_clear_ready |-> 32'(i_intr_clear.func) < FUNCS)
+  else $error("ocn_intr: clear for an unknown function");
+`endif
+
+endmodule

@@ -1,0 +1,69 @@
+package ocn_intr_pkg;
+
+  import ocn_pkg::*;
+
+  // coalescing timer stamps count ticks and wrap
+  localparam int TICK_W = 12;
+  typedef logic [TICK_W-1:0] tick_t;
+
+  typedef enum logic [2:0] {
+    IOP_CQE = 3'd0,
+    IOP_SWEEP = 3'd1,
+    IOP_CLEAR = 3'd2,
+    IOP_TABLE_RD = 3'd3,
+    IOP_TABLE_WR = 3'd4,
+    IOP_PBA_RD = 3'd5
+  } intr_op_e;
+
+  // CTL_VEC_COAL settings of one vector
+  typedef struct packed {
+    logic       coal_off;
+    logic [7:0] agg_time;
+    logic [7:0] agg_thr;
+  } coal_cfg_t;
+
+  localparam coal_cfg_t COAL_CFG_DEFAULT = '{coal_off: 1'b0, agg_time: 8'd0, agg_thr: 8'd0};
+
+  // The function is kept with the count, so the sweep knows which masks apply.
+  typedef struct packed {
+    func_t      func;
+    logic [7:0] count;
+    tick_t      stamp;
+    logic       active;
+  } coal_state_t;
+
+  // one operation of the vector pipeline
+  typedef struct packed {
+    intr_op_e    kind;
+    vec_t        vector;
+    func_t       func;
+    logic        admin;
+    logic        flr;
+    logic        last;
+    logic        in_range;
+    logic        half;
+    logic [63:0] wdata;
+    logic [7:0]  wstrb;
+    logic [6:0]  pba_bits;
+  } intr_op_t;
+
+  // what stage 2 keeps of an operation
+  typedef struct packed {
+    intr_op_e   kind;
+    vec_t       vector;
+    func_t      func;
+    logic       last;
+    logic       in_range;
+    logic       half;
+    logic [6:0] pba_bits;
+  } intr_late_t;
+
+  // one MSI-X write
+  typedef struct packed {
+    haddr_t      addr;
+    logic [31:0] data;
+    func_t       func;
+    vec_t        local_vector;
+  } msix_msg_t;
+
+endpackage
