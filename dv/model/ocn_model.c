@@ -1,0 +1,2323 @@
+#include "ocn_model.h"
+
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+enum { NF = 64, NIOQ = 1024, NQ = 1088, NV = 1024, NNS = 256, NTAG = 4096 };
+
+#define MDTS_BYTES (2u * 1024u * 1024u)
+#define CAP_VALUE 0x0040002014030FFFull
+#define VS_VALUE 0x00010400u
+#define CC_MASK 0x00FFFFF1u
+#define CC_EN 0x1u
+#define CC_SHN 0xC000u
+
+/* status codes */
+enum {
+  SC_INVALID_FIELD = 0x02,
+  SC_DATA_XFER = 0x04,
+  SC_INTERNAL = 0x06,
+  SC_ABORT_REQ = 0x07,
+  SC_ABORT_SQDEL = 0x08,
+  SC_INVALID_NS = 0x0B,
+  SC_PRP_OFFSET = 0x13,
+  SC_LBA_RANGE = 0x80
+};
+
+enum { XDIR_NONE = 0, XDIR_H2B = 1, XDIR_B2H = 2, XDIR_REQ = 3 };
+enum { DIR_H2B = 0, DIR_B2H = 1 };
+enum { XD_OK = 0, XD_ERROR = 1, XD_REJECT = 2, XD_ABORT = 3 };
+enum { CR_OK = 0, CR_INVALID = 1, CR_BUSY = 2, CR_ABORTED = 3, CR_NOT_FOUND = 4 };
+
+enum {
+  EVT_SQ_DB = 0,
+  EVT_CQ_DB = 1,
+  EVT_CC_CHANGE = 2,
+  EVT_STRAY = 3,
+  EVT_MSIX_ERR = 4,
+  EVT_FATAL = 5,
+  EVT_RESET_DONE = 6
+};
+
+enum {
+  OP_SQ_CREATE = 0,
+  OP_CQ_CREATE,
+  OP_SQ_DELETE,
+  OP_CQ_DELETE,
+  OP_FUNC_RES,
+  OP_TAG_PART,
+  OP_FETCH_WEIGHT,
+  OP_DMA_WEIGHT,
+  OP_ARB,
+  OP_FETCH_LIMIT,
+  OP_NS_FORMAT,
+  OP_NS_ATTACH,
+  OP_OPCODE_ATTR,
+  OP_VEC_COAL,
+  OP_ABORT,
+  OP_FLR,
+  OP_SHN_STATUS,
+  OP_EVT_REARM,
+  OP_HOST_LIMITS,
+  OP_TICK,
+  OP_ADMIN_CREATE
+};
+
+/* event arming */
+enum { ARM_ON = 0, ARM_OFF, ARM_REARMING, ARM_UNKNOWN };
+
+static unsigned mk_status(unsigned sct, unsigned sc) { return (sc || sct ? 0x4000u : 0u) | (sct << 8) | sc; }
+
+/* errors */
+
+#define MAX_ERRORS 32
+static char error_text[MAX_ERRORS][400];
+static int error_count;
+static int verbose;
+
+static void fail(long long cycle, const char *fmt, ...) {
+  va_list args;
+  if (error_count < MAX_ERRORS) {
+    int n = snprintf(error_text[error_count], sizeof error_text[0], "cycle %lld: ", cycle);
+    va_start(args, fmt);
+    vsnprintf(error_text[error_count] + n, sizeof error_text[0] - (size_t)n, fmt, args);
+    va_end(args);
+    if (verbose) printf("model error: %s\n", error_text[error_count]);
+  }
+  error_count++;
+}
+
+static void note(long long cycle, const char *fmt, ...) {
+  va_list args;
+  if (!verbose) return;
+  printf("model %lld: ", cycle);
+  va_start(args, fmt);
+  vprintf(fmt, args);
+  va_end(args);
+  printf("\n");
+}
+
+void ocn_model_set_verbose(int level) { verbose = level; }
+int ocn_model_error_count(void) { return error_count; }
+const char *ocn_model_error(int index) {
+  if (index < 0 || index >= error_count || index >= MAX_ERRORS) return "";
+  return error_text[index];
+}
+void ocn_model_fail(const char *message) { fail(-1, "%s", message); }
+void ocn_model_clear_errors(void) { error_count = 0; }
+
+/* bit fields of packed messages */
+
+static uint64_t bits(const uint32_t *w, int lo, int width) {
+  uint64_t v = 0;
+  int i;
+  for (i = 0; i < width; i++) {
+    int b = lo + i;
+    if ((w[b >> 5] >> (b & 31)) & 1u) v |= 1ull << i;
+  }
+  return v;
+}
+
+static void sqe_bytes(const uint32_t *w, uint8_t *sqe) {
+  int k;
+  for (k = 0; k < 64; k++) sqe[k] = (uint8_t)(w[k >> 2] >> ((k & 3) * 8));
+}
+
+static uint32_t le32(const uint8_t *p) {
+  return (uint32_t)p[0] | ((uint32_t)p[1] << 8) | ((uint32_t)p[2] << 16) | ((uint32_t)p[3] << 24);
+}
+
+static uint64_t le64(const uint8_t *p) { return (uint64_t)le32(p) | ((uint64_t)le32(p + 4) << 32); }
+
+/* sparse memory images */
+
+enum { BF_DEF = 1, BF_DUT = 2, BF_WRITTEN = 4, BF_DC = 8, BF_SEEN = 16 };
+
+#define PAGE_BITS 12
+#define PAGE_SIZE (1u << PAGE_BITS)
+#define NBUCKET 4096
+
+typedef struct page {
+  uint64_t key;
+  struct page *next;
+  uint8_t data[PAGE_SIZE];
+  uint8_t flag[PAGE_SIZE];
+  int32_t owner[PAGE_SIZE];
+} page_t;
+
+typedef struct {
+  page_t *bucket[NBUCKET];
+} image_t;
+
+static image_t host_img;
+static image_t buf_img;
+
+static page_t *img_page(image_t *img, uint64_t addr, int create) {
+  uint64_t key = addr >> PAGE_BITS;
+  unsigned h = (unsigned)((key * 0x9E3779B97F4A7C15ull) >> 52) & (NBUCKET - 1);
+  page_t *p;
+  for (p = img->bucket[h]; p; p = p->next)
+    if (p->key == key) return p;
+  if (!create) return NULL;
+  p = (page_t *)calloc(1, sizeof(page_t));
+  if (!p) {
+    fprintf(stderr, "model: out of memory\n");
+    exit(1);
+  }
+  p->key = key;
+  memset(p->owner, 0xFF, sizeof p->owner);
+  p->next = img->bucket[h];
+  img->bucket[h] = p;
+  return p;
+}
+
+static void img_clear(image_t *img) {
+  int h;
+  for (h = 0; h < NBUCKET; h++) {
+    page_t *p = img->bucket[h];
+    while (p) {
+      page_t *n = p->next;
+      free(p);
+      p = n;
+    }
+    img->bucket[h] = NULL;
+  }
+}
+
+static uint8_t img_get(image_t *img, uint64_t addr) {
+  page_t *p = img_page(img, addr, 0);
+  return p ? p->data[addr & (PAGE_SIZE - 1)] : 0;
+}
+
+static uint64_t img_get64(image_t *img, uint64_t addr) {
+  uint8_t b[8];
+  int i;
+  for (i = 0; i < 8; i++) b[i] = img_get(img, addr + (uint64_t)i);
+  return le64(b);
+}
+
+static void img_sw_write(image_t *img, uint64_t addr, uint8_t value) {
+  page_t *p = img_page(img, addr, 1);
+  unsigned o = (unsigned)(addr & (PAGE_SIZE - 1));
+  p->data[o] = value;
+  p->flag[o] = BF_DEF;
+  p->owner[o] = -1;
+}
+
+static void img_expect(image_t *img, uint64_t addr, uint8_t value, int owner) {
+  page_t *p = img_page(img, addr, 1);
+  unsigned o = (unsigned)(addr & (PAGE_SIZE - 1));
+  p->data[o] = value;
+  p->flag[o] = BF_DEF | BF_DUT;
+  p->owner[o] = owner;
+}
+
+static void img_dont_care(image_t *img, uint64_t addr) {
+  page_t *p = img_page(img, addr, 1);
+  unsigned o = (unsigned)(addr & (PAGE_SIZE - 1));
+  p->flag[o] = (uint8_t)((p->flag[o] & ~BF_DUT) | BF_DC);
+  p->owner[o] = -1;
+}
+
+/* injected error ranges */
+
+typedef struct {
+  uint64_t addr, length;
+  int on_read, on_write;
+} erange_t;
+
+#define MAX_ERANGE 32
+static erange_t host_err[MAX_ERANGE];
+static int host_nerr;
+static erange_t buf_err[MAX_ERANGE];
+static int buf_nerr;
+
+static int in_erange(const erange_t *r, int n, uint64_t addr, uint64_t length, int write) {
+  int i;
+  for (i = 0; i < n; i++) {
+    if (write ? !r[i].on_write : !r[i].on_read) continue;
+    if (addr < r[i].addr + r[i].length && r[i].addr < addr + length) return 1;
+  }
+  return 0;
+}
+
+/* reads of the host run in 32-byte beats, so an error range poisons every byte sharing a beat with it */
+static int host_rd_err(uint64_t addr, uint64_t length) {
+  uint64_t lo = addr & ~31ull;
+  uint64_t hi = (addr + length + 31) & ~31ull;
+  return in_erange(host_err, host_nerr, lo, hi - lo, 0);
+}
+
+/* state */
+
+typedef struct {
+  uint32_t cc, aqa;
+  uint64_t asq, acq;
+  int rdy, rdy_pending, cfs, cfs_pending, shst;
+  uint32_t enable_cc;
+  int crst, flr;
+  unsigned qbase, qcount, vbase, vcount;
+  unsigned mps;
+  int flush_adm, flush_be;
+  int msix_en, func_mask;
+  unsigned tag_reserved;
+  int evt_state[8];
+  int evt_has_kept[8];
+  uint32_t evt_kept[8];
+  int evt_seen[8];
+} fn_t;
+
+typedef struct {
+  int exists, deleting;
+  uint64_t base;
+  unsigned size;
+  int cq, func;
+  unsigned qid;
+  unsigned tail;
+  uint64_t posted, last_sqhd;
+  int disp_head, disp_tail;
+} sq_t;
+
+typedef struct {
+  int exists, admin;
+  uint64_t base;
+  unsigned size, vector;
+  int ien, func;
+  unsigned qid, tail, head;
+  int phase;
+  int first_cmd;
+  unsigned peak;
+} cq_t;
+
+typedef struct {
+  uint32_t addr_lo, addr_hi, data;
+  int mask, pending;
+  unsigned thr, time;
+  int coal_off, approx;
+  unsigned count;
+  long long *fires;
+  int nfires, capfires, sent;
+} vec_t;
+
+typedef struct {
+  int live, func, sq, cq;
+  unsigned sqid, pos, cid;
+  uint64_t upos;
+  uint8_t sqe[64];
+  int admin, psdt;
+  int hw_status;
+  int xdir, lba, pi_en;
+  unsigned nsidx;
+  uint32_t host_len;
+  int len_known, dir_fixed, dir;
+  int dispatched, tag, source;
+  int cpl;
+  uint32_t dw0, dw1;
+  unsigned status;
+  long long cpl_seq;
+  int held;
+  int xfer_err;
+  int xfer_active;
+  long long pending_b, acked, expected_bytes, last_b_cycle;
+  int cqe_seen, released;
+  int optional, alt_status, discard;
+  int next_disp, next_cq;
+  int in_disp;
+} cmd_t;
+
+typedef struct {
+  int used, source;
+  unsigned tag;
+  int codes;
+  unsigned status;
+  int status_any;
+  int cmd, dir;
+  ocn_seg_t *segs;
+  int nsegs;
+  uint32_t buf_addr, length;
+} done_t;
+
+typedef struct {
+  int used, etype, func;
+  uint32_t info;
+  int required;
+} evx_t;
+
+typedef struct {
+  int used, op, func;
+  unsigned index;
+  int rc_mask;
+  uint64_t arg0, arg1;
+} ctlx_t;
+
+enum { BK_DATA = 1, BK_CQE, BK_MSIX, BK_BAD };
+
+typedef struct {
+  int used, seq, kind, cmd, cq, gv, func;
+  long long bytes, aw_cycle;
+  uint64_t addr;
+  int nbeats;
+} burst_t;
+
+#define NBURST 4096
+
+static int cfg_sgl, cfg_pi, cfg_virt;
+static fn_t fns[NF];
+static sq_t sqs[NQ];
+static cq_t cqs[NQ];
+static vec_t vecs[NV];
+static struct {
+  int valid;
+  uint64_t nsze;
+  int blk4k, pi_type, pi_ext;
+} nss[NNS];
+static uint8_t attached[NF][NNS];
+static struct {
+  int xdir, lba, pi, bcast;
+} opattr[256];
+static int tag_cmd[NTAG];
+static long long cpl_seq_next[2];
+
+static cmd_t *cmds;
+static int ncmds, capcmds;
+static done_t *dones;
+static int ndones, capdones;
+static evx_t *evxs;
+static int nevxs, capevxs;
+static ctlx_t *ctlxs;
+static int nctlxs, capctlxs;
+static burst_t host_bursts[NBURST];
+static burst_t buf_bursts[NBURST];
+
+static void *grow(void *p, int *cap, int need, size_t size) {
+  if (need <= *cap) return p;
+  {
+    int n = *cap ? *cap * 2 : 64;
+    while (n < need) n *= 2;
+    p = realloc(p, (size_t)n * size);
+    if (!p) {
+      fprintf(stderr, "model: out of memory\n");
+      exit(1);
+    }
+    memset((char *)p + (size_t)*cap * size, 0, (size_t)(n - *cap) * size);
+    *cap = n;
+  }
+  return p;
+}
+
+/* settings at hardware reset */
+
+static void set_opattr(int op, int xdir, int lba, int pi, int bcast) {
+  opattr[op].xdir = xdir;
+  opattr[op].lba = lba;
+  opattr[op].pi = pi;
+  opattr[op].bcast = bcast;
+}
+
+static void vec_reset(vec_t *v, int keep_table) {
+  free(v->fires);
+  if (!keep_table) {
+    v->addr_lo = v->addr_hi = v->data = 0;
+    v->mask = 1;
+  }
+  v->pending = 0;
+  v->thr = v->time = 0;
+  v->coal_off = v->approx = 0;
+  v->count = 0;
+  v->fires = NULL;
+  v->nfires = v->capfires = v->sent = 0;
+}
+
+static void state_reset(void) {
+  int f, q, i;
+  memset(fns, 0, sizeof fns);
+  for (f = 0; f < NF; f++) {
+    fns[f].msix_en = 0;
+    fns[f].func_mask = 0;
+    for (i = 0; i < 8; i++) fns[f].evt_state[i] = ARM_ON;
+  }
+  fns[0].qcount = 1024;
+  fns[0].vcount = 1024;
+  memset(sqs, 0, sizeof sqs);
+  memset(cqs, 0, sizeof cqs);
+  for (q = 0; q < NQ; q++) {
+    sqs[q].disp_head = sqs[q].disp_tail = -1;
+    cqs[q].first_cmd = -1;
+  }
+  for (i = 0; i < NV; i++) vec_reset(&vecs[i], 0);
+  memset(nss, 0, sizeof nss);
+  memset(attached, 0, sizeof attached);
+  for (i = 0; i < 256; i++) set_opattr(i, XDIR_REQ, 0, 0, 0);
+  set_opattr(0x00, XDIR_NONE, 0, 0, 1);
+  set_opattr(0x01, XDIR_H2B, 1, 1, 0);
+  set_opattr(0x02, XDIR_B2H, 1, 1, 0);
+  set_opattr(0x04, XDIR_NONE, 1, 0, 0);
+  set_opattr(0x05, XDIR_H2B, 1, 1, 0);
+  set_opattr(0x08, XDIR_NONE, 1, 0, 0);
+  set_opattr(0x09, XDIR_H2B, 0, 0, 1);
+  set_opattr(0x0D, XDIR_H2B, 0, 0, 0);
+  set_opattr(0x0E, XDIR_B2H, 0, 0, 0);
+  set_opattr(0x11, XDIR_H2B, 0, 0, 0);
+  set_opattr(0x15, XDIR_H2B, 0, 0, 0);
+  for (i = 0; i < NTAG; i++) tag_cmd[i] = -1;
+  cpl_seq_next[0] = cpl_seq_next[1] = 0;
+  for (i = 0; i < capdones; i++) {
+    free(dones[i].segs);
+    dones[i].segs = NULL;
+  }
+  ncmds = ndones = nevxs = nctlxs = 0;
+  memset(host_bursts, 0, sizeof host_bursts);
+  memset(buf_bursts, 0, sizeof buf_bursts);
+}
+
+void ocn_model_init(int sgl_en, int pi_en, int virt_en) {
+  cfg_sgl = sgl_en;
+  cfg_pi = pi_en;
+  cfg_virt = virt_en;
+  error_count = 0;
+  img_clear(&host_img);
+  img_clear(&buf_img);
+  host_nerr = buf_nerr = 0;
+  state_reset();
+}
+
+/* bytes the block was still expected to write may or may not have landed */
+static void img_forget_pending(image_t *img) {
+  int h;
+  unsigned o;
+  for (h = 0; h < NBUCKET; h++) {
+    page_t *p;
+    for (p = img->bucket[h]; p; p = p->next)
+      for (o = 0; o < PAGE_SIZE; o++)
+        if ((p->flag[o] & BF_DUT) && !(p->flag[o] & BF_WRITTEN)) {
+          p->flag[o] = (uint8_t)((p->flag[o] & ~BF_DUT) | BF_DC);
+          p->owner[o] = -1;
+        } else {
+          p->flag[o] &= (uint8_t)~BF_DUT;
+          p->owner[o] = -1;
+        }
+  }
+}
+
+void ocn_model_hw_reset(long long cycle) {
+  int f;
+  int msix_en[NF], func_mask[NF];
+  note(cycle, "hardware reset");
+  for (f = 0; f < NF; f++) {
+    msix_en[f] = fns[f].msix_en;
+    func_mask[f] = fns[f].func_mask;
+  }
+  img_forget_pending(&host_img);
+  img_forget_pending(&buf_img);
+  state_reset();
+  for (f = 0; f < NF; f++) {
+    fns[f].msix_en = msix_en[f];
+    fns[f].func_mask = func_mask[f];
+  }
+}
+
+/* memories */
+
+void ocn_model_host_sw_write(long long addr, int value) { img_sw_write(&host_img, (uint64_t)addr, (uint8_t)value); }
+void ocn_model_buf_sw_write(long long addr, int value) { img_sw_write(&buf_img, (uint64_t)addr, (uint8_t)value); }
+int ocn_model_host_peek(long long addr) { return img_get(&host_img, (uint64_t)addr); }
+int ocn_model_buf_peek(long long addr) { return img_get(&buf_img, (uint64_t)addr); }
+
+void ocn_model_host_error_range(long long addr, long long length, int on_read, int on_write) {
+  if (host_nerr < MAX_ERANGE) {
+    host_err[host_nerr].addr = (uint64_t)addr;
+    host_err[host_nerr].length = (uint64_t)length;
+    host_err[host_nerr].on_read = on_read;
+    host_err[host_nerr].on_write = on_write;
+    host_nerr++;
+  }
+}
+
+void ocn_model_buf_error_range(long long addr, long long length, int on_read, int on_write) {
+  if (buf_nerr < MAX_ERANGE) {
+    buf_err[buf_nerr].addr = (uint64_t)addr;
+    buf_err[buf_nerr].length = (uint64_t)length;
+    buf_err[buf_nerr].on_read = on_read;
+    buf_err[buf_nerr].on_write = on_write;
+    buf_nerr++;
+  }
+}
+
+static void final_byte(image_t *img, const char *name, uint64_t addr, int value) {
+  page_t *p = img_page(img, addr, 0);
+  unsigned o = (unsigned)(addr & (PAGE_SIZE - 1));
+  if (!p || !(p->flag[o] & (BF_DEF | BF_DC))) {
+    if (value != 0) fail(-1, "%s byte 0x%llx holds 0x%02x, never written by software or expected", name,
+                         (unsigned long long)addr, value);
+    return;
+  }
+  p->flag[o] |= BF_SEEN;
+  if (p->flag[o] & BF_DC) return;
+  if (p->data[o] != (uint8_t)value)
+    fail(-1, "%s byte 0x%llx holds 0x%02x, expected 0x%02x", name, (unsigned long long)addr, value, p->data[o]);
+}
+
+void ocn_model_host_final_byte(long long addr, int value) { final_byte(&host_img, "host", (uint64_t)addr, value); }
+void ocn_model_buf_final_byte(long long addr, int value) { final_byte(&buf_img, "buffer", (uint64_t)addr, value); }
+
+/* events */
+
+static void expect_event(int etype, int func, uint32_t info, int required) {
+  int i;
+  for (i = 0; i < nevxs; i++)
+    if (!evxs[i].used) break;
+  if (i == nevxs) {
+    evxs = (evx_t *)grow(evxs, &capevxs, nevxs + 1, sizeof(evx_t));
+    nevxs++;
+  }
+  evxs[i].used = 1;
+  evxs[i].etype = etype;
+  evxs[i].func = func;
+  evxs[i].info = info;
+  evxs[i].required = required;
+}
+
+static int kept_type(int etype) { return etype == EVT_CC_CHANGE || etype == EVT_RESET_DONE; }
+
+static void raise_event(long long cycle, int etype, int func, uint32_t info) {
+  fn_t *fn = &fns[func];
+  note(cycle, "event type %d func %d info 0x%x", etype, func, info);
+  switch (fn->evt_state[etype]) {
+    case ARM_ON:
+      expect_event(etype, func, info, 1);
+      fn->evt_state[etype] = ARM_OFF;
+      break;
+    case ARM_OFF:
+      if (kept_type(etype)) {
+        fn->evt_has_kept[etype] = 1;
+        fn->evt_kept[etype] = info;
+      }
+      break;
+    default:
+      /* between a rearm request and its response the outcome is free */
+      if (kept_type(etype)) {
+        expect_event(etype, func, info, 1);
+        fn->evt_state[etype] = ARM_OFF;
+      } else {
+        expect_event(etype, func, info, 0);
+        fn->evt_state[etype] = ARM_UNKNOWN;
+      }
+      break;
+  }
+}
+
+/* interrupts */
+
+static int vec_masked(int func, int gv) {
+  return vecs[gv].mask || fns[func].func_mask || !fns[func].msix_en;
+}
+
+static void vec_fire(long long cycle, int func, int gv) {
+  vec_t *v = &vecs[gv];
+  if (vec_masked(func, gv)) {
+    v->pending = 1;
+    return;
+  }
+  v->fires = (long long *)grow(v->fires, &v->capfires, v->nfires + 1, sizeof(long long));
+  v->fires[v->nfires++] = cycle;
+}
+
+static void vec_unmask_check(long long cycle, int func, int gv) {
+  if (vecs[gv].pending && !vec_masked(func, gv)) {
+    vecs[gv].pending = 0;
+    vec_fire(cycle, func, gv);
+  }
+}
+
+static void cqe_posted(long long cycle, int cq) {
+  cq_t *c = &cqs[cq];
+  fn_t *fn = &fns[c->func];
+  vec_t *v;
+  int gv;
+  if (!c->ien || c->vector >= fn->vcount) return;
+  gv = (int)(fn->vbase + c->vector);
+  v = &vecs[gv];
+  if (c->admin || v->coal_off || v->time == 0) {
+    vec_fire(cycle, c->func, gv);
+    return;
+  }
+  v->count++;
+  if (v->count >= v->thr + 1) {
+    v->count = 0;
+    vec_fire(cycle, c->func, gv);
+  } else {
+    /* the aggregation timer fires at a time the model does not predict */
+    v->approx = 1;
+  }
+}
+
+/* queues */
+
+static int local_qidx(int func, unsigned qid) {
+  if (qid == 0) return NIOQ + func;
+  if (qid > fns[func].qcount) return -1;
+  return (int)(fns[func].qbase + qid - 1);
+}
+
+static int new_cmd(void) {
+  cmds = (cmd_t *)grow(cmds, &capcmds, ncmds + 1, sizeof(cmd_t));
+  memset(&cmds[ncmds], 0, sizeof(cmd_t));
+  cmds[ncmds].hw_status = -1;
+  cmds[ncmds].xfer_err = -1;
+  cmds[ncmds].alt_status = -1;
+  cmds[ncmds].tag = -1;
+  cmds[ncmds].next_disp = -1;
+  cmds[ncmds].next_cq = -1;
+  cmds[ncmds].last_b_cycle = -1;
+  return ncmds++;
+}
+
+static void cq_add_cmd(int cq, int id) {
+  cmds[id].next_cq = cqs[cq].first_cmd;
+  cqs[cq].first_cmd = id;
+}
+
+static void cq_remove_cmd(int cq, int id) {
+  int *link = &cqs[cq].first_cmd;
+  while (*link >= 0) {
+    if (*link == id) {
+      *link = cmds[id].next_cq;
+      cmds[id].next_cq = -1;
+      return;
+    }
+    link = &cmds[*link].next_cq;
+  }
+}
+
+static void sq_add_disp(int sq, int id) {
+  cmds[id].in_disp = 1;
+  cmds[id].next_disp = -1;
+  if (sqs[sq].disp_tail >= 0)
+    cmds[sqs[sq].disp_tail].next_disp = id;
+  else
+    sqs[sq].disp_head = id;
+  sqs[sq].disp_tail = id;
+}
+
+static int sq_pop_disp(int sq) {
+  int id = sqs[sq].disp_head;
+  if (id < 0) return -1;
+  sqs[sq].disp_head = cmds[id].next_disp;
+  if (sqs[sq].disp_head < 0) sqs[sq].disp_tail = -1;
+  cmds[id].in_disp = 0;
+  return id;
+}
+
+static void cmd_retire(int id) {
+  cmd_t *c = &cmds[id];
+  if (!c->live) return;
+  c->live = 0;
+  if (c->cq >= 0) cq_remove_cmd(c->cq, id);
+}
+
+/* command checks at parse */
+
+static void parse_sqe(int id) {
+  cmd_t *c = &cmds[id];
+  const uint8_t *s = c->sqe;
+  unsigned opcode = s[0];
+  uint32_t nsid = le32(s + 4);
+  uint64_t prp1 = le64(s + 24);
+  uint64_t slba = le64(s + 40);
+  uint32_t cdw12 = le32(s + 48);
+  uint32_t nlb = cdw12 & 0xFFFF;
+  int ns_ok = 0;
+
+  c->psdt = (s[1] >> 6) & 3;
+  c->cid = (unsigned)s[2] | ((unsigned)s[3] << 8);
+
+  if (c->admin) {
+    c->xdir = XDIR_REQ;
+    if (c->psdt != 0) c->hw_status = (int)mk_status(0, SC_INVALID_FIELD);
+    return;
+  }
+
+  c->xdir = opattr[opcode].xdir;
+  c->lba = opattr[opcode].lba;
+  if (!(c->psdt == 0 || (c->psdt == 1 && cfg_sgl))) {
+    c->hw_status = (int)mk_status(0, SC_INVALID_FIELD);
+    return;
+  }
+
+  if (nsid >= 1 && nsid <= NNS && nss[nsid - 1].valid && attached[c->func][nsid - 1]) {
+    ns_ok = 1;
+    c->nsidx = nsid - 1;
+  } else if (nsid == 0xFFFFFFFFu && opattr[opcode].bcast && !opattr[opcode].lba) {
+    ns_ok = 1;
+    c->nsidx = 0;
+  }
+  if (!ns_ok) {
+    c->hw_status = (int)mk_status(0, SC_INVALID_NS);
+    return;
+  }
+
+  if (nsid != 0xFFFFFFFFu) {
+    int pract = (cdw12 >> 29) & 1;
+    c->pi_en = nss[c->nsidx].pi_type != 0 && opattr[opcode].pi;
+    if (c->lba) {
+      uint64_t nsze = nss[c->nsidx].nsze;
+      uint64_t block = nss[c->nsidx].blk4k ? 4096 : 512;
+      if (nss[c->nsidx].pi_ext && !(c->pi_en && pract)) block += 8;
+      if (slba > nsze || (uint64_t)nlb + 1 > nsze - slba) {
+        c->hw_status = (int)mk_status(0, SC_LBA_RANGE);
+        return;
+      }
+      c->host_len = c->xdir == XDIR_NONE ? 0 : (uint32_t)(((uint64_t)nlb + 1) * block);
+      if (c->xdir != XDIR_NONE && ((uint64_t)nlb + 1) * block > MDTS_BYTES) {
+        c->hw_status = (int)mk_status(0, SC_INVALID_FIELD);
+        c->host_len = 0;
+        return;
+      }
+      c->len_known = 1;
+    }
+  }
+
+  if (c->psdt == 0 && c->xdir != XDIR_NONE && (prp1 & 3)) {
+    c->hw_status = (int)mk_status(0, SC_PRP_OFFSET);
+    return;
+  }
+}
+
+static void fetch_entries(long long cycle, int sq, unsigned new_tail) {
+  sq_t *q = &sqs[sq];
+  unsigned pos = q->tail;
+  while (pos != new_tail) {
+    int id = new_cmd();
+    cmd_t *c = &cmds[id];
+    int k;
+    c->live = 1;
+    c->func = q->func;
+    c->sq = sq;
+    c->cq = q->cq;
+    c->sqid = q->qid;
+    c->pos = pos;
+    c->upos = q->posted;
+    c->admin = sq >= NIOQ;
+    for (k = 0; k < 64; k++) c->sqe[k] = img_get(&host_img, q->base + 64ull * pos + (uint64_t)k);
+    parse_sqe(id);
+    note(cycle, "sqe func %d sq %u pos %u opcode 0x%02x cid %u status 0x%x", c->func, c->sqid, pos, c->sqe[0],
+         c->cid, c->hw_status);
+    if (c->hw_status < 0) sq_add_disp(sq, id);
+    cq_add_cmd(c->cq, id);
+    q->posted++;
+    pos = (pos + 1) % q->size;
+  }
+  q->tail = new_tail;
+}
+
+/* resets of one function */
+
+static void func_drain_start(int f) {
+  int i;
+  fns[f].flush_adm++;
+  fns[f].flush_be++;
+  for (i = 0; i < ncmds; i++) {
+    cmd_t *c = &cmds[i];
+    if (!c->live || c->func != f) continue;
+    c->optional = 1;
+  }
+  /* transfers of f stop where they are, so their bytes may or may not land */
+  for (i = 0; i < ndones; i++) {
+    done_t *d = &dones[i];
+    int s;
+    uint64_t j;
+    if (!d->used || d->cmd < 0 || cmds[d->cmd].func != f) continue;
+    d->codes |= (1 << XD_ABORT) | (1 << XD_ERROR) | (1 << XD_OK);
+    d->status_any = 1;
+    if (d->dir == DIR_B2H)
+      for (s = 0; s < d->nsegs; s++)
+        for (j = 0; j < d->segs[s].length; j++) img_dont_care(&host_img, d->segs[s].addr + j);
+    else
+      for (j = 0; j < d->length; j++) img_dont_care(&buf_img, (uint64_t)d->buf_addr + j);
+  }
+  for (i = 0; i < NQ; i++)
+    if (sqs[i].exists && sqs[i].func == f) {
+      int id;
+      while ((id = sq_pop_disp(i)) >= 0) (void)id;
+    }
+}
+
+static void func_queues_remove(int f) {
+  int q, i;
+  for (q = 0; q < NQ; q++) {
+    if (sqs[q].exists && sqs[q].func == f) sqs[q].exists = 0;
+    if (cqs[q].exists && cqs[q].func == f) cqs[q].exists = 0;
+  }
+  for (i = 0; i < ncmds; i++)
+    if (cmds[i].live && cmds[i].func == f) {
+      cmds[i].released = 1;
+      cmd_retire(i);
+    }
+  for (i = 0; i < (int)fns[f].vcount && fns[f].vbase + (unsigned)i < NV; i++) {
+    vec_t *v = &vecs[fns[f].vbase + (unsigned)i];
+    v->count = 0;
+  }
+}
+
+static void crst_end(long long cycle, int f) {
+  fn_t *fn = &fns[f];
+  note(cycle, "controller reset of func %d done", f);
+  func_queues_remove(f);
+  fn->crst = 0;
+  fn->cc = 0;
+  fn->rdy = 0;
+  fn->rdy_pending = 0;
+  fn->cfs = 0;
+  fn->shst = 0;
+}
+
+static void flr_end(long long cycle, int f) {
+  fn_t *fn = &fns[f];
+  unsigned i;
+  note(cycle, "flr of func %d done", f);
+  func_queues_remove(f);
+  fn->flr = 0;
+  fn->crst = 0;
+  fn->cc = 0;
+  fn->rdy = fn->rdy_pending = fn->cfs = fn->shst = 0;
+  fn->aqa = 0;
+  fn->asq = fn->acq = 0;
+  for (i = 0; i < fn->vcount && fn->vbase + i < NV; i++) {
+    vecs[fn->vbase + i].mask = 1;
+    vecs[fn->vbase + i].pending = 0;
+  }
+}
+
+/* bar0 */
+
+static void cc_write(long long cycle, int f, uint32_t value) {
+  fn_t *fn = &fns[f];
+  uint32_t old = fn->cc, nw;
+  if (fn->crst) return;
+  if (old & CC_EN)
+    nw = (old & ~(CC_EN | CC_SHN)) | (value & (CC_EN | CC_SHN));
+  else
+    nw = value & CC_MASK;
+  fn->cc = nw;
+
+  if (!(old & CC_EN) && (nw & CC_EN) && !fn->rdy) {
+    unsigned css = (nw >> 4) & 7, mps = (nw >> 7) & 15, ams = (nw >> 11) & 7;
+    unsigned asqs = fn->aqa & 0xFFF, acqs = (fn->aqa >> 16) & 0xFFF;
+    if (css != 0 || mps > 4 || ams > 1 || asqs == 0 || acqs == 0) {
+      note(cycle, "enable of func %d refused", f);
+      fn->cfs = 1;
+      fn->cfs_pending = 1;
+      raise_event(cycle, EVT_FATAL, f, 3);
+      return;
+    }
+    fn->mps = mps;
+    {
+      int sq = NIOQ + f;
+      memset(&sqs[sq], 0, sizeof sqs[sq]);
+      memset(&cqs[sq], 0, sizeof cqs[sq]);
+      sqs[sq].exists = 1;
+      sqs[sq].base = fn->asq;
+      sqs[sq].size = asqs + 1;
+      sqs[sq].cq = sq;
+      sqs[sq].func = f;
+      sqs[sq].disp_head = sqs[sq].disp_tail = -1;
+      cqs[sq].exists = 1;
+      cqs[sq].admin = 1;
+      cqs[sq].base = fn->acq;
+      cqs[sq].size = acqs + 1;
+      cqs[sq].ien = 1;
+      cqs[sq].func = f;
+      cqs[sq].phase = 1;
+      cqs[sq].first_cmd = -1;
+    }
+    fn->rdy_pending = 1;
+    fn->enable_cc = nw;
+    note(cycle, "enable of func %d, cc 0x%x", f, nw);
+    raise_event(cycle, EVT_CC_CHANGE, f, nw);
+    return;
+  }
+
+  if ((old & CC_EN) && !(nw & CC_EN)) {
+    note(cycle, "controller reset of func %d starts", f);
+    if (fn->rdy_pending) {
+      /* the enable completes first, and whether its event is sent is not specified */
+      int i;
+      for (i = 0; i < nevxs; i++)
+        if (evxs[i].used && evxs[i].func == f && evxs[i].etype == EVT_CC_CHANGE) evxs[i].required = 0;
+      fn->evt_state[EVT_CC_CHANGE] = ARM_UNKNOWN;
+      fn->rdy_pending = 0;
+      fn->rdy = 1;
+    }
+    fn->crst = 1;
+    raise_event(cycle, EVT_CC_CHANGE, f, nw);
+    /* the model learns of the end from this event, so it is expected from the start */
+    raise_event(cycle, EVT_RESET_DONE, f, 0);
+    if (!fn->flr) func_drain_start(f);
+    return;
+  }
+
+  if ((old & CC_SHN) != (nw & CC_SHN) && fn->rdy && !fn->rdy_pending) raise_event(cycle, EVT_CC_CHANGE, f, nw);
+}
+
+static void doorbell_write(long long cycle, int f, unsigned offset, uint32_t value) {
+  fn_t *fn = &fns[f];
+  unsigned y = (offset - 0x1000) / 8;
+  int is_cq = (offset & 4) != 0;
+  unsigned v = value & 0xFFFF;
+  int q;
+  uint32_t info;
+  if (!(fn->rdy || fn->rdy_pending) || fn->crst || fn->flr) return;
+  q = local_qidx(f, y);
+  info = (y & 0xFFF) | ((uint32_t)v << 16);
+  if (!is_cq) {
+    sq_t *s = q >= 0 ? &sqs[q] : NULL;
+    if (s && s->exists && s->deleting) return;
+    if (!s || !s->exists) {
+      raise_event(cycle, EVT_SQ_DB, f, info);
+      return;
+    }
+    if (v >= s->size) {
+      raise_event(cycle, EVT_SQ_DB, f, info | (1u << 12));
+      return;
+    }
+    note(cycle, "sq doorbell func %d qid %u tail %u", f, y, v);
+    fetch_entries(cycle, q, v);
+  } else {
+    cq_t *c = q >= 0 ? &cqs[q] : NULL;
+    unsigned span, step;
+    if (!c || !c->exists) {
+      raise_event(cycle, EVT_CQ_DB, f, info);
+      return;
+    }
+    if (v >= c->size) {
+      raise_event(cycle, EVT_CQ_DB, f, info | (1u << 12));
+      return;
+    }
+    span = (c->tail + c->size - c->head) % c->size;
+    step = (v + c->size - c->head) % c->size;
+    if (step > span) {
+      raise_event(cycle, EVT_CQ_DB, f, info | (2u << 12));
+      return;
+    }
+    note(cycle, "cq doorbell func %d qid %u head %u", f, y, v);
+    c->head = v;
+  }
+}
+
+static void msix_write(long long cycle, int f, unsigned offset, uint32_t value) {
+  fn_t *fn = &fns[f];
+  unsigned v = (offset - 0x8000) / 16;
+  vec_t *e;
+  int gv;
+  if (v >= fn->vcount) return;
+  gv = (int)(fn->vbase + v);
+  if (gv >= NV) return;
+  e = &vecs[gv];
+  switch ((offset >> 2) & 3) {
+    case 0:
+      e->addr_lo = value & ~3u;
+      break;
+    case 1:
+      e->addr_hi = value;
+      break;
+    case 2:
+      e->data = value;
+      break;
+    default:
+      e->mask = value & 1;
+      vec_unmask_check(cycle, f, gv);
+      break;
+  }
+}
+
+static void dword_write(long long cycle, int f, unsigned offset, uint32_t value) {
+  fn_t *fn = &fns[f];
+  int open = !(fn->cc & CC_EN) && !fn->rdy && !fn->rdy_pending;
+  if (offset < 0x1000) {
+    switch (offset) {
+      case 0x14:
+        cc_write(cycle, f, value);
+        break;
+      case 0x24:
+        if (open) fn->aqa = value & 0x0FFF0FFFu;
+        break;
+      case 0x28:
+        if (open) fn->asq = (fn->asq & 0xFFFFFFFF00000000ull) | (value & ~0xFFFu);
+        break;
+      case 0x2C:
+        if (open) fn->asq = (fn->asq & 0xFFFFFFFFull) | ((uint64_t)value << 32);
+        break;
+      case 0x30:
+        if (open) fn->acq = (fn->acq & 0xFFFFFFFF00000000ull) | (value & ~0xFFFu);
+        break;
+      case 0x34:
+        if (open) fn->acq = (fn->acq & 0xFFFFFFFFull) | ((uint64_t)value << 32);
+        break;
+      default:
+        break;
+    }
+  } else if (offset < 0x8000) {
+    doorbell_write(cycle, f, offset, value);
+  } else if (offset < 0xC000) {
+    msix_write(cycle, f, offset, value);
+  }
+}
+
+void ocn_model_bar_write(long long cycle, int addr, long long data, int strb) {
+  int f = (addr >> 16) & 63;
+  unsigned offset = (unsigned)addr & 0xFFF8u;
+  int half;
+  if (!cfg_virt && f != 0) return;
+  if (fns[f].flr) return;
+  for (half = 0; half < 2; half++) {
+    if (((strb >> (4 * half)) & 0xF) != 0xF) continue;
+    dword_write(cycle, f, offset + 4u * (unsigned)half, (uint32_t)((uint64_t)data >> (32 * half)));
+  }
+}
+
+static void bar_expect(int f, unsigned offset, uint64_t *expect, uint64_t *dont_care) {
+  fn_t *fn = &fns[f];
+  *expect = 0;
+  *dont_care = 0;
+  if (!cfg_virt && f != 0) return;
+  if (fn->flr) return;
+  if (offset < 0x1000) {
+    switch (offset) {
+      case 0x00:
+        *expect = CAP_VALUE;
+        break;
+      case 0x08:
+        *expect = VS_VALUE;
+        break;
+      case 0x10:
+        *expect = (uint64_t)fn->cc << 32;
+        if (fn->crst) *dont_care = (uint64_t)fn->cc << 32;
+        break;
+      case 0x18: {
+        uint32_t csts = (uint32_t)(fn->rdy | (fn->cfs << 1) | (fn->shst << 2));
+        uint32_t dc = 0;
+        if (fn->rdy_pending || fn->crst) dc |= 1;
+        if (fn->crst) dc |= 0xE;
+        if (fn->cfs_pending) dc |= 2;
+        *expect = (uint64_t)csts << 32;
+        *dont_care = (uint64_t)dc << 32;
+        break;
+      }
+      case 0x20:
+        *expect = (uint64_t)fn->aqa << 32;
+        break;
+      case 0x28:
+        *expect = fn->asq;
+        break;
+      case 0x30:
+        *expect = fn->acq;
+        break;
+      default:
+        break;
+    }
+  } else if (offset >= 0x8000 && offset < 0xC000) {
+    unsigned v = (offset - 0x8000) / 16;
+    if (v < fn->vcount && fn->vbase + v < NV) {
+      vec_t *e = &vecs[fn->vbase + v];
+      if (offset & 8)
+        *expect = e->data | ((uint64_t)(e->mask & 1) << 32);
+      else
+        *expect = e->addr_lo | ((uint64_t)e->addr_hi << 32);
+    }
+  } else if (offset >= 0xC000 && offset < 0xC080) {
+    unsigned word = (offset - 0xC000) / 8, b;
+    for (b = 0; b < 64; b++) {
+      unsigned v = word * 64 + b;
+      if (v < fn->vcount && fn->vbase + v < NV && vecs[fn->vbase + v].pending) *expect |= 1ull << b;
+    }
+  }
+}
+
+void ocn_model_bar_read(long long cycle, int addr, long long data) {
+  int f = (addr >> 16) & 63;
+  unsigned offset = (unsigned)addr & 0xFFF8u;
+  uint64_t expect, dont_care;
+  bar_expect(f, offset, &expect, &dont_care);
+  if (((uint64_t)data & ~dont_care) != (expect & ~dont_care)) {
+    fail(cycle, "bar read func %d offset 0x%04x returned 0x%016llx, expected 0x%016llx (mask 0x%016llx)", f, offset,
+         (unsigned long long)data, (unsigned long long)expect, (unsigned long long)~dont_care);
+    return;
+  }
+  /* a read of RDY set settles the enable */
+  if (offset == 0x18 && fns[f].rdy_pending && ((uint64_t)data >> 32) & 1) {
+    fns[f].rdy_pending = 0;
+    fns[f].rdy = 1;
+  }
+}
+
+void ocn_model_levels(long long cycle, long long msix_en, long long func_mask) {
+  int f;
+  for (f = 0; f < NF; f++) {
+    int en = (int)(((uint64_t)msix_en >> f) & 1), mask = (int)(((uint64_t)func_mask >> f) & 1);
+    unsigned i;
+    if (en == fns[f].msix_en && mask == fns[f].func_mask) continue;
+    fns[f].msix_en = en;
+    fns[f].func_mask = mask;
+    for (i = 0; i < fns[f].vcount && fns[f].vbase + i < NV; i++) vec_unmask_check(cycle, f, (int)(fns[f].vbase + i));
+  }
+}
+
+/* control requests */
+
+static void ctl_expect(int op, int func, unsigned index, int rc_mask, uint64_t arg0, uint64_t arg1) {
+  int i;
+  for (i = 0; i < nctlxs; i++)
+    if (!ctlxs[i].used) break;
+  if (i == nctlxs) {
+    ctlxs = (ctlx_t *)grow(ctlxs, &capctlxs, nctlxs + 1, sizeof(ctlx_t));
+    nctlxs++;
+  }
+  ctlxs[i].used = 1;
+  ctlxs[i].op = op;
+  ctlxs[i].func = func;
+  ctlxs[i].index = index;
+  ctlxs[i].rc_mask = rc_mask;
+  ctlxs[i].arg0 = arg0;
+  ctlxs[i].arg1 = arg1;
+}
+
+#define RC(x) (1 << (x))
+
+static int sq_bound(int cq) {
+  int q;
+  for (q = 0; q < NQ; q++)
+    if (sqs[q].exists && sqs[q].cq == cq) return 1;
+  return 0;
+}
+
+void ocn_model_ctl_req(long long cycle, const uint32_t *req) {
+  int op = (int)bits(req, 150, 5);
+  int f = (int)bits(req, 144, 6);
+  unsigned index = (unsigned)bits(req, 128, 16);
+  uint64_t arg0 = bits(req, 64, 64), arg1 = bits(req, 0, 64);
+  fn_t *fn = &fns[f];
+  int draining = fn->crst || fn->flr;
+  int rc = RC(CR_OK);
+  int global = op == OP_NS_FORMAT || op == OP_OPCODE_ATTR || op == OP_HOST_LIMITS || op == OP_TICK;
+
+  note(cycle, "control op %d func %d index %u arg0 0x%llx arg1 0x%llx", op, f, index, (unsigned long long)arg0,
+       (unsigned long long)arg1);
+  if (!cfg_virt && f != 0 && !global) {
+    ctl_expect(op, f, index, RC(CR_INVALID), arg0, arg1);
+    return;
+  }
+
+  switch (op) {
+    case OP_SQ_CREATE: {
+      unsigned size_m1 = (unsigned)(arg1 & 0xFFF), cqid = (unsigned)((arg1 >> 16) & 0xFFFF);
+      int q = index ? local_qidx(f, index) : -1;
+      int cq = cqid ? local_qidx(f, cqid) : -1;
+      if (draining || q < 0 || sqs[q].exists || cq < 0 || !cqs[cq].exists || size_m1 < 1 || (arg0 & 0xFFF))
+        rc = RC(CR_INVALID);
+      else {
+        sq_t *s = &sqs[q];
+        memset(s, 0, sizeof *s);
+        s->exists = 1;
+        s->base = arg0;
+        s->size = size_m1 + 1;
+        s->cq = cq;
+        s->func = f;
+        s->qid = index;
+        s->disp_head = s->disp_tail = -1;
+      }
+      break;
+    }
+    case OP_CQ_CREATE: {
+      unsigned size_m1 = (unsigned)(arg1 & 0xFFF), vector = (unsigned)((arg1 >> 16) & 0x3FF);
+      int q = index ? local_qidx(f, index) : -1;
+      if (draining || q < 0 || cqs[q].exists || vector >= fn->vcount || size_m1 < 1 || (arg0 & 0xFFF))
+        rc = RC(CR_INVALID);
+      else {
+        cq_t *c = &cqs[q];
+        memset(c, 0, sizeof *c);
+        c->exists = 1;
+        c->base = arg0;
+        c->size = size_m1 + 1;
+        c->vector = vector;
+        c->ien = (int)((arg1 >> 32) & 1);
+        c->func = f;
+        c->qid = index;
+        c->phase = 1;
+        c->first_cmd = -1;
+      }
+      break;
+    }
+    case OP_SQ_DELETE: {
+      int q = local_qidx(f, index);
+      if (draining || q < 0 || !sqs[q].exists || sqs[q].deleting)
+        rc = RC(CR_INVALID);
+      else {
+        int id;
+        sqs[q].deleting = 1;
+        /* entries not yet dispatched may be fetched or not, and complete with SQ deletion status if fetched */
+        while ((id = sq_pop_disp(q)) >= 0) {
+          cmds[id].optional = 1;
+          cmds[id].alt_status = (int)mk_status(0, SC_ABORT_SQDEL);
+        }
+        for (id = 0; id < ncmds; id++)
+          if (cmds[id].live && cmds[id].sq == q && cmds[id].hw_status >= 0 && !cmds[id].cqe_seen) {
+            cmds[id].optional = 1;
+            cmds[id].alt_status = (int)mk_status(0, SC_ABORT_SQDEL);
+          }
+      }
+      break;
+    }
+    case OP_CQ_DELETE: {
+      int q = local_qidx(f, index);
+      if (draining || q < 0 || !cqs[q].exists || sq_bound(q))
+        rc = RC(CR_INVALID);
+      else
+        cqs[q].exists = 0;
+      break;
+    }
+    case OP_FUNC_RES: {
+      unsigned qbase = (unsigned)(arg0 & 0x3FF), qcount = (unsigned)((arg0 >> 16) & 0x7FF);
+      unsigned vbase = (unsigned)((arg0 >> 32) & 0x3FF), vcount = (unsigned)((arg0 >> 48) & 0x7FF);
+      if (qcount > 1024 || vcount > 1024 || qbase + qcount > 1024 || vbase + vcount > 1024)
+        rc = RC(CR_INVALID);
+      else {
+        fn->qbase = qbase;
+        fn->qcount = qcount;
+        fn->vbase = vbase;
+        fn->vcount = vcount;
+      }
+      break;
+    }
+    case OP_TAG_PART: {
+      unsigned reserved = (unsigned)(arg0 & 0x1FFF), total = 0;
+      int g;
+      for (g = 0; g < NF; g++) total += g == f ? reserved : fns[g].tag_reserved;
+      if (total > (unsigned)(NTAG - 6 * (cfg_virt ? NF : 1)))
+        rc = RC(CR_INVALID);
+      else
+        fn->tag_reserved = reserved;
+      break;
+    }
+    case OP_FETCH_WEIGHT:
+      if ((arg0 & 0xFFFF) < 1) rc = RC(CR_INVALID);
+      break;
+    case OP_DMA_WEIGHT:
+      if ((arg0 & 0xFFFFFF) < 4096) rc = RC(CR_INVALID);
+      break;
+    case OP_ARB:
+      break;
+    case OP_FETCH_LIMIT:
+      if ((arg0 & 0x3F) < 1 || (arg0 & 0x3F) > 32) rc = RC(CR_INVALID);
+      break;
+    case OP_NS_FORMAT: {
+      unsigned pi_type = (unsigned)((arg1 >> 2) & 3);
+      if (index >= NNS || (pi_type && !((arg1 >> 4) & 1)) || (pi_type && !cfg_pi))
+        rc = RC(CR_INVALID);
+      else {
+        nss[index].valid = (int)(arg1 & 1);
+        nss[index].nsze = arg0;
+        nss[index].blk4k = (int)((arg1 >> 1) & 1);
+        nss[index].pi_type = (int)pi_type;
+        nss[index].pi_ext = (int)((arg1 >> 4) & 1);
+      }
+      break;
+    }
+    case OP_NS_ATTACH:
+      if (index >= NNS)
+        rc = RC(CR_INVALID);
+      else
+        attached[f][index] = (uint8_t)(arg0 & 1);
+      break;
+    case OP_OPCODE_ATTR:
+      set_opattr((int)(index & 0xFF), (int)(arg0 & 3), (int)((arg0 >> 2) & 1), (int)((arg0 >> 3) & 1),
+                 (int)((arg0 >> 4) & 1));
+      break;
+    case OP_VEC_COAL:
+      if (index >= fn->vcount || fn->vbase + index >= NV)
+        rc = RC(CR_INVALID);
+      else {
+        vec_t *v = &vecs[fn->vbase + index];
+        v->thr = (unsigned)(arg0 & 0xFF);
+        v->time = (unsigned)((arg0 >> 8) & 0xFF);
+        v->coal_off = (int)((arg0 >> 16) & 1);
+      }
+      break;
+    case OP_ABORT: {
+      int q = local_qidx(f, index);
+      if (draining || q < 0 || !sqs[q].exists)
+        rc = RC(CR_INVALID);
+      else
+        rc = RC(CR_ABORTED) | RC(CR_NOT_FOUND) | RC(CR_BUSY);
+      break;
+    }
+    case OP_FLR:
+      if (fn->flr)
+        rc = RC(CR_BUSY);
+      else {
+        int already = fn->crst;
+        fn->flr = 1;
+        if (!already) func_drain_start(f);
+        if (already) {
+          /* the flr takes the drain over and ends without a reset done event */
+          int i;
+          for (i = 0; i < nevxs; i++)
+            if (evxs[i].used && evxs[i].func == f && evxs[i].etype == EVT_RESET_DONE) evxs[i].used = 0;
+        }
+      }
+      break;
+    case OP_SHN_STATUS:
+      if (fn->flr)
+        rc = RC(CR_INVALID);
+      else
+        fn->shst = (int)(arg0 & 3);
+      break;
+    case OP_EVT_REARM:
+      if ((index & 7) == 7)
+        rc = RC(CR_INVALID);
+      else if (fn->evt_state[index & 7] != ARM_ON)
+        fn->evt_state[index & 7] = ARM_REARMING;
+      break;
+    case OP_HOST_LIMITS:
+      if ((arg0 & 0x7F) == 0 || (arg0 & 0x7F) > 80 || ((arg0 >> 16) & 0xFFFF) < 512) rc = RC(CR_INVALID);
+      break;
+    case OP_TICK:
+      if ((arg0 & 0xFFFFFFFFull) == 0) rc = RC(CR_INVALID);
+      break;
+    default:
+      rc = RC(CR_INVALID);
+      break;
+  }
+  ctl_expect(op, f, index, rc, arg0, arg1);
+}
+
+void ocn_model_ctl_rsp(long long cycle, const uint32_t *rsp) {
+  int op = (int)bits(rsp, 57, 5);
+  int f = (int)bits(rsp, 51, 6);
+  unsigned index = (unsigned)bits(rsp, 35, 16);
+  int rc = (int)bits(rsp, 32, 3);
+  uint32_t data = (uint32_t)bits(rsp, 0, 32);
+  int i;
+  for (i = 0; i < nctlxs; i++)
+    if (ctlxs[i].used && ctlxs[i].op == op && ctlxs[i].func == f && ctlxs[i].index == index) break;
+  if (i == nctlxs) {
+    fail(cycle, "control response op %d func %d index %u with no request outstanding", op, f, index);
+    return;
+  }
+  ctlxs[i].used = 0;
+  if (!(ctlxs[i].rc_mask & RC(rc)))
+    fail(cycle, "control response op %d func %d index %u rc %d, expected one of mask 0x%x", op, f, index, rc,
+         ctlxs[i].rc_mask);
+  if (data != 0) fail(cycle, "control response op %d data 0x%x, expected 0", op, data);
+  if (rc != CR_OK) return;
+
+  switch (op) {
+    case OP_SQ_DELETE: {
+      int q = local_qidx(f, index), id;
+      if (q < 0) break;
+      for (id = 0; id < ncmds; id++)
+        if (cmds[id].live && cmds[id].sq == q && !cmds[id].cqe_seen && !cmds[id].optional)
+          fail(cycle, "SQ %u of func %d deleted with command cid %u still without CQE", index, f, cmds[id].cid);
+      for (id = 0; id < ncmds; id++)
+        if (cmds[id].live && cmds[id].sq == q && !cmds[id].cqe_seen) {
+          cmds[id].released = 1;
+          cmd_retire(id);
+        }
+      sqs[q].exists = 0;
+      sqs[q].deleting = 0;
+      break;
+    }
+    case OP_FLR:
+      flr_end(cycle, f);
+      break;
+    case OP_EVT_REARM: {
+      fn_t *fn = &fns[f];
+      int t = (int)(index & 7);
+      if (fn->evt_has_kept[t]) {
+        fn->evt_has_kept[t] = 0;
+        expect_event(t, f, fn->evt_kept[t], 1);
+        fn->evt_state[t] = ARM_OFF;
+      } else if (fn->evt_state[t] == ARM_REARMING) {
+        fn->evt_state[t] = ARM_ON;
+      }
+      break;
+    }
+    default:
+      break;
+  }
+}
+
+/* commands out */
+
+static int check_dispatch(long long cycle, const char *queue, int f, int q, unsigned tag, const uint8_t *sqe) {
+  int id;
+  if (q < 0 || !sqs[q].exists) {
+    fail(cycle, "%s command for func %d from a queue that does not exist", queue, f);
+    return -1;
+  }
+  id = sqs[q].disp_head;
+  while (id >= 0 && memcmp(cmds[id].sqe, sqe, 64) != 0 && cmds[id].optional) id = cmds[id].next_disp;
+  if (id < 0) {
+    fail(cycle, "%s command func %d sqid %u opcode 0x%02x cid %u not expected", queue, f, sqs[q].qid, sqe[0],
+         (unsigned)sqe[2] | ((unsigned)sqe[3] << 8));
+    return -1;
+  }
+  if (memcmp(cmds[id].sqe, sqe, 64) != 0) {
+    fail(cycle, "%s command func %d sqid %u: SQE (opcode 0x%02x cid %u) differs from the next in queue order "
+         "(opcode 0x%02x cid %u, position %u)",
+         queue, f, sqs[q].qid, sqe[0], (unsigned)sqe[2] | ((unsigned)sqe[3] << 8), cmds[id].sqe[0], cmds[id].cid,
+         cmds[id].pos);
+    return -1;
+  }
+  /* optional entries passed over were never dispatched */
+  while (sqs[q].disp_head != id) {
+    int skipped = sq_pop_disp(q);
+    cmds[skipped].alt_status = (int)mk_status(0, SC_ABORT_SQDEL);
+  }
+  sq_pop_disp(q);
+  if (tag_cmd[tag] >= 0 && cmds[tag_cmd[tag]].live && !cmds[tag_cmd[tag]].released)
+    fail(cycle, "%s command func %d cid %u got tag %u, still held by cid %u", queue, f, cmds[id].cid, tag,
+         cmds[tag_cmd[tag]].cid);
+  tag_cmd[tag] = id;
+  cmds[id].dispatched = 1;
+  cmds[id].tag = (int)tag;
+  return id;
+}
+
+void ocn_model_adm_cmd(long long cycle, const uint32_t *msg) {
+  int kind = (int)bits(msg, 530, 1);
+  int f = (int)bits(msg, 524, 6);
+  unsigned tag = (unsigned)bits(msg, 512, 12);
+  uint8_t sqe[64];
+  int id;
+  if (kind) {
+    if (fns[f].flush_adm <= 0)
+      fail(cycle, "admin flush marker for func %d without a reset", f);
+    else
+      fns[f].flush_adm--;
+    return;
+  }
+  if (!fns[f].rdy && !fns[f].rdy_pending) fail(cycle, "admin command for func %d, which is not enabled", f);
+  if (fns[f].flush_adm > 0) fail(cycle, "admin command for func %d after its reset started", f);
+  sqe_bytes(msg, sqe);
+  id = check_dispatch(cycle, "admin", f, NIOQ + f, tag, sqe);
+  if (id < 0) return;
+  cmds[id].source = OCN_SRC_FW;
+  note(cycle, "admin command func %d cid %u opcode 0x%02x tag %u", f, cmds[id].cid, sqe[0], tag);
+}
+
+void ocn_model_be_cmd(long long cycle, const uint32_t *msg) {
+  int kind = (int)bits(msg, 579, 1);
+  int f = (int)bits(msg, 573, 6);
+  unsigned tag = (unsigned)bits(msg, 561, 12);
+  unsigned sqid = (unsigned)bits(msg, 545, 16);
+  unsigned nsidx = (unsigned)bits(msg, 537, 8);
+  uint32_t host_len = (uint32_t)bits(msg, 513, 24);
+  int pi_en = (int)bits(msg, 512, 1);
+  uint8_t sqe[64];
+  int id, q;
+  cmd_t *c;
+  if (kind) {
+    if (fns[f].flush_be <= 0)
+      fail(cycle, "back-end flush marker for func %d without a reset", f);
+    else
+      fns[f].flush_be--;
+    return;
+  }
+  if (fns[f].flush_be > 0) fail(cycle, "I/O command for func %d after its reset started", f);
+  sqe_bytes(msg, sqe);
+  q = sqid ? local_qidx(f, sqid) : -1;
+  if (q < 0) {
+    fail(cycle, "I/O command func %d names sqid %u, which is not an I/O queue", f, sqid);
+    return;
+  }
+  id = check_dispatch(cycle, "I/O", f, q, tag, sqe);
+  if (id < 0) return;
+  c = &cmds[id];
+  c->source = OCN_SRC_BE;
+  note(cycle, "I/O command func %d sqid %u cid %u opcode 0x%02x tag %u", f, sqid, c->cid, sqe[0], tag);
+  if (nsidx != c->nsidx) fail(cycle, "I/O command cid %u nsidx %u, expected %u", c->cid, nsidx, c->nsidx);
+  if (host_len != (c->len_known ? c->host_len : 0))
+    fail(cycle, "I/O command cid %u host_len %u, expected %u", c->cid, host_len, c->len_known ? c->host_len : 0);
+  if (pi_en != c->pi_en) fail(cycle, "I/O command cid %u pi_en %d, expected %d", c->cid, pi_en, c->pi_en);
+}
+
+/* transfers */
+
+static void add_seg(ocn_seg_t *segs, int max_segs, int *nsegs, uint64_t addr, uint64_t length) {
+  if (*nsegs > 0 && segs[*nsegs - 1].addr + segs[*nsegs - 1].length == addr) {
+    segs[*nsegs - 1].length += (uint32_t)length;
+    return;
+  }
+  if (*nsegs < max_segs) {
+    segs[*nsegs].addr = addr;
+    segs[*nsegs].length = (uint32_t)length;
+  }
+  (*nsegs)++;
+}
+
+static int walk_read_err;
+
+static int prp_list_entry(uint64_t prp2, uint64_t page, uint64_t entries, uint64_t k, uint64_t *out) {
+  uint64_t base = prp2, left = entries;
+  if (prp2 & 7) return (int)mk_status(0, SC_PRP_OFFSET);
+  for (;;) {
+    uint64_t cap = (page - (base & (page - 1))) / 8;
+    if (left > cap) {
+      uint64_t usable = cap - 1;
+      if (k < usable) break;
+      k -= usable;
+      left -= usable;
+      if (host_rd_err(base + 8 * (cap - 1), 8)) walk_read_err = 1;
+      base = img_get64(&host_img, base + 8 * (cap - 1));
+    } else {
+      break;
+    }
+  }
+  if (host_rd_err(base + 8 * k, 8)) walk_read_err = 1;
+  *out = img_get64(&host_img, base + 8 * k);
+  return 0;
+}
+
+int ocn_model_prp_walk(uint64_t prp1, uint64_t prp2, unsigned mps, uint32_t host_len, uint32_t offset,
+                       uint32_t length, ocn_seg_t *segs, int max_segs, int *nsegs) {
+  uint64_t page = 4096ull << mps;
+  uint64_t first = page - (prp1 & (page - 1));
+  uint64_t npages, pos = offset, end = (uint64_t)offset + length;
+  if (first > host_len) first = host_len;
+  npages = 1 + (host_len > first ? ((uint64_t)host_len - first + page - 1) / page : 0);
+  *nsegs = 0;
+  while (pos < end) {
+    uint64_t start, size, addr, take;
+    if (pos < first) {
+      start = 0;
+      size = first;
+      addr = prp1;
+    } else {
+      uint64_t index = 1 + (pos - first) / page;
+      start = first + (index - 1) * page;
+      size = page;
+      if (npages == 2) {
+        addr = prp2;
+      } else {
+        int status = prp_list_entry(prp2, page, npages - 1, index - 1, &addr);
+        if (status) return status;
+      }
+      if (addr & (page - 1)) return (int)mk_status(0, SC_PRP_OFFSET);
+    }
+    take = size - (pos - start);
+    if (take > end - pos) take = end - pos;
+    add_seg(segs, max_segs, nsegs, addr + (pos - start), take);
+    pos += take;
+  }
+  return 0;
+}
+
+static int done_slot(void) {
+  int i;
+  for (i = 0; i < ndones; i++)
+    if (!dones[i].used) break;
+  if (i == ndones) {
+    dones = (done_t *)grow(dones, &capdones, ndones + 1, sizeof(done_t));
+    ndones++;
+  }
+  free(dones[i].segs);
+  memset(&dones[i], 0, sizeof dones[i]);
+  dones[i].used = 1;
+  dones[i].cmd = -1;
+  return i;
+}
+
+static void expect_done(int source, unsigned tag, int code, unsigned status, int cmd) {
+  int i = done_slot();
+  dones[i].source = source;
+  dones[i].tag = tag;
+  dones[i].codes = 1 << code;
+  dones[i].status = status;
+  dones[i].cmd = cmd;
+}
+
+#define MAX_SEGS 1024
+
+static void xfer_request(long long cycle, int source, const uint32_t *msg) {
+  unsigned tag = (unsigned)bits(msg, 184, 12);
+  int dir = (int)bits(msg, 183, 1);
+  uint32_t offset = (uint32_t)bits(msg, 159, 24);
+  uint32_t length = (uint32_t)bits(msg, 135, 24);
+  uint32_t total = (uint32_t)bits(msg, 111, 24);
+  uint32_t buf_addr = (uint32_t)bits(msg, 79, 32);
+  int id = tag_cmd[tag];
+  cmd_t *c;
+  uint32_t host_len;
+  int reject = 0, status, i, nsegs = 0;
+  ocn_seg_t *segs;
+  int err_status = -1;
+
+  if (id < 0 || !cmds[id].live || cmds[id].released) {
+    expect_done(source, tag, XD_REJECT, 0, -1);
+    return;
+  }
+  c = &cmds[id];
+  if (fns[c->func].crst || fns[c->func].flr) {
+    expect_done(source, tag, XD_ABORT, 0, id);
+    return;
+  }
+  if (!c->dispatched || c->source != source || c->cpl || c->xfer_active) reject = 1;
+  host_len = c->len_known ? c->host_len : total;
+  if (length < 1 || (uint64_t)offset + length > host_len) reject = 1;
+  if (c->len_known ? total != c->host_len : (total < 1 || total > MDTS_BYTES)) reject = 1;
+  if (c->xdir == XDIR_NONE) reject = 1;
+  if (c->xdir == XDIR_H2B && dir != DIR_H2B) reject = 1;
+  if (c->xdir == XDIR_B2H && dir != DIR_B2H) reject = 1;
+  if (c->xdir == XDIR_REQ && c->dir_fixed && dir != c->dir) reject = 1;
+  if (reject) {
+    note(cycle, "transfer tag %u rejected", tag);
+    expect_done(source, tag, XD_REJECT, 0, id);
+    return;
+  }
+
+  if (!c->len_known) {
+    c->len_known = 1;
+    c->host_len = total;
+  }
+  if (c->xdir == XDIR_REQ && !c->dir_fixed) {
+    c->dir_fixed = 1;
+    c->dir = dir;
+  }
+  if (c->xfer_err >= 0) {
+    expect_done(source, tag, XD_ERROR, (unsigned)c->xfer_err, id);
+    c->xfer_active = 1;
+    return;
+  }
+  if (c->pi_en) fail(cycle, "transfer for tag %u needs protection information, which the model does not cover", tag);
+  if (c->psdt != 0) fail(cycle, "transfer for tag %u uses an SGL, which the model does not cover", tag);
+
+  segs = (ocn_seg_t *)calloc(MAX_SEGS, sizeof(ocn_seg_t));
+  walk_read_err = 0;
+  status = ocn_model_prp_walk(le64(c->sqe + 24), le64(c->sqe + 32), fns[c->func].mps, c->host_len, offset, length,
+                              segs, MAX_SEGS, &nsegs);
+  if (status)
+    err_status = status;
+  else if (nsegs > MAX_SEGS)
+    fail(cycle, "transfer for tag %u has more host segments than the model holds", tag);
+  else if (walk_read_err)
+    err_status = (int)mk_status(0, SC_DATA_XFER);
+
+  if (err_status < 0) {
+    if (dir == DIR_B2H) {
+      for (i = 0; i < nsegs; i++)
+        if (in_erange(host_err, host_nerr, segs[i].addr, segs[i].length, 1)) err_status = (int)mk_status(0, SC_DATA_XFER);
+      if (err_status < 0 && in_erange(buf_err, buf_nerr, buf_addr, length, 0))
+        err_status = (int)mk_status(0, SC_INTERNAL);
+    } else {
+      for (i = 0; i < nsegs; i++)
+        if (host_rd_err(segs[i].addr, segs[i].length)) err_status = (int)mk_status(0, SC_DATA_XFER);
+      if (err_status < 0 && in_erange(buf_err, buf_nerr, buf_addr, length, 1))
+        err_status = (int)mk_status(0, SC_INTERNAL);
+    }
+  }
+
+  i = done_slot();
+  dones[i].source = source;
+  dones[i].tag = tag;
+  dones[i].cmd = id;
+  dones[i].dir = dir;
+  dones[i].buf_addr = buf_addr;
+  dones[i].length = length;
+  dones[i].segs = segs;
+  dones[i].nsegs = nsegs > MAX_SEGS ? MAX_SEGS : nsegs;
+  c->xfer_active = 1;
+
+  if (err_status >= 0) {
+    int s;
+    uint64_t j;
+    note(cycle, "transfer tag %u will fail with status 0x%x", tag, err_status);
+    dones[i].codes = 1 << XD_ERROR;
+    dones[i].status = (unsigned)err_status;
+    c->xfer_err = err_status;
+    for (s = 0; s < dones[i].nsegs; s++)
+      for (j = 0; j < segs[s].length; j++)
+        if (dir == DIR_B2H) img_dont_care(&host_img, segs[s].addr + j);
+    for (j = 0; j < length; j++)
+      if (dir == DIR_H2B) img_dont_care(&buf_img, (uint64_t)buf_addr + j);
+    return;
+  }
+
+  dones[i].codes = 1 << XD_OK;
+  {
+    int s;
+    uint64_t j, k = 0;
+    for (s = 0; s < nsegs; s++)
+      for (j = 0; j < segs[s].length; j++, k++) {
+        uint64_t haddr = segs[s].addr + j, baddr = (uint64_t)buf_addr + k;
+        if (dir == DIR_B2H)
+          img_expect(&host_img, haddr, img_get(&buf_img, baddr), id);
+        else
+          img_expect(&buf_img, baddr, img_get(&host_img, haddr), id);
+      }
+  }
+  c->expected_bytes += length;
+  note(cycle, "transfer tag %u dir %d offset %u length %u buf 0x%x in %d host segments", tag, dir, offset, length,
+       buf_addr, nsegs);
+}
+
+static void stray(long long cycle, int source, unsigned tag, int func, int reason) {
+  raise_event(cycle, EVT_STRAY, func, (tag & 0xFFF) | ((uint32_t)source << 12) | ((uint32_t)reason << 13));
+}
+
+static void xfer_completion(long long cycle, int source, const uint32_t *msg) {
+  unsigned tag = (unsigned)bits(msg, 184, 12);
+  uint32_t dw0 = (uint32_t)bits(msg, 47, 32), dw1 = (uint32_t)bits(msg, 15, 32);
+  unsigned status = (unsigned)bits(msg, 0, 15);
+  int id = tag_cmd[tag];
+  cmd_t *c;
+  if (id < 0 || !cmds[id].live || cmds[id].released) {
+    stray(cycle, source, tag, 0, 0);
+    return;
+  }
+  c = &cmds[id];
+  if (c->source != source || !c->dispatched) {
+    stray(cycle, source, tag, c->func, 0);
+    return;
+  }
+  if (c->cpl) {
+    stray(cycle, source, tag, c->func, 1);
+    return;
+  }
+  c->cpl = 1;
+  if (fns[c->func].crst || fns[c->func].flr) {
+    c->discard = 1;
+    c->released = 1;
+    cmd_retire(id);
+    return;
+  }
+  c->dw0 = dw0;
+  c->dw1 = dw1;
+  c->status = status;
+  c->held = c->xfer_active;
+  c->cpl_seq = cpl_seq_next[source]++;
+  note(cycle, "completion tag %u cid %u status 0x%x%s", tag, c->cid, status, c->held ? " (held)" : "");
+}
+
+void ocn_model_xfer_msg(long long cycle, int source, const uint32_t *msg) {
+  if (bits(msg, 196, 1))
+    xfer_completion(cycle, source, msg);
+  else
+    xfer_request(cycle, source, msg);
+}
+
+static int bytes_written(image_t *img, uint64_t addr, uint64_t length) {
+  uint64_t j;
+  for (j = 0; j < length; j++) {
+    page_t *p = img_page(img, addr + j, 0);
+    unsigned o = (unsigned)((addr + j) & (PAGE_SIZE - 1));
+    if (!p || !(p->flag[o] & (BF_WRITTEN | BF_DC))) return 0;
+  }
+  return 1;
+}
+
+void ocn_model_xfer_done(long long cycle, int source, const uint32_t *msg) {
+  unsigned tag = (unsigned)bits(msg, 17, 12);
+  int code = (int)bits(msg, 15, 2);
+  unsigned status = (unsigned)bits(msg, 0, 15);
+  int i, found = -1;
+  done_t *d;
+  for (i = 0; i < ndones; i++)
+    if (dones[i].used && dones[i].source == source && dones[i].tag == tag) {
+      if (dones[i].codes & (1 << code)) {
+        found = i;
+        break;
+      }
+      if (found < 0) found = i;
+    }
+  if (found < 0) {
+    fail(cycle, "%s transfer done for tag %u code %d with no transfer request", source ? "firmware" : "back-end", tag,
+         code);
+    return;
+  }
+  d = &dones[found];
+  d->used = 0;
+  if (!(d->codes & (1 << code))) {
+    fail(cycle, "%s transfer done for tag %u code %d status 0x%04x, expected code mask 0x%x", source ? "firmware" : "back-end",
+         tag, code, status, d->codes);
+    return;
+  }
+  if (code == XD_ERROR && !d->status_any && status != d->status)
+    fail(cycle, "transfer done for tag %u status 0x%04x, expected 0x%04x", tag, status, d->status);
+  if (code != XD_ERROR && status != 0) fail(cycle, "transfer done for tag %u code %d status 0x%04x, expected 0", tag, code, status);
+  if (d->cmd >= 0 && code != XD_REJECT) cmds[d->cmd].xfer_active = 0;
+  if (code == XD_OK && d->cmd >= 0) {
+    cmd_t *c = &cmds[d->cmd];
+    int s;
+    if (d->dir == DIR_B2H) {
+      for (s = 0; s < d->nsegs; s++)
+        if (!bytes_written(&host_img, d->segs[s].addr, d->segs[s].length)) {
+          fail(cycle, "transfer done OK for tag %u cid %u before its host bytes at 0x%llx were written", tag, c->cid,
+               (unsigned long long)d->segs[s].addr);
+          break;
+        }
+    } else if (!bytes_written(&buf_img, d->buf_addr, d->length)) {
+      fail(cycle, "transfer done OK for tag %u cid %u before its buffer bytes at 0x%x were written", tag, c->cid,
+           d->buf_addr);
+    }
+    if (c->pending_b > 0)
+      fail(cycle, "transfer done OK for tag %u cid %u with %lld bytes still waiting for write responses", tag, c->cid,
+           c->pending_b);
+  }
+  note(cycle, "done tag %u code %d", tag, code);
+}
+
+/* events in */
+
+void ocn_model_evt(long long cycle, const uint32_t *msg) {
+  int etype = (int)bits(msg, 38, 3);
+  int f = (int)bits(msg, 32, 6);
+  uint32_t info = (uint32_t)bits(msg, 0, 32);
+  int i;
+  for (i = 0; i < nevxs; i++)
+    if (evxs[i].used && evxs[i].etype == etype && evxs[i].func == f && evxs[i].info == info) break;
+  if (i == nevxs) {
+    fail(cycle, "event type %d func %d info 0x%08x not expected", etype, f, info);
+    return;
+  }
+  evxs[i].used = 0;
+  fns[f].evt_seen[etype & 7]++;
+  if (fns[f].evt_state[etype & 7] == ARM_UNKNOWN) fns[f].evt_state[etype & 7] = ARM_OFF;
+  note(cycle, "event type %d func %d info 0x%x seen", etype, f, info);
+  if (etype == EVT_CC_CHANGE && fns[f].rdy_pending && info == fns[f].enable_cc) {
+    fns[f].rdy_pending = 0;
+    fns[f].rdy = 1;
+  }
+  if (etype == EVT_RESET_DONE && fns[f].crst) crst_end(cycle, f);
+  if (etype == EVT_FATAL) fns[f].cfs_pending = 0;
+}
+
+/* host and buffer write bursts */
+
+static int find_cq_slot(uint64_t addr) {
+  int q;
+  for (q = 0; q < NQ; q++) {
+    cq_t *c = &cqs[q];
+    if (c->exists && addr >= c->base && addr < c->base + 16ull * c->size) return q;
+  }
+  return -1;
+}
+
+static int find_vector(int f, uint64_t addr, uint32_t data) {
+  unsigned v;
+  fn_t *fn = &fns[f];
+  for (v = 0; v < fn->vcount && fn->vbase + v < NV; v++) {
+    vec_t *e = &vecs[fn->vbase + v];
+    if ((e->addr_lo | ((uint64_t)e->addr_hi << 32)) == addr && e->data == data) return (int)(fn->vbase + v);
+  }
+  return -1;
+}
+
+static int strobe_count(const uint32_t *strb, int *first) {
+  int n = 0, b;
+  *first = -1;
+  for (b = 0; b < 32; b++)
+    if ((strb[0] >> b) & 1) {
+      if (*first < 0) *first = b;
+      n++;
+    }
+  return n;
+}
+
+static uint8_t beat_byte(const uint32_t *data, int b) { return (uint8_t)(data[b >> 2] >> ((b & 3) * 8)); }
+
+static void cqe_write(long long cycle, burst_t *bu, int q, uint64_t addr, const uint32_t *data, int first) {
+  cq_t *cq = &cqs[q];
+  uint8_t e[16];
+  unsigned slot, sqhd, sqid, cid, phase, status, occupancy;
+  uint32_t dw0, dw1;
+  int b, id, best = -1;
+  cmd_t *c;
+  for (b = 0; b < 16; b++) e[b] = beat_byte(data, first + b);
+  slot = (unsigned)((addr - cq->base) / 16);
+  dw0 = le32(e);
+  dw1 = le32(e + 4);
+  sqhd = (unsigned)e[8] | ((unsigned)e[9] << 8);
+  sqid = (unsigned)e[10] | ((unsigned)e[11] << 8);
+  cid = (unsigned)e[12] | ((unsigned)e[13] << 8);
+  phase = e[14] & 1;
+  status = (((unsigned)e[15] << 8) | e[14]) >> 1;
+  bu->kind = BK_CQE;
+  bu->cq = q;
+  bu->cmd = -1;
+  bu->func = cq->func;
+
+  note(cycle, "CQE func %d cq %u slot %u sqid %u cid %u sqhd %u phase %u status 0x%x dw0 0x%x", cq->func, cq->qid,
+       slot, sqid, cid, sqhd, phase, status, dw0);
+  if (slot != cq->tail) fail(cycle, "CQE to func %d cq %u slot %u, expected the tail slot %u", cq->func, cq->qid, slot, cq->tail);
+  if (bu->func != cq->func) fail(cycle, "CQE to func %d cq %u carries AWUSER %d", cq->func, cq->qid, bu->func);
+  occupancy = (cq->tail + cq->size - cq->head) % cq->size;
+  if (occupancy >= cq->size - 1)
+    fail(cycle, "CQE to func %d cq %u slot %u while the CQ is full (head %u)", cq->func, cq->qid, slot, cq->head);
+  if (phase != (unsigned)cq->phase)
+    fail(cycle, "CQE to func %d cq %u slot %u phase %u, expected %d", cq->func, cq->qid, slot, phase, cq->phase);
+
+  for (id = cq->first_cmd; id >= 0; id = cmds[id].next_cq) {
+    c = &cmds[id];
+    if (c->cqe_seen || c->sqid != sqid || c->cid != cid) continue;
+    if (!(c->cpl || c->hw_status >= 0 || c->alt_status >= 0)) continue;
+    if (best < 0 || c->upos < cmds[best].upos) best = id;
+  }
+  if (best < 0) {
+    fail(cycle, "CQE to func %d cq %u for sqid %u cid %u matches no completed command", cq->func, cq->qid, sqid, cid);
+  } else {
+    unsigned want;
+    c = &cmds[best];
+    bu->cmd = best;
+    c->cqe_seen = 1;
+    if (c->cpl) {
+      want = c->xfer_err >= 0 ? (unsigned)c->xfer_err : c->status;
+      if (dw0 != c->dw0 || dw1 != c->dw1)
+        fail(cycle, "CQE cid %u dw0 0x%x dw1 0x%x, expected 0x%x 0x%x", cid, dw0, dw1, c->dw0, c->dw1);
+    } else {
+      want = c->hw_status >= 0 ? (unsigned)c->hw_status : (unsigned)c->alt_status;
+      if (dw0 != 0 || dw1 != 0) fail(cycle, "CQE cid %u dw0 0x%x dw1 0x%x, expected 0 for a hardware status", cid, dw0, dw1);
+    }
+    if (status != want && !(c->alt_status >= 0 && status == (unsigned)c->alt_status))
+      fail(cycle, "CQE func %d sqid %u cid %u status 0x%04x, expected 0x%04x", cq->func, sqid, cid, status, want);
+
+    /* data before the CQE */
+    if (c->pending_b > 0 || c->acked < c->expected_bytes)
+      fail(cycle, "CQE cid %u issued with %lld of %lld data bytes acknowledged", cid, c->acked, c->expected_bytes);
+    if (c->last_b_cycle >= bu->aw_cycle)
+      fail(cycle, "CQE cid %u AW at cycle %lld does not follow its last data write response at %lld", cid,
+           bu->aw_cycle, c->last_b_cycle);
+
+    /* sq head */
+    {
+      sq_t *s = &sqs[c->sq];
+      uint64_t lo = c->upos + 1 > s->last_sqhd ? c->upos + 1 : s->last_sqhd;
+      uint64_t u = lo + (sqhd + s->size - (unsigned)(lo % s->size)) % s->size;
+      if (sqhd >= s->size || u > s->posted)
+        fail(cycle, "CQE cid %u SQHD %u outside the range from position %u plus one to the tail %u (last SQHD %u)",
+             cid, sqhd, c->pos, s->tail, (unsigned)(s->last_sqhd % s->size));
+      else
+        s->last_sqhd = u;
+    }
+
+    /* completions of one source in message order */
+    if (c->cpl && !c->held) {
+      int other;
+      for (other = cq->first_cmd; other >= 0; other = cmds[other].next_cq) {
+        cmd_t *o = &cmds[other];
+        if (o == c || o->cqe_seen || !o->cpl || o->held || o->source != c->source) continue;
+        if (o->cpl_seq < c->cpl_seq)
+          fail(cycle, "CQE cid %u overtakes cid %u, completed earlier by the same source", cid, o->cid);
+      }
+    }
+  }
+
+  for (b = 0; b < 16; b++) img_sw_write(&host_img, addr + (uint64_t)b, e[b]);
+  cq->tail = (cq->tail + 1) % cq->size;
+  if (cq->tail == 0) cq->phase ^= 1;
+  occupancy = (cq->tail + cq->size - cq->head) % cq->size;
+  if (occupancy > cq->peak) cq->peak = occupancy;
+}
+
+static void msix_write_seen(long long cycle, burst_t *bu, int gv, uint64_t addr, uint32_t data) {
+  vec_t *v = &vecs[gv];
+  int i, before = 0;
+  bu->kind = BK_MSIX;
+  bu->gv = gv;
+  for (i = 0; i < v->nfires; i++)
+    if (v->fires[i] < bu->aw_cycle) before++;
+  note(cycle, "MSI-X vector %d address 0x%llx data 0x%x", gv, (unsigned long long)addr, data);
+  if (before <= v->sent)
+    fail(cycle, "MSI-X write for vector %d (AW at cycle %lld) without a CQE write response or unmask before it "
+         "(%d sent, %d due)",
+         gv, bu->aw_cycle, v->sent, before);
+  v->sent++;
+  for (i = 0; i < 4; i++) img_sw_write(&host_img, addr + (uint64_t)i, (uint8_t)(data >> (8 * i)));
+}
+
+static burst_t *burst_at(burst_t *table, int seq, int create) {
+  burst_t *bu = &table[seq & (NBURST - 1)];
+  if (create && (!bu->used || bu->seq != seq)) {
+    memset(bu, 0, sizeof *bu);
+    bu->used = 1;
+    bu->seq = seq;
+    bu->cmd = -1;
+    bu->cq = -1;
+    bu->gv = -1;
+  }
+  return bu->used && bu->seq == seq ? bu : NULL;
+}
+
+static void data_beat(long long cycle, image_t *img, const char *name, burst_t *bu, uint64_t addr,
+                      const uint32_t *data, const uint32_t *strb) {
+  int b;
+  for (b = 0; b < 32; b++) {
+    uint64_t a = (addr & ~31ull) + (uint64_t)b;
+    page_t *p;
+    unsigned o;
+    uint8_t value;
+    if (!((strb[0] >> b) & 1)) continue;
+    value = beat_byte(data, b);
+    p = img_page(img, a, 0);
+    o = (unsigned)(a & (PAGE_SIZE - 1));
+    if (!p || !(p->flag[o] & (BF_DUT | BF_DC))) {
+      if (bu->kind != BK_BAD)
+        fail(cycle, "%s write to 0x%llx (value 0x%02x) is not part of any expected transfer", name,
+             (unsigned long long)a, value);
+      bu->kind = BK_BAD;
+      continue;
+    }
+    if (p->flag[o] & BF_WRITTEN) {
+      if (bu->kind != BK_BAD) fail(cycle, "%s byte 0x%llx written twice", name, (unsigned long long)a);
+      bu->kind = BK_BAD;
+    }
+    p->flag[o] |= BF_WRITTEN;
+    if (p->flag[o] & BF_DC) {
+      p->data[o] = value;
+      continue;
+    }
+    if (p->data[o] != value) {
+      if (bu->kind != BK_BAD)
+        fail(cycle, "%s byte 0x%llx written 0x%02x, expected 0x%02x (cid %u)", name, (unsigned long long)a, value,
+             p->data[o], p->owner[o] >= 0 ? cmds[p->owner[o]].cid : 0);
+      bu->kind = BK_BAD;
+    }
+    if (p->owner[o] >= 0) {
+      if (bu->cmd < 0) bu->cmd = p->owner[o];
+      if (bu->cmd != p->owner[o] && bu->kind != BK_BAD) {
+        fail(cycle, "%s burst at 0x%llx carries bytes of two commands", name, (unsigned long long)bu->addr);
+        bu->kind = BK_BAD;
+      }
+      if (bu->cmd == p->owner[o]) bu->bytes++;
+      if (bu->func >= 0 && bu->func != cmds[p->owner[o]].func && bu->kind != BK_BAD) {
+        fail(cycle, "host write at 0x%llx for func %d carries AWUSER %d", (unsigned long long)bu->addr,
+             cmds[p->owner[o]].func, bu->func);
+        bu->kind = BK_BAD;
+      }
+    }
+  }
+}
+
+void ocn_model_host_wbeat(long long cycle, int seq, long long aw_cycle, long long addr, int func,
+                          const uint32_t *data, const uint32_t *strb, int last) {
+  burst_t *bu = burst_at(host_bursts, seq, 0);
+  int first, n;
+  if (!bu) {
+    bu = burst_at(host_bursts, seq, 1);
+    bu->aw_cycle = aw_cycle;
+    bu->addr = (uint64_t)addr;
+    bu->func = func;
+    n = strobe_count(strb, &first);
+    if (last && n == 16 && first >= 0 && (first & 15) == 0) {
+      int q = find_cq_slot((uint64_t)(addr & ~31ll) + (uint64_t)first);
+      if (q >= 0 && ((uint64_t)(addr & ~31ll) + (uint64_t)first - cqs[q].base) % 16 == 0) {
+        cqe_write(cycle, bu, q, (uint64_t)(addr & ~31ll) + (uint64_t)first, data, first);
+        return;
+      }
+    }
+    if (last && n == 4 && first >= 0 && (first & 3) == 0) {
+      uint64_t a = (uint64_t)(addr & ~31ll) + (uint64_t)first;
+      uint32_t value = (uint32_t)beat_byte(data, first) | ((uint32_t)beat_byte(data, first + 1) << 8) |
+                       ((uint32_t)beat_byte(data, first + 2) << 16) | ((uint32_t)beat_byte(data, first + 3) << 24);
+      int gv = find_vector(func, a, value);
+      if (gv >= 0) {
+        msix_write_seen(cycle, bu, gv, a, value);
+        return;
+      }
+    }
+    bu->kind = BK_DATA;
+  }
+  bu->nbeats++;
+  if (bu->kind == BK_DATA || bu->kind == BK_BAD) {
+    long long before = bu->bytes;
+    data_beat(cycle, &host_img, "host", bu, (uint64_t)addr, data, strb);
+    if (bu->cmd >= 0) cmds[bu->cmd].pending_b += bu->bytes - before;
+  }
+  (void)last;
+}
+
+void ocn_model_host_b(long long cycle, int seq, int resp) {
+  burst_t *bu = burst_at(host_bursts, seq, 0);
+  if (!bu) return;
+  bu->used = 0;
+  switch (bu->kind) {
+    case BK_DATA:
+      if (bu->cmd >= 0) {
+        cmd_t *c = &cmds[bu->cmd];
+        c->pending_b -= bu->bytes;
+        c->acked += bu->bytes;
+        if (cycle > c->last_b_cycle) c->last_b_cycle = cycle;
+      }
+      break;
+    case BK_CQE:
+      if (bu->cmd >= 0) {
+        cmds[bu->cmd].released = 1;
+        cmd_retire(bu->cmd);
+      }
+      if (resp != 0) {
+        fns[bu->func].cfs = 1;
+        fns[bu->func].cfs_pending = 1;
+        raise_event(cycle, EVT_FATAL, bu->func, 2u | ((cqs[bu->cq].qid & 0xFFFu) << 16));
+      } else if (cqs[bu->cq].exists) {
+        cqe_posted(cycle, bu->cq);
+      }
+      break;
+    case BK_MSIX:
+      if (resp != 0) {
+        int f = bu->func;
+        raise_event(cycle, EVT_MSIX_ERR, f, (uint32_t)(bu->gv - (int)fns[f].vbase) & 0x3FFu);
+      }
+      break;
+    default:
+      break;
+  }
+}
+
+void ocn_model_buf_wbeat(long long cycle, int seq, long long aw_cycle, long long addr, const uint32_t *data,
+                         const uint32_t *strb, int last) {
+  burst_t *bu = burst_at(buf_bursts, seq, 0);
+  long long before;
+  if (!bu) {
+    bu = burst_at(buf_bursts, seq, 1);
+    bu->aw_cycle = aw_cycle;
+    bu->addr = (uint64_t)addr;
+    bu->kind = BK_DATA;
+    bu->func = -1;
+  }
+  bu->nbeats++;
+  before = bu->bytes;
+  data_beat(cycle, &buf_img, "buffer", bu, (uint64_t)addr, data, strb);
+  if (bu->cmd >= 0) cmds[bu->cmd].pending_b += bu->bytes - before;
+  (void)last;
+}
+
+void ocn_model_buf_b(long long cycle, int seq, int resp) {
+  burst_t *bu = burst_at(buf_bursts, seq, 0);
+  (void)resp;
+  if (!bu) return;
+  bu->used = 0;
+  if (bu->cmd >= 0) {
+    cmd_t *c = &cmds[bu->cmd];
+    c->pending_b -= bu->bytes;
+    c->acked += bu->bytes;
+    if (cycle > c->last_b_cycle) c->last_b_cycle = cycle;
+  }
+}
+
+/* quiescence and final checks */
+
+static char pending_buf[600];
+
+static void pending_add(int *n, const char *fmt, ...) {
+  va_list args;
+  size_t len = strlen(pending_buf);
+  (*n)++;
+  if (*n > 4 || len > sizeof pending_buf - 120) return;
+  if (len) {
+    strcat(pending_buf, "; ");
+    len += 2;
+  }
+  va_start(args, fmt);
+  vsnprintf(pending_buf + len, sizeof pending_buf - len, fmt, args);
+  va_end(args);
+}
+
+int ocn_model_pending(void) {
+  int n = 0, i, f;
+  pending_buf[0] = 0;
+  for (i = 0; i < ncmds; i++) {
+    cmd_t *c = &cmds[i];
+    if (!c->live || c->optional) continue;
+    if (!c->cqe_seen)
+      pending_add(&n, "func %d sqid %u cid %u has no CQE (%s)", c->func, c->sqid, c->cid,
+                  c->cpl ? "completed" : c->hw_status >= 0 ? "hardware status" : c->dispatched ? "dispatched" : "not dispatched");
+    else if (!c->released)
+      pending_add(&n, "func %d sqid %u cid %u CQE without write response", c->func, c->sqid, c->cid);
+  }
+  for (i = 0; i < ndones; i++)
+    if (dones[i].used) pending_add(&n, "transfer done for tag %u outstanding", dones[i].tag);
+  for (i = 0; i < nctlxs; i++)
+    if (ctlxs[i].used) pending_add(&n, "control op %d func %d unanswered", ctlxs[i].op, ctlxs[i].func);
+  for (i = 0; i < nevxs; i++)
+    if (evxs[i].used && evxs[i].required)
+      pending_add(&n, "event type %d func %d info 0x%x not seen", evxs[i].etype, evxs[i].func, evxs[i].info);
+  for (i = 0; i < NV; i++)
+    if (!vecs[i].approx && vecs[i].sent < vecs[i].nfires)
+      pending_add(&n, "vector %d has %d MSI-X writes due, %d sent", i, vecs[i].nfires, vecs[i].sent);
+  for (f = 0; f < NF; f++) {
+    if (fns[f].flush_adm > 0) pending_add(&n, "admin flush marker of func %d not seen", f);
+    if (fns[f].flush_be > 0) pending_add(&n, "back-end flush marker of func %d not seen", f);
+    if (fns[f].crst) pending_add(&n, "controller reset of func %d not done", f);
+  }
+  return n;
+}
+
+const char *ocn_model_pending_text(void) { return pending_buf; }
+
+static void final_image(image_t *img, const char *name) {
+  int h, reported = 0;
+  unsigned o;
+  for (h = 0; h < NBUCKET; h++) {
+    page_t *p;
+    for (p = img->bucket[h]; p; p = p->next)
+      for (o = 0; o < PAGE_SIZE; o++) {
+        uint8_t fl = p->flag[o];
+        if ((fl & BF_DUT) && !(fl & BF_WRITTEN) && !reported) {
+          fail(-1, "%s byte 0x%llx was never written by the block (expected 0x%02x)", name,
+               (unsigned long long)((p->key << PAGE_BITS) + o), p->data[o]);
+          reported = 1;
+        }
+        if ((fl & BF_DEF) && !(fl & (BF_SEEN | BF_DC)) && p->data[o] != 0 && !reported) {
+          fail(-1, "%s byte 0x%llx missing from the testbench memory (expected 0x%02x)", name,
+               (unsigned long long)((p->key << PAGE_BITS) + o), p->data[o]);
+          reported = 1;
+        }
+        p->flag[o] &= (uint8_t)~BF_SEEN;
+      }
+  }
+}
+
+int ocn_model_final(void) {
+  int i;
+  if (ocn_model_pending() > 0) fail(-1, "work outstanding at the end: %s", pending_buf);
+  for (i = 0; i < NV; i++) {
+    vec_t *v = &vecs[i];
+    if (v->approx) continue;
+    if (v->sent != v->nfires) fail(-1, "vector %d sent %d MSI-X writes, expected %d", i, v->sent, v->nfires);
+  }
+  final_image(&host_img, "host");
+  final_image(&buf_img, "buffer");
+  return error_count;
+}
+
+/* queries */
+
+int ocn_model_csts(int func) { return fns[func].rdy | (fns[func].cfs << 1) | (fns[func].shst << 2); }
+
+static int gvec(int func, int vector) {
+  if (vector < 0 || (unsigned)vector >= fns[func].vcount) return -1;
+  return (int)fns[func].vbase + vector;
+}
+
+int ocn_model_msix_sent(int func, int vector) {
+  int gv = gvec(func, vector);
+  return gv < 0 ? 0 : vecs[gv].sent;
+}
+
+int ocn_model_msix_expected(int func, int vector) {
+  int gv = gvec(func, vector);
+  return gv < 0 ? 0 : vecs[gv].nfires;
+}
+
+int ocn_model_pba(int func, int vector) {
+  int gv = gvec(func, vector);
+  return gv < 0 ? 0 : vecs[gv].pending;
+}
+
+int ocn_model_events_seen(int func, int etype) { return fns[func].evt_seen[etype & 7]; }
+
+int ocn_model_cq_peak(int func, int qid) {
+  int q = local_qidx(func, (unsigned)qid);
+  return q < 0 ? 0 : (int)cqs[q].peak;
+}

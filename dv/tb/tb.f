@@ -1,0 +1,11 @@
++incdir+dv/tb
+-MAKEFLAGS OPT_FAST=-O2
+dv/tb/tb_ocn_check_pkg.sv
+dv/tb/tb_ocn_sys_if.sv
+dv/tb/tb_ocn_axi_if.sv
+dv/tb/tb_ocn_bar_if.sv
+dv/tb/tb_ocn_fw_if.sv
+dv/tb/tb_ocn_be_if.sv
+dv/tb/tb_ocn_pkg.sv
+dv/tb/tb_ocn.sv
+dv/model/ocn_model.c

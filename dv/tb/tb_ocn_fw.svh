@@ -1,0 +1,280 @@
+// firmware: admin commands, control requests, admin data and events
+class tb_fw;
+  virtual tb_ocn_fw_if vif;
+  tb_axi_mem bufmem;
+  int stall_pct;
+  bit auto_rearm;
+
+  // control requests and their responses
+  ctl_req_t ctl_q[$];
+  ctl_req_t internal_q[$];
+  ctl_rsp_t rsp_log[$];
+  longint last_ctl_cycle;
+
+  // transfer and completion messages
+  xfer_msg_t xfer_q[$];
+  longint last_xfer_cycle;
+  xfer_done_t done_log[$];
+
+  // admin commands
+  adm_cmd_t adm_q[$];
+  adm_cmd_t adm_log[$];
+  int adm_flush_count;
+  tag_t aer_tags[$];
+  typedef enum {
+    ADM_IDLE,
+    ADM_CTL,
+    ADM_DONE
+  } adm_state_e;
+  adm_state_e adm_state;
+  adm_cmd_t adm_cur;
+  ctl_req_t adm_ctl;
+  baddr_t buf_next;
+
+  // events
+  evt_t evt_log[$];
+
+  function new(virtual tb_ocn_fw_if vif, tb_axi_mem bufmem);
+    this.vif = vif;
+    this.bufmem = bufmem;
+    this.auto_rearm = 1'b1;
+    this.buf_next = 32'h8000_0000;
+    this.stall_pct = 0;
+    this.last_ctl_cycle = 0;
+    this.last_xfer_cycle = 0;
+    this.adm_flush_count = 0;
+    reset();
+  endfunction
+
+  function void reset();
+    ctl_q.delete();
+    internal_q.delete();
+    rsp_log.delete();
+    xfer_q.delete();
+    done_log.delete();
+    adm_q.delete();
+    aer_tags.delete();
+    adm_state = ADM_IDLE;
+  endfunction
+
+  function void quiet();
+    vif.adm_ready <= 1'b0;
+    vif.ctl_valid <= 1'b0;
+    vif.ctl_rsp_ready <= 1'b0;
+    vif.xfer_valid <= 1'b0;
+    vif.done_ready <= 1'b0;
+    vif.evt_ready <= 1'b0;
+  endfunction
+
+  function bit idle();
+    return ctl_q.size() == 0 && xfer_q.size() == 0 && adm_q.size() == 0 && adm_state == ADM_IDLE &&
+        internal_q.size() == 0;
+  endfunction
+
+  function ctl_req_t make_ctl(ctl_op_e op, int func, int index, longint unsigned arg0,
+                              longint unsigned arg1);
+    ctl_req_t r;
+    r.op = op;
+    r.func = func_t'(func);
+    r.index = 16'(index);
+    r.arg0 = arg0;
+    r.arg1 = arg1;
+    return r;
+  endfunction
+
+  function void send_ctl(ctl_req_t r);
+    ctl_q.push_back(r);
+  endfunction
+
+  // a request whose response the test waits for
+  task automatic ctl(input ctl_op_e op, input int func, input int index,
+                     input longint unsigned arg0, input longint unsigned arg1, output ctl_rc_e rc);
+    ctl_req_t r = make_ctl(op, func, index, arg0, arg1);
+    ctl_q.push_back(r);
+    forever begin
+      @(posedge vif.clk);
+      foreach (rsp_log[i])
+      if (rsp_log[i].op == r.op && rsp_log[i].func == r.func && rsp_log[i].index == r.index) begin
+        rc = rsp_log[i].rc;
+        rsp_log.delete(i);
+        return;
+      end
+    end
+  endtask
+
+  function xfer_msg_t make_cpl(tag_t tag, logic [31:0] dw0, logic [31:0] dw1, status_t status);
+    xfer_msg_t m = '0;
+    m.kind = XM_CPL;
+    m.tag = tag;
+    m.dw0 = dw0;
+    m.dw1 = dw1;
+    m.status = status;
+    return m;
+  endfunction
+
+  function xfer_msg_t make_xfer(tag_t tag, dir_e dir, int offset, int length, int total,
+                                baddr_t buf_addr);
+    xfer_msg_t m = '0;
+    m.kind = XM_XFER;
+    m.tag = tag;
+    m.dir = dir;
+    m.offset = xlen_t'(offset);
+    m.length = xlen_t'(length);
+    m.total_len = xlen_t'(total);
+    m.buf_addr = buf_addr;
+    return m;
+  endfunction
+
+  // held asynchronous event requests complete with no event, so every command gets its CQE
+  function void release_aers();
+    foreach (aer_tags[i]) xfer_q.push_back(make_cpl(aer_tags[i], 32'd0, 32'd0, STATUS_OK));
+    aer_tags.delete();
+  endfunction
+
+  function void start_admin();
+    logic [ 7:0] opcode = adm_cur.sqe[7:0];
+    logic [31:0] cdw10 = adm_cur.sqe[351:320];
+    logic [31:0] cdw11 = adm_cur.sqe[383:352];
+    logic [63:0] prp1 = adm_cur.sqe[255:192];
+    adm_state = ADM_IDLE;
+    case (opcode)
+      8'h00: adm_ctl = make_ctl(CTL_SQ_DELETE, int'(adm_cur.func), int'(cdw10[15:0]), 0, 0);
+      8'h01:
+      adm_ctl = make_ctl(
+          CTL_SQ_CREATE,
+          int'(adm_cur.func),
+          int'(cdw10[15:0]),
+          prp1,
+          {
+            30'd0, cdw11[2:1], cdw11[31:16], 4'd0, cdw10[27:16]
+          }
+      );
+      8'h04: adm_ctl = make_ctl(CTL_CQ_DELETE, int'(adm_cur.func), int'(cdw10[15:0]), 0, 0);
+      8'h05:
+      adm_ctl = make_ctl(
+          CTL_CQ_CREATE,
+          int'(adm_cur.func),
+          int'(cdw10[15:0]),
+          prp1,
+          {
+            31'd0, cdw11[1], 6'd0, cdw11[25:16], 4'd0, cdw10[27:16]
+          }
+      );
+      8'h06: begin
+        // identify data from the buffer, written by firmware before the transfer
+        baddr_t addr = buf_next + baddr_t'($urandom_range(31));
+        buf_next = (addr + 4096 + 64) & ~32'd63;
+        if (buf_next > 32'hF000_0000) buf_next = 32'h8000_0000;
+        for (int i = 0; i < 4096; i++)
+        bufmem.sw_write(longint'(addr) + longint'(i), 8'(i * 7 + int'(adm_cur.tag)));
+        xfer_q.push_back(make_xfer(adm_cur.tag, DIR_B2H, 0, 4096, 4096, addr));
+        adm_state = ADM_DONE;
+        return;
+      end
+      8'h0C: begin
+        aer_tags.push_back(adm_cur.tag);
+        return;
+      end
+      default: begin
+        xfer_q.push_back(make_cpl(adm_cur.tag, 32'h0000_0000, 32'h0000_0000, STATUS_OK));
+        return;
+      end
+    endcase
+    ctl_q.push_back(adm_ctl);
+    adm_state = ADM_CTL;
+  endfunction
+
+  function void step_admin();
+    case (adm_state)
+      ADM_IDLE:
+      if (adm_q.size() > 0) begin
+        adm_cur = adm_q.pop_front();
+        start_admin();
+      end
+      ADM_CTL:
+      foreach (rsp_log[i])
+      if (rsp_log[i].op == adm_ctl.op && rsp_log[i].func == adm_ctl.func && rsp_log[i].index == adm_ctl.index) begin
+        status_t status = rsp_log[i].rc == CR_OK ? STATUS_OK : mk_status(SCT_CMD_SPECIFIC, 8'h01);
+        xfer_q.push_back(make_cpl(adm_cur.tag, 32'd0, 32'd0, status));
+        rsp_log.delete(i);
+        adm_state = ADM_IDLE;
+        break;
+      end
+      ADM_DONE:
+      foreach (done_log[i])
+      if (done_log[i].tag == adm_cur.tag) begin
+        status_t status = done_log[i].code == XD_ERROR ? done_log[i].status : STATUS_OK;
+        xfer_q.push_back(make_cpl(adm_cur.tag, 32'd0, 32'd0, status));
+        done_log.delete(i);
+        adm_state = ADM_IDLE;
+        break;
+      end
+      default: adm_state = ADM_IDLE;
+    endcase
+  endfunction
+
+  function void tick(longint cycle);
+    // admin commands
+    if (vif.adm_valid && vif.adm_ready) begin
+      adm_cmd_t a = vif.adm;
+      ocn_model_adm_cmd(cycle, a);
+      adm_log.push_back(a);
+      if (a.kind == CM_FLUSH) adm_flush_count++;
+      else adm_q.push_back(a);
+    end
+
+    // control requests
+    if (vif.ctl_valid && vif.ctl_ready) begin
+      ocn_model_ctl_req(cycle, ctl_q[0]);
+      last_ctl_cycle = cycle;
+      void'(ctl_q.pop_front());
+    end
+    if (vif.ctl_rsp_valid && vif.ctl_rsp_ready) begin
+      ctl_rsp_t r = vif.ctl_rsp;
+      bit internal = 1'b0;
+      ocn_model_ctl_rsp(cycle, r);
+      foreach (internal_q[i])
+      if (internal_q[i].op == r.op && internal_q[i].func == r.func && internal_q[i].index == r.index) begin
+        internal_q.delete(i);
+        internal = 1'b1;
+        break;
+      end
+      if (!internal) rsp_log.push_back(r);
+    end
+
+    // transfer messages
+    if (vif.xfer_valid && vif.xfer_ready) begin
+      ocn_model_xfer_msg(cycle, SRC_FW, xfer_q[0]);
+      last_xfer_cycle = cycle;
+      void'(xfer_q.pop_front());
+    end
+    if (vif.done_valid && vif.done_ready) begin
+      ocn_model_xfer_done(cycle, SRC_FW, vif.done);
+      done_log.push_back(vif.done);
+    end
+
+    // events, rearmed at once
+    if (vif.evt_valid && vif.evt_ready) begin
+      evt_t e = vif.evt;
+      ocn_model_evt(cycle, e);
+      evt_log.push_back(e);
+      if (auto_rearm) begin
+        ctl_req_t r = make_ctl(CTL_EVT_REARM, int'(e.func), int'(e.etype), 0, 0);
+        ctl_q.push_back(r);
+        internal_q.push_back(r);
+      end
+    end
+
+    step_admin();
+
+    vif.ctl_valid <= ctl_q.size() > 0;
+    if (ctl_q.size() > 0) vif.ctl <= ctl_q[0];
+    vif.xfer_valid <= xfer_q.size() > 0;
+    if (xfer_q.size() > 0) vif.xfer <= xfer_q[0];
+    vif.adm_ready <= !chance(stall_pct);
+    vif.ctl_rsp_ready <= !chance(stall_pct);
+    vif.done_ready <= !chance(stall_pct);
+    vif.evt_ready <= !chance(stall_pct);
+  endfunction
+
+endclass
