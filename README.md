@@ -1,0 +1,152 @@
+# Oconto-NVMe
+
+Oconto-NVMe is the hardware command and data path of an enterprise NVMe SSD
+controller, written in SystemVerilog. It sits between the PCIe controller's
+AXI bridge, the firmware cores and the flash back end. The hardware owns the
+NVMe queue mechanics: doorbells, submission queue fetch and arbitration, PRP
+walking, data movement between host memory and the on-chip data buffer,
+completions and MSI-X interrupts. Firmware owns admin command semantics and
+the back end owns the media.
+
+The block is sized for 64 controllers (one physical function and 63 virtual
+functions), 1,024 I/O queue pairs and 1,024 MSI-X vectors assigned to
+functions in ranges, 256 namespaces and 4,096 commands in flight, on a
+256-bit data path at one 533 MHz clock.
+
+## Block diagram
+
+```
+ BAR0 (AXI4 slave)                      host memory (AXI4 master, 256 bit)
+        |                                  ^ reads             ^ writes
+        v                                  |                   |
+   +----------+  SQ tail  +-----------+  +---------+       +---------+
+   | ocn_regs |---------->| sqe_fetch |->| host_rd |       | host_wr |
+   +----------+           +-----------+  +---------+       +---------+
+     |     |   notify ^    | SQEs  ^ grant  ^    ^ list      ^  ^  ^
+     |     |          |    v       |        |    |           |  |  |
+     |     |      +-----------+  +-------+  |  +---------+   |  |  |
+     |     |      | fetch_arb |  | parse |  |  | ocn_prp |   |  |  |
+     |     |      +-----------+  +-------+  |  +---------+   |  |  |
+     |     |            ^ credits  |   |    |       ^ chunks |  |  |
+     |     |            |          v   v    |       |        |  |  |
+     |     |       +----------+  firmware  +----------+ data |  |  |
+     |     |       | tag_pool |  back end  | ocn_dma  |------+  |  |
+     |     |       +----------+  queues    +----------+ <-> buffer |
+     |     |   completions |                  (AXI4 master)       |
+     |     | CQ head       v                                      |
+     |     +---------> +---------+  CQE writes -------------------+
+     |                 | ocn_cpl |                                  |
+     | MSI-X table     +---------+                                  |
+     v                     | CQE posted                             |
+   +----------+ <----------+            MSI-X writes -------------- +
+   | ocn_intr |
+   +----------+
+   ocn_qctx: queue contexts   ocn_rst_err: controller reset, FLR, CFS
+   ocn_fw_if, ocn_be_if: firmware and back-end queues
+```
+
+The units, their channels and the internal contracts are described in
+doc/microarchitecture.rst. Everything seen at the ports, including the
+register map and every message format, is specified in doc/interface.rst,
+which the reference model and the top-level tests are written from. A C
+register header for software is in sw/include/ocn_regs.h.
+
+## Status
+
+The default build instantiates every unit below except the SGL engine and
+the protection-information unit, which exist as modules with their own unit
+tests but are not yet placed in the top level. Until they are, the top level
+refuses SGL commands (PSDT 01b) with Invalid Field in Command and refuses
+namespace formats with protection information, in every build.
+
+Shown end to end by the top-level tests against the C reference model (every
+CQE, every byte in host memory and in the buffer, and interrupt counts are
+compared), for one function:
+
+| Feature | Test |
+|---|---|
+| Enable by CC.EN, admin queue creation, CSTS.RDY | top_enable |
+| Admin commands to firmware and their completions | top_admin |
+| I/O CQ and SQ created by firmware control requests | top_io_queues |
+| PRP read and write of one page | top_prp_page |
+| PRP of two pages with a nonzero PRP1 offset | top_prp_two_pages |
+| PRP list | top_prp_list |
+| CQ phase wrap | top_cq_wrap |
+| CQ shared by three SQs filling while the host lags one slot | top_cq_shared |
+| MSI-X delivery, masking and PBA | top_msix |
+| Doorbell beyond the queue size ignored and raised as an event | top_db_range |
+| Completion sent right behind its transfer request | top_cpl_behind_xfer |
+| Hardware reset in mid-traffic, access in the first cycle after | top_hw_reset |
+| Host read error on data, reported as Data Transfer Error | top_host_error |
+| Unloaded doorbell-to-dispatch latency | top_latency |
+
+Built at full size and tested at unit level only (dv/unit/), not yet
+exercised end to end: arbitration across functions (deficit round robin)
+and within a function (round robin, weighted round robin with urgent),
+credits and admin-only tags, SQ and CQ deletion with commands outstanding,
+abort, controller reset and FLR drains, interrupt coalescing, CQ park lists
+and their flush, the SGL engine and the PI unit.
+
+## Measured results
+
+| Target | Requirement | Measured | Make target |
+|---|---|---|---|
+| Unloaded doorbell-to-dispatch latency, host latency 533 cycles | at most 581 cycles | 568 cycles | make test (top_latency) |
+
+The throughput, fairness, light-function latency and weighted round robin
+targets have not been measured at the top level yet.
+
+## Build and test
+
+The test command is `bash .ci/run`. It installs what is missing, then runs
+the targets below and closes with one line `N passed, N failed`.
+
+| Target | What it does |
+|---|---|
+| make lint | Verilator -Wall and slang on the default build and on the build with SGL, PI and virtualization left out (rtl/ocn_lean.f); waivers with reasons in rtl/lint_waivers.vlt |
+| make test | every unit test and every top-level test in dv/tb/tests.list, Verilator with assertions on, random initial state, fixed seed |
+| make elab | Yosys (read_slang) on both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| make mutants-ci | the drawn RTL mutants of the units listed in dv/mutants/enabled.txt (deliberate test bugs, applied only to copies) |
+| make model | the two Murphi models in dv/murphi (outside CI; needs the rumur package) |
+
+The tools are Verilator 5.052, slang, Yosys with read_slang, and rumur from
+Debian. Coverage, formal proofs and the layout flow are not set up yet.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| rtl/ | one folder per unit, the library in rtl/lib, the package in rtl/pkg, file lists rtl/ocn.f and rtl/ocn_lean.f |
+| dv/unit/ | unit testbenches |
+| dv/tb/, dv/model/ | top-level testbench and the C reference model |
+| dv/cases/ | hand-written cases for the reference model |
+| dv/murphi/ | protocol models |
+| dv/mutants/ | mutant table, enabled units and waivers |
+| doc/ | specification and design documents (reStructuredText) |
+| sw/include/ | register header |
+| scripts/ | the scripts behind the make targets |
+
+## Known issues
+
+Each line is a failing test, a feature not yet built, or a target not yet
+met or measured.
+
+- top_prp_chain fails: a command whose PRP list is entered at page offset
+  0xFF0 and chains to a second list page ends with a data transfer error.
+- The SGL engine and the PI unit are not placed in the top level, so SGL
+  commands and PI formats are refused. The data mover does not cap an SGL
+  chunk at 16 host bursts, so fragmented SGLs are not yet limited in their
+  use of write and read slots.
+- The PI unit compares the type 3 reference tag against ILBRT when PRCHK
+  bit 0 is set, where the specification does not compare it.
+- EVT_FATAL carries local QID 0 for SQE fetch and CQE write errors.
+- Rules 1, 4, 5 and 10 of doc/protocol_models.rst (the drain waiting for
+  in-flight doorbells and delete markers, notifications ignored for SQs of a
+  function in reset or being deleted, no delete response during a reset)
+  have not been checked against the RTL.
+- Only one function is exercised at the top level. Multi-function traffic,
+  FLR, controller reset under traffic, SQ deletion, abort, coalescing and
+  the throughput, fairness, light-function latency and weighted round robin
+  targets are not tested or measured end to end.
+- Coverage, formal proofs, synthesis and place and route have not been run.
+- Mutant m012 survives and is waived as unobservable (dv/mutants/waivers.txt).
