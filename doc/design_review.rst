@@ -5,8 +5,9 @@ The architecture plan was reviewed before any RTL was written by working
 concrete cases through it, and was reviewed again after changes to the
 firmware interface, the data length of admin commands and the SGL engine.
 Every fault shown is listed below with its fix. Rows 1 to 16 come from the
-first review and rows 17 to 21 from the second. A test named "planned" does
-not exist yet.
+first review and rows 17 to 21 from the second. Unit tests are named by their
+folder with the case in parentheses, and a test marked "planned" does not
+exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -26,7 +27,11 @@ not exist yet.
      - At reset start the completion engine walks every park list of the
        function, releases each tag without a CQE and reports when done. The
        drain waits for that report.
-     - planned: top_reset_parked
+     - cpl (flush: twenty completions parked on a stalled function's CQ are
+       released at its reset while another function keeps completing). It
+       covers the completion engine only.
+
+       planned: top_reset_parked
    * - 2
      - A 4096 + 8 byte PI block exceeds the 4 KB chunk limit, and with
        512 + 8 byte blocks a block straddles the page at 4096. No chunk can
@@ -34,7 +39,12 @@ not exist yet.
      - critical
      - PI chunks hold whole blocks, exactly one when a block exceeds 4 KB,
        and may span host pages as several host segments.
-     - planned: top_pi_formats
+     - pi (chunks of one 4096 + 8 block and of up to eight 512 + 8 blocks, in
+       every mode and PI type). It covers the PI unit only. The PI chunk cut
+       of the data mover is not tested, and the PI unit is not wired at the
+       top level.
+
+       planned: top_pi_formats
    * - 3
      - An SQ at the head of a ready list is deleted, re-created and rung. It
        is appended again while still linked, which cuts its neighbour out of
@@ -43,14 +53,19 @@ not exist yet.
      - critical
      - Ready lists are doubly linked and unlinked at delete and reset. An SQ
        in service when deleted goes idle, and the delete waits for idle.
-     - planned: tb_fetch_arb delete_relink
+     - fetch_arb (delete and re-create at head, middle and tail, and delete
+       while in service)
    * - 4
      - SQEs already fetched from a deleting SQ were dropped at the parser
        although their CQ still existed, so they never got a CQE.
      - critical
      - They complete with Command Aborted due to SQ Deletion. Only a
        controller reset or FLR discards CQEs, and only of its own function.
-     - planned: top_sq_delete
+     - cmd_parse (delete and reset: SQEs of a deleting SQ complete with SQ
+       Deletion status) and qctx (SQ delete with commands outstanding). They
+       cover the units only.
+
+       planned: top_sq_delete
    * - 5
      - The back end sends a transfer for a tag and, one cycle later on a
        separate queue, its completion. The completion reaches the tag pool
@@ -58,22 +73,27 @@ not exist yet.
      - critical
      - Each source sends transfers and completions on one ordered queue, and
        a transfer is admitted and recorded in one step.
-     - planned: top_cpl_behind_xfer, and the message model of the protocol
-       models
+     - top_cpl_behind_xfer, and the message model ocn_queue_msg run by make
+       model
    * - 6
      - At fetch position 60 of a page-aligned SQ with 8 entries posted, one
        read covers bytes 3840 to 4351 and crosses 512 B and 4 KB.
      - major
      - The fetch count is also limited to the entries before the next
        8-entry boundary.
-     - planned: tb_sqe_fetch alignment, and the host AXI monitor
+     - sqe_fetch (every fetch alignment and wrap, with the read at position
+       60), and the 512-byte check of the host AXI monitor in every top-level
+       test
    * - 7
      - With an Arbitration Burst of one, each read carries one SQE and holds
        its slot for about L + 11 cycles, so two fetch slots give one command
        per 272 cycles against 142.
      - major
      - 32 fetch slots, with a default limit of 6 per function.
-     - planned: top_throughput with one function, 64 SQs and AB 0
+     - fetch_arb (limits) checks the per-function fetch limit and the 32 reads
+       in all. The throughput is not measured yet.
+
+       planned: top_throughput with one function, 64 SQs and AB 0
    * - 8
      - A saturating H2B function with 96 data reads keeps about 1,000 beats
        queued ahead of a light function's SQE fetch, which then waits about
@@ -81,7 +101,10 @@ not exist yet.
      - major
      - Data reads are limited to 80 bursts and 24 KB in flight, which still
        covers full rate at the slowest host latency.
-     - planned: top_light_latency with another function saturating H2B
+     - host_rd (data limits of 24 KB and 80 bursts, default and programmed)
+       checks the cap. The latency is not measured yet.
+
+       planned: top_light_latency with another function saturating H2B
    * - 9
      - A doorbell, a grant and an SQE arrival on three SQs in one cycle each
        rewrite one shared pointer word, and a stale fetch position written
@@ -91,14 +114,20 @@ not exist yet.
      - Tail, fetch position and consumed head sit in separate RAMs with one
        writer each. CQ head is kept apart from tail and phase, and head
        doorbells run in the completion pipeline.
-     - planned: tb_sqe_fetch same_cycle, tb_cpl head_and_cpl
+     - sqe_fetch (doorbells, grants and arrivals meeting in one cycle), cpl
+       (head doorbells and completions on one CQ in the same and adjacent
+       cycles)
    * - 10
      - A completion held behind its transfer, or parked on a full CQ, has
        nowhere to keep DW0, DW1 and status.
      - major
      - A completion word RAM of one entry per tag, written when the
        completion arrives.
-     - planned: top_cpl_words
+     - top_cpl_behind_xfer (completions held behind their transfers) and
+       top_cq_shared (completions parked on a full CQ), with DW0 and DW1 of
+       every CQE checked. The back end sends status 0 in both, and a held
+       completion with an error status is checked only in tag_pool (random
+       traffic).
    * - 11
      - An abort entry for a CID already at the back end never hits. The host
        reuses the CID and the stale entry aborts the new command. Entries
@@ -106,40 +135,57 @@ not exist yet.
      - major
      - An entry records the SQ tail at install and retires as not found
        once the fetch position passes it.
-     - planned: top_abort
+     - cmd_parse (abort of a command still in the SQ, of one already
+       dispatched, and reuse of its CID) and sqe_fetch (abort markers with the
+       tail at install). They cover the units only.
+
+       planned: top_abort
    * - 12
      - With every tag of a function held by I/O, its admin SQ cannot be
        fetched, so an Abort never reaches firmware.
      - minor
      - Tags set aside for the admin SQ of every function (see row 21).
-     - planned: top_abort_tags_exhausted
+     - fetch_arb (credits: the admin SQ is fetched while every I/O tag of the
+       function is held). It covers the arbiter only.
+
+       planned: top_abort_tags_exhausted
    * - 13
      - The coalescing sweep needs both ports of the coalescing RAM while
        CQE events also use them.
      - minor
      - The sweep yields to CQE events and still visits every vector within
        2,048 cycles.
-     - planned: tb_intr sweep_yield
+     - intr (sweep under load: a CQE event every cycle while 256 timers run
+       out)
    * - 14
      - Coalescing counts from before an FLR survive it and fire an early
        interrupt after re-enable.
      - minor
      - Reset clears the function's coalescing state and FLR clears its PBA.
-     - planned: top_flr_coalescing
+     - intr (clear: counts cleared by an FLR, and the first write after
+       re-enable comes after exactly threshold + 1 CQEs). It covers the
+       interrupt unit only.
+
+       planned: top_flr_coalescing
    * - 15
      - A controller reset by CC.EN cleared AQA, ASQ and ACQ, which the NVMe
        base specification keeps.
      - minor
      - Only FLR and hardware reset return them to defaults.
-     - planned: top_regs_reset
+     - regs (enable and disable, and FLR: AQA, ASQ and ACQ are kept across a
+       controller reset and used by the next enable, and cleared by an FLR)
    * - 16
      - A delete invalidates the SQ while SQEs fetched from it are still on
        the way to the parser.
      - major
      - A delete marker follows those SQEs through the fetch engine and
        parser, and the outstanding count is checked after it passes.
-     - planned: top_sq_delete with the delete in the cycle after a fetch
-       read issues
+     - sqe_fetch (delete: the marker arrives in the cycle after a read issues,
+       with its data still out) and cmd_parse (markers behind allocations).
+       They cover the units only.
+
+       planned: top_sq_delete with the delete in the cycle after a fetch read
+       issues
    * - 17
      - Firmware holds an Asynchronous Event Request of a function when CC.EN
        is cleared. Firmware has no flush marker, keeps the tag, and the
@@ -148,7 +194,12 @@ not exist yet.
      - The flush marker of the function is also sent on the admin command
        queue behind earlier admin commands, and firmware must complete every
        tag of the function.
-     - planned: top_reset_admin_held
+     - cmd_parse (delete and reset: the flush marker leaves on both the admin
+       and the back-end queue behind the function's earlier commands) and
+       fw_if (traffic: flush markers pass to firmware in order). They cover
+       the units only.
+
+       planned: top_reset_admin_held
    * - 18
      - Admin and non-LBA commands have no host data length, so PRP2 is
        misread. A page-aligned 12 KB Get Log Page sent as three 4 KB
@@ -158,7 +209,13 @@ not exist yet.
        direction. For commands that are not LBA based the first admitted
        transfer fixes them, later transfers must agree, and PRP decoding
        uses them.
-     - planned: top_admin_xfer_len
+     - tag_pool (random traffic: the first admitted transfer of an admin or
+       non-LBA command fixes its length and direction, later ones must agree,
+       and the tag context is read back after each) and top_admin (a 4 KB
+       Identify at a PRP1 offset, with PRP2 as a page). The 12 KB case with
+       PRP2 as a list is not run yet.
+
+       planned: top_admin_xfer_len
    * - 19
      - An SGL segment that points back to itself with zero-length data
        blocks is walked forever, and FLR cannot end the walk.
@@ -166,14 +223,20 @@ not exist yet.
      - A command fails with Invalid SGL Segment Descriptor after 16
        successive segment descriptors that supply no data, a walk stops when
        its function enters reset, and a function may use at most 4 of the 16
-       list read slots. The SGL engine is not built yet.
-     - planned: top_sgl_loop
+       list read slots. The SGL engine is built but not yet wired at the
+       top level.
+     - sgl (loop: a segment pointing to itself, 15 and 16 segment descriptors
+       without data, and a loop found in a later chunk, together with the
+       reset and limit cases). It covers the SGL engine only, and no loop made
+       of zero-length data blocks is run.
+
+       planned: top_sgl_loop
    * - 20
      - Byte-based DRR lets a tenant with fragmented SGLs take nearly all
        data-path time, because tiny bursts cost a few bytes each.
      - major
      - A chunk holds at most 16 host bursts, and each burst is charged at
-       least 256 bytes. The SGL engine is not built yet.
+       least 256 bytes. Only the 256-byte charge is built.
      - planned: top_sgl_fairness
    * - 21
      - Two admin-only tags do not let an Abort be fetched. A burst of 8 admin
@@ -181,5 +244,9 @@ not exist yet.
      - major
      - Admin SQEs are granted one at a time, and every function has 6
        admin-only tags, the AER limit of 4 plus 2.
-     - planned: top_abort_aer with four AERs held and the I/O tags
-       exhausted
+     - fetch_arb (credits: admin grants of one SQE from the admin-only pool,
+       the admin SQ fetched with four admin commands held like AERs and every
+       I/O tag held, and admin waiting while all 6 admin tags are held). It
+       covers the arbiter only.
+
+       planned: top_abort_aer with four AERs held and the I/O tags exhausted

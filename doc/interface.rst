@@ -803,11 +803,13 @@ All other CAP bits are zero.
      - IOCQES
      - stored and reported to firmware, not used by the hardware
 
-While CC.EN is 1, a CC write changes only EN and SHN. A CC write to a
-function whose controller reset is in progress (CC.EN = 0, CSTS.RDY = 1) is
-ignored. The hardware always uses 64-byte SQEs and 16-byte CQEs, and firmware
-is expected to refuse I/O queue creation when IOSQES is not 6 or IOCQES is
-not 4.
+While CC.EN is 1, and while the enable sequence runs, a CC write changes only
+EN and SHN. A CC write to a function whose controller reset is in progress is
+ignored. During that reset CC.EN reads 0, and CSTS.RDY reads 1 when the reset
+began with RDY set, or 0 when it began during the enable sequence or after a
+refused enable. The hardware always uses 64-byte SQEs and 16-byte CQEs, and
+firmware is expected to refuse I/O queue creation when IOSQES is not 6 or
+IOCQES is not 4.
 
 .. list-table:: CSTS
    :header-rows: 1
@@ -856,25 +858,26 @@ not 4.
 Enable, disable and shutdown
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A CC write that changes EN from 0 to 1 while CSTS.RDY is 0 starts the
-enable sequence. The hardware first checks CC and AQA. If CC.CSS is not
-000b, CC.MPS is above 4, CC.AMS is above 001b, or ASQS or ACQS is 0, the
-enable fails. CSTS.CFS is then set, RDY stays 0 and firmware gets
-``EVT_FATAL`` with cause 3. Otherwise the hardware creates the admin SQ and
-admin CQ of the function from AQA, ASQ and ACQ, sets CSTS.RDY, and then
-raises ``EVT_CC_CHANGE`` with the CC value. The admin CQ is bound to local
-vector 0 with interrupts enabled, and raises no interrupt when the function
-has no vectors. Doorbells are accepted from the cycle RDY reads 1. No cycle
-bound is given for the sequence other than CAP.TO, and it normally takes a
-few tens of cycles.
+A CC write that changes EN from 0 to 1 while CSTS.RDY is 0 starts the enable
+sequence. The hardware first checks CC and AQA. If CC.CSS is not 000b, CC.MPS
+is above 4, CC.AMS is above 001b, or ASQS or ACQS is 0, the enable fails.
+CSTS.CFS is then set, RDY stays 0 and firmware gets ``EVT_FATAL`` with cause
+3. Otherwise the hardware creates the admin SQ and admin CQ of the function
+from AQA, ASQ and ACQ, sets CSTS.RDY, and then raises ``EVT_CC_CHANGE`` with
+the CC value. The admin CQ is bound to global vector vbase (local vector 0)
+with interrupts enabled. This holds even for a function without vectors,
+whose admin CQ then raises no interrupt (see `Interrupts`_). Doorbells are
+accepted from the cycle RDY reads 1. No cycle bound is given for the sequence other than CAP.TO, and
+it normally takes a few tens of cycles.
 
-A CC write that clears EN while EN is 1 starts a controller reset, whose
-steps are described under `Resets`_. ``EVT_CC_CHANGE`` is raised at its start
-with the new CC value, and ``EVT_RESET_DONE`` at its end, in the same cycle
-CSTS.RDY falls. If EN is cleared during the enable sequence, the sequence
-completes first and the reset then runs, so RDY is never seen set. At the end
-of the reset CC reads 0, CSTS reads 0 (RDY, CFS and SHST cleared), and AQA,
-ASQ and ACQ keep their values.
+A CC write that clears EN while EN is 1 starts a controller reset, whose steps
+are described under `Resets`_. ``EVT_CC_CHANGE`` is raised at its start with
+the new CC value, and ``EVT_RESET_DONE`` at its end, in the same cycle
+CSTS.RDY falls. If EN is cleared during the enable sequence, ``EVT_CC_CHANGE``
+is raised at that CC write and the sequence completes first. The reset then
+runs if EN is still 0, so RDY is never seen set. At the end of the reset CC
+reads 0, CSTS reads 0 (RDY, CFS and SHST cleared), and AQA, ASQ and ACQ keep
+their values.
 
 A CC write that changes SHN while CSTS.RDY is 1 raises ``EVT_CC_CHANGE`` with
 the new CC value. The hardware does nothing else for a shutdown, so commands
@@ -1405,11 +1408,19 @@ The operations have these further rules.
 * ``CTL_VEC_COAL`` is INVALID when the vector is not below vcount.
 * ``CTL_ABORT`` is described under `Abort`_. It is INVALID when the SQ does not
   exist. SQID 0 names the admin SQ.
-* ``CTL_FLR`` is BUSY when an FLR of the function is already in progress.
+* ``CTL_FLR`` is BUSY while an earlier FLR of the function has not sent its
+  response. The earlier FLR counts as finished once its response leaves the
+  reset manager, which can be some cycles before the response handshake
+  (see `Ordering and collisions`_).
 * ``CTL_SHN_STATUS`` sets CSTS.SHST. It is INVALID during an FLR.
 * ``CTL_EVT_REARM`` is INVALID for type 7.
-* ``CTL_HOST_LIMITS`` is INVALID when the burst count is 0 or above 80, or the
-  byte limit is below 512.
+* ``CTL_HOST_LIMITS`` is INVALID when the burst count is 0 or above 80. The
+  byte limit is counted in whole 32-byte beats, so it is rounded down to a
+  multiple of 32, and each data read counts the beats of its burst. A data
+  read is issued only when the data reads outstanding, its own included,
+  stay within both limits. When no other data read is outstanding, the byte
+  limit does not hold a read back.
+* ``CTL_TICK`` starts a fresh tick at once.
 
 Settings made by control requests (ranges, tag partition, weights,
 arbitration, fetch limit, namespaces, opcode attributes, coalescing
@@ -1562,7 +1573,7 @@ Events
      - a CQ head doorbell fails a check
      - same layout
    * - ``EVT_CC_CHANGE``
-     - enable done (RDY set), controller reset started, or SHN changed
+     - enable done (RDY set), EN cleared, or SHN changed while RDY is 1
      - CC value after the change
    * - ``EVT_STRAY_CPL``
      - a completion is dropped (see `Completions`_)
@@ -1574,7 +1585,8 @@ Events
    * - ``EVT_FATAL``
      - CSTS.CFS was set
      - [3:0] cause (1 SQE fetch read error, 2 CQE write error, 3 enable
-       refused), [27:16] local QID for causes 1 and 2
+       refused), other bits 0 (the failing queue is not reported, so
+       [27:16] reads as local QID 0)
    * - ``EVT_RESET_DONE``
      - a controller reset finished
      - 0
@@ -1719,23 +1731,28 @@ second page address when the data ends within that page, and a list pointer
 otherwise, with the last entry of a full list page pointing to the next
 list page. PRP2 as a list pointer may have any 8-byte aligned offset. A
 PRP entry used as a page address, other than PRP1, must have a zero page
-offset. Host bytes outside the command's host data are never written.
+offset. Host bytes outside the command's host data are never written. An
+enable with CC.MPS of 5 to 15 is refused, so the page size is always 4 KB to
+64 KB. The PRP engine itself would treat an MPS above 4 as 4.
 
 SGL support covers the Data Block, Bit Bucket, Segment and Last Segment
 descriptors with the address subtype. Data blocks have any byte alignment and
-length, and SGL segments must be 8-byte aligned. Descriptors beyond the host
-data length are not read. Bit bucket bytes of a B2H transfer are read from
-the buffer and not written to the host. A walk that sees 16 successive
-Segment or Last Segment descriptors without a data-bearing descriptor
-between them stops with an error, and a walk stops when its function enters
-controller reset or FLR.
+length, and SGL segments must be 8-byte aligned. Bit bucket bytes of a B2H
+transfer are read from the buffer and not written to the host. The engine
+reads up to 16 descriptors ahead of the walk, within the length that the
+Segment or Last Segment descriptor states, and never uses a descriptor
+beyond the host data length. A walk that sees 16 successive Segment or Last
+Segment descriptors without a Data Block of nonzero length between them
+fails with Invalid SGL Segment Descriptor. Zero-length data blocks and bit
+buckets do not count as data for this rule. A walk of a function that enters
+controller reset or FLR ends with Data Transfer Error, and its transfer ends
+with ``XD_ABORT``.
 
-Data moves in chunks of at most 4 KB of host data and at most 16 host
-bursts. A chunk of a PI transfer holds whole blocks, and exactly one block
-when a block with its PI exceeds 4 KB. Each direction shares the data path
-among functions by deficit round robin in bytes, with each function's quantum
-set by ``CTL_DMA_WEIGHT``. A chunk is charged its bytes, and every host burst
-in it is charged at least 256 bytes.
+Data moves in chunks of at most 4 KB of host data. A chunk of a PI transfer
+holds whole blocks, and exactly one block when a block with its PI exceeds 4
+KB. Each direction shares the data path among functions by deficit round robin
+in bytes, with each function's quantum set by ``CTL_DMA_WEIGHT``. A chunk is
+charged its bytes, and every host burst in it is charged at least 256 bytes.
 
 When a transfer's data has been written (host B responses for B2H, buffer B
 responses for H2B), the done is sent. After an error, the remaining chunks of
@@ -1796,9 +1813,11 @@ for type 3), and B2H checks the PI by PRCHK and then strips it. With PRACT
 clear, PI travels with the data in both directions and is checked by PRCHK.
 The block index is counted from the start of the command's host data. Checks
 follow the NVMe base specification, including the escape values (application
-tag FFFFh, and for type 3 the reference tag FFFFFFFFh as well). When one
-block fails several checks, the guard is reported first, then the
-application tag, then the reference tag.
+tag FFFFh, and for type 3 the reference tag FFFFFFFFh as well). Apart from
+that escape, the reference tag of a type 3 block is not compared. For each
+chunk the first error in data order is reported, so an earlier block wins
+over a later one, and within one block the guard comes before the
+application tag and the application tag before the reference tag.
 
 Completions
 ~~~~~~~~~~~
@@ -1885,8 +1904,16 @@ masked when its entry's mask bit is 1, when ``i_func_mask`` of its function
 is 1, or when ``i_msix_en`` of its function is 0. A vector that fires while
 masked sets its PBA bit instead. When a vector with its PBA bit set becomes
 unmasked, one MSI-X write is issued and the bit cleared. Unmasking by a
-table write takes effect at once, and unmasking by the configuration levels
-within 2,048 cycles.
+table write takes effect at once, and a table write that unmasks an entry
+and writes its Message Data in the same access sends the new data.
+Unmasking by the configuration levels takes effect within 2,048 cycles. The
+2,048-cycle bounds of this section assume that MSI-X writes are not held
+off at the host port.
+
+The interrupt unit checks the vector of each posted CQE against the current
+vector range of its function. A CQE whose vector lies outside that range
+raises no MSI-X write and sets no PBA bit, which is always the case for the
+admin CQ of a function without vectors.
 
 With aggregation time 0 or coalescing disabled, and the vector unmasked,
 there is exactly one MSI-X write per CQE posted to a CQ with interrupts
@@ -2024,7 +2051,8 @@ Controller reset and FLR
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 A controller reset of function f starts when a CC write clears CC.EN. An FLR
-of f starts when ``CTL_FLR`` for f is accepted. Both run the same drain, and
+of f starts when its ``CTL_FLR`` reaches the reset manager, a few cycles
+after the control port accepts it. Both run the same drain, and
 every other function keeps running throughout, unaffected.
 
 .. list-table:: During the drain of function f
@@ -2037,14 +2065,16 @@ every other function keeps running throughout, unaffected.
      - Doorbells of f are ignored without events. In a controller reset, a CC
        write to f is ignored and every other access behaves as usual, with
        CSTS.RDY still reading its old value. In an FLR, reads of f's window
-       return zero and writes are discarded, from the acceptance of
-       ``CTL_FLR`` until its response.
+       return zero and writes are discarded, from the start until the
+       response to ``CTL_FLR``.
    * - Host master
      - No SQE fetch read for f is issued after the start, and SQEs of f that
        arrive are dropped without CQE. No CQE write for f is issued after the
        start. A CQE write issued before it completes and may be followed by
-       its MSI-X write. Data and list bursts of f already issued complete,
-       and their transfers stop.
+       its MSI-X write. Data and list bursts of f already issued complete.
+       Bursts already queued at the host port at the start (at most 8
+       writes and 2 reads) can still be issued. The transfers of f then
+       stop.
    * - Admin command out
      - A ``CM_FLUSH`` marker for f follows every admin command of f sent
        before the start.
@@ -2059,7 +2089,8 @@ every other function keeps running throughout, unaffected.
        ``XD_ABORT``.
    * - Transfer done out
      - Every queued transfer of f gets ``XD_ABORT``. An active one gets
-       ``XD_ABORT`` once its issued bursts have their responses.
+       ``XD_ABORT`` once its issued bursts have their responses, even when
+       every byte was moved.
    * - Control
      - Creates, deletes and aborts for f are answered ``CR_INVALID``, except
        deletes already in progress, which complete with ``CR_OK``. Abort
@@ -2102,7 +2133,11 @@ An access whose AW or AR handshake follows the end (for an FLR, the response
 handshake) sees the values above, and a CC write setting EN in the first
 cycle after the end starts an enable. An FLR that starts during a controller
 reset of the same function takes the drain over, sends no second flush
-marker, and ends with the FLR response and no ``EVT_RESET_DONE``.
+marker, and ends with the FLR response and no ``EVT_RESET_DONE``. An FLR
+that starts in the last two cycles of the controller reset does not take it
+over. The controller reset then ends with ``EVT_RESET_DONE``, and the FLR
+runs a drain of its own after it, with a second flush marker on each command
+queue, and ends with its response.
 
 Ordering and collisions
 -----------------------
@@ -2183,9 +2218,21 @@ Where an order is called free, the model must accept either outcome.
    * - FLR and control requests of that function
      - As under `Controller reset and FLR`_. Requests answered before the
        FLR is accepted are unaffected.
+   * - Traffic of a function and the start of its FLR
+     - A BAR access or other traffic of the function between the acceptance
+       of ``CTL_FLR`` and the start of the FLR is handled either as before
+       the start or as after it, which is free.
    * - BAR access and the end of an FLR
      - Accesses whose handshake falls between the FLR's internal end and its
        response handshake may see zero or the default values.
+   * - Second ``CTL_FLR`` and the end of an FLR
+     - A ``CTL_FLR`` accepted from a few cycles before the first FLR's
+       internal end until its response handshake is answered ``CR_BUSY`` or
+       starts a new FLR, which is free.
+   * - ``CTL_FLR`` and the end of a controller reset
+     - For a ``CTL_FLR`` accepted within a few cycles of the controller
+       reset's internal end, whether the FLR takes the reset over or runs
+       after it is free.
 
 Measured targets
 ----------------
@@ -2225,3 +2272,17 @@ cycles plus or minus 25%, and the back end answering at once.
        high, medium and low SQs backlogged, over 20,000 fetches, divided by
        (W + 1) / (HPW + MPW + LPW + 3) with W the class's weight field
      - 0.98 to 1.02
+
+Known issues
+------------
+
+These differ from the specification above in the current build.
+
+* The SGL engine and the PI unit are not yet instantiated in ``ocn_top``.
+  Every build behaves as with ``SGL_EN`` = 0 and ``PI_EN`` = 0, so a command
+  with PSDT 01b completes with Invalid Field in Command and a namespace
+  format with a nonzero PI type is refused.
+* A chunk is not limited to 16 host bursts. Only the charge of at least 256
+  bytes for every host burst is built.
+* With PRCHK bit 0 set, the PI unit compares the reference tag of a type 3
+  block with ILBRT, although type 3 reference tags are not to be compared.

@@ -15,7 +15,7 @@ Module             Role
 ``ocn_regs``       BAR0 slave, per-function registers, CC/CSTS, doorbell checks
 ``ocn_qctx``       SQ and CQ static contexts, resource table, create and delete
 ``ocn_fetch_arb``  SQ ready state and lists, function DRR, NVMe arbitration, credits
-``ocn_sqe_fetch``  SQ tail, fetch pointer and consumed head, SQE reads in order
+``ocn_sqe_fetch``  SQ tail and fetch pointer, SQE reads in order
 ``ocn_cmd_parse``  command checks, attribute and namespace tables, abort table
 ``ocn_tag_pool``   tags, tag contexts, tag event pipeline, transfer admission
 ``ocn_prp``        PRP translation of chunks into host segments
@@ -31,6 +31,18 @@ Module             Role
 ``ocn_fw_if``      firmware queues, control request routing, event hub
 ``ocn_be_if``      back-end queues
 =================  ===========================================================
+
+The SGL engine and the PI unit are built and have unit tests, but they are
+not yet instantiated in ``ocn_top``. Until they are, the top level builds the
+parser and the data mover with SGL and PI support off, whatever ``SGL_EN`` and
+``PI_EN`` are set to. A command with PSDT 01b therefore completes with Invalid
+Field in Command, and a namespace format with PI is refused.
+
+A flop in ``ocn_top`` sets at the first edge that samples ``i_rst_n`` high.
+Until it is set, the valid of each input handshake below is masked and its
+ready is held low: BAR AW, W and AR, the firmware control and transfer
+queues, the back-end transfer queue, and the R and B channels of the host and
+buffer ports.
 
 Channel conventions
 -------------------
@@ -68,10 +80,12 @@ Channel                Producer        Consumer         Type                  Ki
 ``fetch_rd``           sqe_fetch       host_rd          ``host_req_t``        stream
 ``fetch_rdata``        host_rd         sqe_fetch        ``rd_beat_t``         stream
 ``sq_ctx`` lookup      sqe_fetch       qctx             ``sq_ctx_t``          lookup
-``db_ctx`` lookup      regs            qctx             see below             lookup
+``db_ctx`` lookup      regs            qctx             ``db_ctx_t``          lookup
 ``cq_ctx`` lookup      cpl             qctx             ``cq_ctx_t``          lookup
-``qbcast``             qctx            fetch_arb, sqe_fetch, cmd_parse,
-                                       tag_pool, cpl    ``qbcast_t``          stream
+``qbcast``             qctx            fetch_arb,       ``qbcast_t``          stream
+                                       sqe_fetch,
+                                       cmd_parse,
+                                       tag_pool, cpl
 ``sq_idle``            fetch_arb       qctx             ``qidx_t``            pulse
 ``del_mark``           qctx            sqe_fetch        ``qidx_t``            stream
 ``del_passed``         cmd_parse       qctx             ``qidx_t``            pulse
@@ -123,8 +137,9 @@ Channel                Producer        Consumer         Type                  Ki
 ``intr_evt``           cpl             intr             ``intr_evt_t``        stream
 ``msix_acc``           regs            intr             ``msix_acc_t``        stream
 ``msix_rsp``           intr            regs             ``logic [63:0]``      pulse
-``<unit>_evt``         regs, cpl, tag_pool, intr, rst_err
-                                       fw_if            ``evt_t``             stream
+``<unit>_evt``         regs, cpl,      fw_if            ``evt_t``             stream
+                       tag_pool,
+                       intr, rst_err
 ``<unit>_ctl``         fw_if           each unit        ``ctl_req_t``         stream
 ``<unit>_ctl_rsp``     each unit       fw_if            ``ctl_rsp_t``         stream
 ``crst_req``           regs            rst_err          ``func_rst_req_t``    stream
@@ -138,50 +153,125 @@ Channel                Producer        Consumer         Type                  Ki
 ``cpl_fatal``          cpl             rst_err          ``func_t``            pulse
 =====================  ==============  ===============  ====================  ========
 
-Host and buffer port clients issue bursts that the port can put on AXI as they
-are: at most 512 bytes, not crossing a 512-byte boundary. Read data returns to
+Host port clients issue bursts that the port can put on AXI as they are: at
+most 512 bytes, not crossing a 512-byte boundary. A buffer request may cover
+a whole chunk, and ``ocn_buf_axi`` splits it into bursts. Read data returns to
 each client in that client's issue order as whole 32-byte beats of the bursts'
 aligned address range, so the client drops the lanes outside its bytes. Write
 responses return to each client in its issue order. A write client presents a
 burst's W beats after its AW request is accepted, and the port may refuse the
 AW until it can stream the beats.
 
-The ``db_ctx`` lookup returns, for the looked-up qidx, the SQ valid bit and
-size and the CQ valid bit and size (``{sq_valid, sq_size_m1, cq_valid,
-cq_size_m1}``).
+The ``qbcast`` broadcast is taken by all five owners in the same cycle, and
+its ready is the AND of their readies.
+
+The ``db_ctx`` lookup returns ``db_ctx_t`` from ``ocn_qctx_pkg`` for the
+looked-up qidx: ``{sq_valid, sq_deleting, sq_size_m1, cq_valid,
+cq_size_m1}``.
+
+A chunk sent on ``prp_chunk`` or ``sgl_chunk`` comes back as host segments on
+``prp_seg`` or ``sgl_seg``. The segments of one chunk come back to back and in
+order, and the last has ``last`` set. Different chunks may finish out of
+order. An error is reported as a single final segment with ``err`` and
+``last`` set, the status, and the untranslated remaining length of the chunk.
+``chunk_t.first`` marks the first chunk of a transfer, for which the engine
+walks again from PRP2 or SGL1, and ``chunk_t.last`` marks the last one, which
+frees the transfer's cursor slot. Bit 4 of the chunk id is the direction, so
+each direction has 16 ids.
 
 Control requests are routed by ``ocn_fw_if`` to their unit by opcode:
 
-=============================================  ===============
-Operation                                      Unit
-=============================================  ===============
-SQ and CQ create and delete, function ranges   ``ocn_qctx``
-tag partition, fetch weight, arbitration,
-fetch limit                                    ``ocn_fetch_arb``
-namespace format and attach, opcode attributes ``ocn_cmd_parse``
-abort (request)                                ``ocn_sqe_fetch``
-abort (response)                               ``ocn_cmd_parse``
-DMA weight                                     ``ocn_dma``
-vector coalescing, tick                        ``ocn_intr``
-host limits                                    ``ocn_host_rd``
-FLR                                            ``ocn_rst_err``
-shutdown status                                ``ocn_regs``
-event rearm                                    ``ocn_fw_if``
-=============================================  ===============
+======================================================  =================
+Operation                                               Unit
+======================================================  =================
+SQ and CQ create and delete, function ranges            ``ocn_qctx``
+tag partition, fetch weight, arbitration, fetch limit   ``ocn_fetch_arb``
+namespace format and attach, opcode attributes          ``ocn_cmd_parse``
+abort (request)                                         ``ocn_sqe_fetch``
+abort (response)                                        ``ocn_cmd_parse``
+DMA weight                                              ``ocn_dma``
+vector coalescing, tick                                 ``ocn_intr``
+host limits                                             ``ocn_host_rd``
+FLR                                                     ``ocn_rst_err``
+shutdown status                                         ``ocn_regs``
+event rearm                                             ``ocn_fw_if``
+======================================================  =================
+
+``ocn_fw_if`` answers ``CR_INVALID`` itself for ``CTL_ADMIN_CREATE``, for
+unknown opcodes, and for requests naming a function at or above ``FUNCS``.
+The four operations that ignore the function (``CTL_NS_FORMAT``,
+``CTL_OPCODE_ATTR``, ``CTL_HOST_LIMITS`` and ``CTL_TICK``) are routed
+whatever function they name.
 
 Levels
 ------
 
-=====================  ==========  ==================================================
-Export                 Owner       Meaning
-=====================  ==========  ==================================================
-``func_cfg[FUNCS]``    regs        ``func_cfg_t``: enabled, CC.MPS, CC.AMS
-``func_res[FUNCS]``    qctx        ``func_res_t``: queue and vector ranges
-``sq_deleting[NUM_QSLOT]`` qctx    SQ delete in progress
-``func_rst[FUNCS]``    rst_err     function in controller reset or FLR
-``func_cfs[FUNCS]``    rst_err     CSTS.CFS
-``tags_zero[FUNCS]``   tag_pool    function holds no tag
-``rd_idle[FUNCS]``     host_rd     no host read outstanding for the function
-``wr_idle[FUNCS]``     host_wr     no host write outstanding for the function
-``dma_idle[FUNCS]``    dma         no transfer queued or active for the function
-=====================  ==========  ==================================================
+==========================  ========  ========================  =============================================
+Export                      Owner     Readers                   Meaning
+==========================  ========  ========================  =============================================
+``func_cfg[FUNCS]``         regs      fetch_arb, cmd_parse      ``func_cfg_t``: enabled, CC.MPS, CC.AMS
+``func_res[FUNCS]``         qctx      regs, sqe_fetch, cpl,     ``func_res_t``: queue and vector ranges
+                                      intr
+``sq_deleting[NUM_QSLOT]``  qctx      cmd_parse                 SQ delete in progress
+``func_rst[FUNCS]``         rst_err   regs, qctx, fetch_arb,    function in controller reset or FLR
+                                      sqe_fetch, cmd_parse,
+                                      tag_pool, dma, prp, cpl
+``func_flr[FUNCS]``         rst_err   regs                      FLR in progress (BAR reads of the function
+                                                                return zero and writes are dropped)
+``func_cfs[FUNCS]``         rst_err   regs                      CSTS.CFS
+``tags_zero[FUNCS]``        tag_pool  rst_err                   function holds no tag
+``rd_idle[FUNCS]``          host_rd   rst_err                   no host read outstanding for the function
+``wr_idle[FUNCS]``          host_wr   rst_err                   no host write outstanding for the function
+``dma_idle[FUNCS]``         dma       rst_err                   no transfer queued or active for the function
+==========================  ========  ========================  =============================================
+
+The completion engine reads the function ranges for the flush walk of a
+function in reset. The tag pool answers a transfer request of a function in
+reset with ``XD_ABORT``.
+
+Unit details
+------------
+
+Fetch arbiter and SQE fetch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An admin grant always takes its tag from the admin-only pool of 6 per
+function. An I/O grant is sized to the credits available. The arbiter picks
+at most every other cycle, and one function at most once every 4 cycles. For
+DRR a function with fetch reads outstanding counts as backlogged.
+
+The SQE fetch engine keeps no consumed-head RAM. The head sent on
+``sq_head`` is computed from the queue position of each SQE as the SQE is
+passed on.
+
+Completion engine
+~~~~~~~~~~~~~~~~~
+
+Completions, CQ head doorbells and flush steps run through one pipeline.
+
+=====  ============================================================
+Stage  Work
+=====  ============================================================
+0      issues the RAM reads
+1      registers the RAM data
+2      decides and writes, with the last two writes forwarded into it
+3      sends the CQE
+=====  ============================================================
+
+Parked completions replay through a chain queue of 16 entries, at one
+completion every 3 cycles for each CQ. A global count of active chains
+stalls head doorbells and flush operations while 16 chains are active.
+
+Host and buffer ports
+~~~~~~~~~~~~~~~~~~~~~
+
+The reorder RAM of ``ocn_host_rd`` is split into three banks by client. Data
+reads use IDs 0 to 79, list reads 80 to 95 and SQE fetch reads 96 to 127. A
+burst is delivered to its client only once all of its beats have arrived.
+
+``ocn_host_wr`` shares its 64 write slots among its clients, with at most 56
+held by data, 24 by CQEs and 16 by MSI-X writes. CQE and MSI-X bursts are
+served first, but at most 4 of them go ahead of a data AW that is waiting.
+
+``ocn_buf_axi`` issues bursts of at most 16 beats that end on 512-byte
+boundaries, and holds read data in a 64-beat ring.
