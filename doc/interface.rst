@@ -1729,9 +1729,10 @@ defines, with the page size from CC.MPS and the host data length of the
 command. For PRP this means PRP1 covers the first part of a page, PRP2 is a
 second page address when the data ends within that page, and a list pointer
 otherwise, with the last entry of a full list page pointing to the next
-list page. PRP2 as a list pointer may have any 8-byte aligned offset. A
-PRP entry used as a page address, other than PRP1, must have a zero page
-offset. Host bytes outside the command's host data are never written. An
+list page. PRP2 as a list pointer may have any 8-byte aligned offset, and it
+is the only list pointer that may. The pointer to the next list page and
+every PRP entry used as a page address, other than PRP1, must have a zero
+page offset. Host bytes outside the command's host data are never written. An
 enable with CC.MPS of 5 to 15 is refused, so the page size is always 4 KB to
 64 KB. The PRP engine itself would treat an MPS above 4 as 4.
 
@@ -1777,8 +1778,9 @@ the command's CQE carries that status.
      - Data Transfer Error (0/04h)
    * - buffer read or write response error
      - Internal Error (0/06h)
-   * - PRP2 list pointer not 8-byte aligned, or PRP entry other than PRP1
-       with a nonzero page offset
+   * - PRP2 list pointer not 8-byte aligned, or a PRP entry other than PRP1
+       or a pointer to the next list page with a nonzero page offset, found
+       when the walk reaches it
      - PRP Offset Invalid (0/13h)
    * - SGL descriptor of an unsupported type or subtype, or a Bit Bucket in
        an H2B transfer

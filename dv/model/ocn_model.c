@@ -1558,10 +1558,12 @@ static void add_seg(ocn_seg_t *segs, int max_segs, int *nsegs, uint64_t addr, ui
 }
 
 static int walk_read_err;
+/* set to walk past offset errors, to find every byte a failing transfer may still reach */
+static int walk_lenient;
 
 static int prp_list_entry(uint64_t prp2, uint64_t page, uint64_t entries, uint64_t k, uint64_t *out) {
   uint64_t base = prp2, left = entries;
-  if (prp2 & 7) return (int)mk_status(0, SC_PRP_OFFSET);
+  if ((prp2 & 7) && !walk_lenient) return (int)mk_status(0, SC_PRP_OFFSET);
   for (;;) {
     uint64_t cap = (page - (base & (page - 1))) / 8;
     if (left > cap) {
@@ -1571,6 +1573,8 @@ static int prp_list_entry(uint64_t prp2, uint64_t page, uint64_t entries, uint64
       left -= usable;
       if (host_rd_err(base + 8 * (cap - 1), 8)) walk_read_err = 1;
       base = img_get64(&host_img, base + 8 * (cap - 1));
+      /* an entry inside a list, the pointer to the next list page included, has no page offset */
+      if ((base & (page - 1)) && !walk_lenient) return (int)mk_status(0, SC_PRP_OFFSET);
     } else {
       break;
     }
@@ -1604,7 +1608,7 @@ int ocn_model_prp_walk(uint64_t prp1, uint64_t prp2, unsigned mps, uint32_t host
         int status = prp_list_entry(prp2, page, npages - 1, index - 1, &addr);
         if (status) return status;
       }
-      if (addr & (page - 1)) return (int)mk_status(0, SC_PRP_OFFSET);
+      if ((addr & (page - 1)) && !walk_lenient) return (int)mk_status(0, SC_PRP_OFFSET);
     }
     take = size - (pos - start);
     if (take > end - pos) take = end - pos;
@@ -1736,6 +1740,14 @@ static void xfer_request(long long cycle, int source, const uint32_t *msg) {
     dones[i].codes = 1 << XD_ERROR;
     dones[i].status = (unsigned)err_status;
     c->xfer_err = err_status;
+    if (status && dir == DIR_B2H) {
+      /* past a PRP error the block may still have written part of the range */
+      walk_lenient = 1;
+      (void)ocn_model_prp_walk(le64(c->sqe + 24), le64(c->sqe + 32), fns[c->func].mps, c->host_len, offset, length,
+                               segs, MAX_SEGS, &nsegs);
+      walk_lenient = 0;
+      dones[i].nsegs = nsegs > MAX_SEGS ? MAX_SEGS : nsegs;
+    }
     for (s = 0; s < dones[i].nsegs; s++)
       for (j = 0; j < segs[s].length; j++)
         if (dir == DIR_B2H) img_dont_care(&host_img, segs[s].addr + j);

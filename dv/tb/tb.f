@@ -1,5 +1,4 @@
 +incdir+dv/tb
--MAKEFLAGS OPT_FAST=-O2
 dv/tb/tb_ocn_check_pkg.sv
 dv/tb/tb_ocn_sys_if.sv
 dv/tb/tb_ocn_axi_if.sv

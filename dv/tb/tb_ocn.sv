@@ -5,9 +5,9 @@ module tb_ocn;
   import tb_ocn_check_pkg::*;
   import tb_ocn_pkg::*;
 
-  localparam bit SGL_EN = 1'b1;
-  localparam bit PI_EN = 1'b1;
-  localparam bit VIRT_EN = 1'b1;
+  parameter bit SGL_EN = 1'b1;
+  parameter bit PI_EN = 1'b1;
+  parameter bit VIRT_EN = 1'b1;
 
   logic clk;
   initial clk = 1'b0;

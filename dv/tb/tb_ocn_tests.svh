@@ -444,20 +444,27 @@ class tb_ocn_tests;
     finish();
   endtask
 
-  task automatic chain_rw(bit write, int blocks, int nlists);
+  // the first list page starts two slots before its end, so it chains at
+  // once, and the later ones start at offset 0 unless offset_chain is set
+  task automatic chain_rw(bit write, int blocks, int nlists, bit offset_chain = 1'b0);
     longint unsigned pages[$];
     longint unsigned lists[$];
     tb_cqe e;
     int cid;
+    status_t want = offset_chain ? mk_status(SCT_GENERIC, SC_PRP_OFFSET_INVALID) : STATUS_OK;
     pages_for(32'h800, 512 * blocks, pages);
-    // every list page but the last ends two slots into its page, so it chains at once
     for (int i = 0; i < nlists; i++)
-      lists.push_back(list_page() + (i < nlists - 1 ? 64'hFF0 : 64'h0));
+      lists.push_back(list_page() + (i == 0 || (offset_chain && i < nlists - 1) ? 64'hFF0 : 64'h0));
     cid = post_rw(0, 1, write, pages, 32'h800, blocks, lists);
     wait_cqe(0, 1, 1, cid, e);
     if (e != null)
-      check(e.status == STATUS_OK, $sformatf(
-            "chained %s cid %0d status 0x%04h", write ? "write" : "read", cid, e.status));
+      check(e.status == want, $sformatf(
+            "chained %s cid %0d status 0x%04h, expected 0x%04h",
+            write ? "write" : "read",
+            cid,
+            e.status,
+            want
+            ));
   endtask
 
   task automatic t_prp_chain();
@@ -465,9 +472,14 @@ class tb_ocn_tests;
     // 2048 + 3 x 4096 + 512 bytes: four entries over two list pages, ending mid-page
     chain_rw(1'b0, 29, 2);
     chain_rw(1'b1, 29, 2);
-    // 2048 + 4 x 4096 + 1536 bytes: five entries over three list pages
-    chain_rw(1'b0, 39, 3);
-    chain_rw(1'b1, 39, 3);
+    // 2048 + 15 x 4096 + 1536 bytes: sixteen entries, fifteen on the second list page
+    chain_rw(1'b0, 127, 2);
+    chain_rw(1'b1, 127, 2);
+    // a chained list pointer with a page offset ends the transfer with PRP Offset Invalid
+    chain_rw(1'b0, 39, 3, 1'b1);
+    chain_rw(1'b1, 39, 3, 1'b1);
+    // the queue carries on
+    chain_rw(1'b0, 29, 2);
     finish();
   endtask
 

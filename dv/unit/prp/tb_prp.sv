@@ -95,6 +95,8 @@ module tb_prp;
   int list_owner[longint unsigned];
   bit err_block[longint unsigned];
   int slow_block[longint unsigned];
+  // page offset given to a faulty chain pointer, random when zero
+  int chain_err_off;
   longint unsigned used_page[longint unsigned];
 
   expect_t inflight[int];
@@ -160,6 +162,7 @@ module tb_prp;
     int page_no;
     int chain_pages;
     int err_list_page;
+    longint unsigned bad_off;
     x = new();
     psz = 64'd1 << (12 + mps);
     x.func = func;
@@ -216,7 +219,9 @@ module tb_prp;
           list_page = new_page(mps);
           chain_pages++;
           if (err_kind == E_CHAIN && chain_pages - 1 == err_list_page && x.err_kind == E_NONE) begin
-            put_qword(slot_addr, list_page + 64'd8 * longint'($urandom_range(1, 200)), func);
+            bad_off = (chain_err_off != 0) ? longint'(chain_err_off) :
+                64'd8 * longint'($urandom_range(1, 200));
+            put_qword(slot_addr, list_page + bad_off, func);
             x.err_kind  = E_CHAIN;
             x.err_index = entry;
           end else begin
@@ -602,6 +607,26 @@ module tb_prp;
              fails == fails_at_start ? "ok" : "FAIL");
   endtask
 
+  // whole-command transfer cut into 4 KB chunks from offset 0, as the data mover does
+  task automatic mover_chunks(int func, int mps, longint unsigned host_len, int o1, int o2, int err,
+                              string name);
+    xfer_c x;
+    xfer_c set[$];
+    int fails_at_start;
+    fails_at_start = fails;
+    x = make_cmd(func, mps, host_len, o1, o2, err, 0);
+    x.tag = new_tag();
+    x.max_chunk = 4096;
+    start_xfer(x, 0, host_len);
+    set.push_back(x);
+    run_set(set, 32);
+    if (err != E_NONE && x.err_kind == E_NONE) fail($sformatf("%s: error not placed", name));
+    if (x.failed != (x.err_kind != E_NONE))
+      fail($sformatf("%s: translation %s in error", name, x.failed ? "ended" : "did not end"));
+    $display("[%0d] %s: %0d chunks, %s", cycle, name, x.chunks,
+             fails == fails_at_start ? "ok" : "FAIL");
+  endtask
+
   // a list read that takes long must not hold up other transfers
   task automatic slow_list_case();
     xfer_c a;
@@ -797,6 +822,7 @@ module tb_prp;
     chunk_valid = 1'b0;
     chunk = '0;
     func_rst = '0;
+    chain_err_off = 0;
     cycle = 0;
     fails = 0;
     tag_next = 0;
@@ -825,6 +851,12 @@ module tb_prp;
     one(0, 0, 60 * 1024, 0, 4096 - 24, E_CHAIN, 0, 60 * 1024, "chain offset error");
     one(0, 0, 60 * 1024, 0, 16, E_PRP2, 0, 60 * 1024, "prp2 list alignment error");
     one(3, 0, 60 * 1024, 0, 4096 - 32, E_READ, 0, 60 * 1024, "list read error");
+    // prp2 two slots before the page end, so one entry and then the chain
+    mover_chunks(0, 0, 29 * 512, 2048, 4096 - 16, E_NONE, "29 blocks, list at ff0");
+    mover_chunks(0, 0, 127 * 512, 2048, 4096 - 16, E_NONE, "127 blocks, list at ff0");
+    chain_err_off = 4096 - 16;
+    mover_chunks(0, 0, 39 * 512, 2048, 4096 - 16, E_CHAIN, "39 blocks, list at ff0, chain to ff0");
+    chain_err_off = 0;
     hit_case();
     bp_seg = 1'b1;
     slow_list_case();

@@ -71,6 +71,7 @@ compared), for one function:
 | PRP read and write of one page | top_prp_page |
 | PRP of two pages with a nonzero PRP1 offset | top_prp_two_pages |
 | PRP list | top_prp_list |
+| PRP list entered at page offset 0xFF0 chaining to further list pages, transfer ending mid-page, and a chain pointer with a page offset refused | top_prp_chain |
 | CQ phase wrap | top_cq_wrap |
 | CQ shared by three SQs filling while the host lags one slot | top_cq_shared |
 | MSI-X delivery, masking and PBA | top_msix |
@@ -131,8 +132,6 @@ Debian. Coverage, formal proofs and the layout flow are not set up yet.
 Each line is a failing test, a feature not yet built, or a target not yet
 met or measured.
 
-- top_prp_chain fails: a command whose PRP list is entered at page offset
-  0xFF0 and chains to a second list page ends with a data transfer error.
 - The SGL engine and the PI unit are not placed in the top level, so SGL
   commands and PI formats are refused. The data mover does not cap an SGL
   chunk at 16 host bursts, so fragmented SGLs are not yet limited in their
