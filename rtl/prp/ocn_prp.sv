@@ -551,6 +551,10 @@ module ocn_prp
   );
 
 `ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) a_valid_r && !a_adv |=> $stable(
+      a_chunk_r
+  ))
+  else $error("ocn_prp: stalled chunk changed in stage a");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_push |-> walk_in_ready)
   else $error("ocn_prp: walk queue overflow");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) gen_push |-> gen_in_ready)

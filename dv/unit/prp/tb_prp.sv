@@ -108,6 +108,7 @@ module tb_prp;
   int hits_measured;
   int tag_next;
   bit bp_seg;
+  bit seg_hold;
   bit bp_list;
   int rd_outstanding[FUNCS];
   int cur_seg_id;
@@ -510,6 +511,7 @@ module tb_prp;
   // segment ready
   always @(posedge clk) begin
     if (!rst_n) seg_ready <= 1'b0;
+    else if (seg_hold) seg_ready <= 1'b0;
     else seg_ready <= bp_seg ? ($urandom_range(0, 3) != 0) : 1'b1;
   end
 
@@ -771,6 +773,27 @@ module tb_prp;
   endtask
 
   // many transfers, random everything
+  // segment output held off for a while as chunks keep arriving
+  task automatic stall_case();
+    xfer_c set[$];
+    for (int i = 0; i < 8; i++) begin
+      xfer_c x;
+      x = make_cmd(i % FUNCS, 0, 24 * 1024, 4 * i, 8 * i, E_NONE, 0);
+      x.tag = new_tag();
+      start_xfer(x, 0, 24 * 1024);
+      set.push_back(x);
+    end
+    fork
+      begin
+        seg_hold = 1'b1;
+        repeat (400) @(negedge clk);
+        seg_hold = 1'b0;
+      end
+      run_set(set, 32);
+    join
+    $display("[%0d] stalled pipeline: 8 transfers", cycle);
+  endtask
+
   task automatic random_case(int count);
     xfer_c set[$];
     for (int i = 0; i < count; i++) begin
@@ -829,6 +852,7 @@ module tb_prp;
     cur_seg_id = -1;
     bp_seg = 1'b1;
     bp_list = 1'b1;
+    seg_hold = 1'b0;
     for (int i = 0; i < 32; i++) id_busy[i] = 1'b0;
     for (int f = 0; f < FUNCS; f++) rd_outstanding[f] = 0;
     repeat (20) @(negedge clk);
@@ -863,6 +887,7 @@ module tb_prp;
     reset_case();
     reuse_case();
     hw_reset_case();
+    stall_case();
     random_case(400);
 
     repeat (50) @(negedge clk);
