@@ -165,7 +165,7 @@ AW until it can stream the beats.
 The ``qbcast`` broadcast is taken by all five owners in the same cycle, and
 its ready is the AND of their readies.
 
-The ``db_ctx`` lookup returns ``db_ctx_t`` from ``ocn_qctx_pkg`` for the
+The ``db_ctx`` lookup returns ``db_ctx_t`` from ``ocn_pkg`` for the
 looked-up qidx: ``{sq_valid, sq_deleting, sq_size_m1, cq_valid,
 cq_size_m1}``.
 

@@ -2,7 +2,6 @@ rtl/pkg/ocn_pkg.sv
 rtl/fetch_arb/ocn_fetch_arb_pkg.sv
 rtl/sqe_fetch/ocn_sqe_fetch_pkg.sv
 rtl/tag_pool/ocn_tag_pool_pkg.sv
-rtl/qctx/ocn_qctx_pkg.sv
 rtl/regs/ocn_regs_pkg.sv
 rtl/prp/ocn_prp_pkg.sv
 rtl/dma/ocn_dma_pkg.sv

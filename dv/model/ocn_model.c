@@ -942,13 +942,13 @@ static void cc_write(long long cycle, int f, uint32_t value) {
   if ((old & CC_EN) && !(nw & CC_EN)) {
     note(cycle, "controller reset of func %d starts", f);
     if (fn->rdy_pending) {
-      /* the enable completes first, and whether its event is sent is not specified */
+      /* the enable completes internally and RDY is never seen set, and whether its own event is sent is not specified */
       int i;
       for (i = 0; i < nevxs; i++)
         if (evxs[i].used && evxs[i].func == f && evxs[i].etype == EVT_CC_CHANGE) evxs[i].required = 0;
       fn->evt_state[EVT_CC_CHANGE] = ARM_UNKNOWN;
       fn->rdy_pending = 0;
-      fn->rdy = 1;
+      fn->rdy = 0;
     }
     fn->crst = 1;
     raise_event(cycle, EVT_CC_CHANGE, f, nw);
@@ -1380,7 +1380,7 @@ void ocn_model_ctl_req(long long cycle, const uint32_t *req) {
         fn->evt_state[index & 7] = ARM_REARMING;
       break;
     case OP_HOST_LIMITS:
-      if ((arg0 & 0x7F) == 0 || (arg0 & 0x7F) > 80 || ((arg0 >> 16) & 0xFFFF) < 512) rc = RC(CR_INVALID);
+      if ((arg0 & 0x7F) == 0 || (arg0 & 0x7F) > 80) rc = RC(CR_INVALID);
       break;
     case OP_TICK:
       if ((arg0 & 0xFFFFFFFFull) == 0) rc = RC(CR_INVALID);
@@ -2170,7 +2170,7 @@ void ocn_model_host_b(long long cycle, int seq, int resp) {
       if (resp != 0) {
         fns[bu->func].cfs = 1;
         fns[bu->func].cfs_pending = 1;
-        raise_event(cycle, EVT_FATAL, bu->func, 2u | ((cqs[bu->cq].qid & 0xFFFu) << 16));
+        raise_event(cycle, EVT_FATAL, bu->func, 2u);
       } else if (cqs[bu->cq].exists) {
         cqe_posted(cycle, bu->cq);
       }

@@ -189,8 +189,16 @@ class tb_axi_mem;
       rd_wait.push_back(r);
       reads++;
       if (trace)
-        $display("%0s: %0d AR id %0d addr 0x%0h beats %0d func %0d%0s", host ? "host" : "buffer", cycle, r.id, vif.araddr,
-                 r.beats, r.func, r.err ? " error" : "");
+        $display(
+            "%0s: %0d AR id %0d addr 0x%0h beats %0d func %0d%0s",
+            host ? "host" : "buffer",
+            cycle,
+            r.id,
+            vif.araddr,
+            r.beats,
+            r.func,
+            r.err ? " error" : ""
+        );
     end
 
     // read data, one burst at a time in order of readiness
@@ -235,8 +243,16 @@ class tb_axi_mem;
       aw_q.push_back(a);
       writes++;
       if (trace)
-        $display("%0s: %0d AW id %0d addr 0x%0h beats %0d func %0d%0s", host ? "host" : "buffer", cycle, a.id, vif.awaddr,
-                 a.beats, a.func, a.err ? " error" : "");
+        $display(
+            "%0s: %0d AW id %0d addr 0x%0h beats %0d func %0d%0s",
+            host ? "host" : "buffer",
+            cycle,
+            a.id,
+            vif.awaddr,
+            a.beats,
+            a.func,
+            a.err ? " error" : ""
+        );
     end
     if (vif.wvalid && vif.wready) begin
       w_t w;

@@ -221,6 +221,15 @@ package ocn_pkg;
     func_t func;
   } cq_ctx_t;
 
+  // doorbell check context returned on the db_ctx lookup
+  typedef struct packed {
+    logic  sq_valid;
+    logic  sq_deleting;
+    qptr_t sq_size_m1;
+    logic  cq_valid;
+    qptr_t cq_size_m1;
+  } db_ctx_t;
+
   // queue create and delete broadcast to every owner of per-queue state
   typedef enum logic [2:0] {
     QB_SQ_CREATE = 3'd0,

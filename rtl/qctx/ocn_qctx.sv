@@ -1,6 +1,5 @@
 module ocn_qctx
   import ocn_pkg::*;
-  import ocn_qctx_pkg::*;
 #(
     parameter int FUNCS = NUM_FUNC
 ) (

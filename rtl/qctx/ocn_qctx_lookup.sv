@@ -1,6 +1,5 @@
 module ocn_qctx_lookup
   import ocn_pkg::*;
-  import ocn_qctx_pkg::*;
 #(
     parameter int QSLOTS = NUM_QSLOT
 ) (

@@ -1,6 +1,5 @@
 module ocn_regs
   import ocn_pkg::*;
-  import ocn_qctx_pkg::*;
   import ocn_regs_pkg::*;
 #(
     parameter int FUNCS = NUM_FUNC

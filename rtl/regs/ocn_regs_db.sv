@@ -1,6 +1,5 @@
 module ocn_regs_db
   import ocn_pkg::*;
-  import ocn_qctx_pkg::*;
   import ocn_regs_pkg::*;
 (
     input logic i_clk,

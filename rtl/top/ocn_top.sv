@@ -1,6 +1,5 @@
 module ocn_top
   import ocn_pkg::*;
-  import ocn_qctx_pkg::*;
 #(
     parameter bit SGL_EN = 1'b1,
     parameter bit PI_EN = 1'b1,

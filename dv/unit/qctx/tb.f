@@ -2,7 +2,6 @@ rtl/pkg/ocn_pkg.sv
 rtl/lib/ocn_rr_pick.sv
 rtl/lib/ocn_ram_1r1w.sv
 rtl/lib/ocn_fifo_ram.sv
-rtl/qctx/ocn_qctx_pkg.sv
 rtl/qctx/ocn_qctx_del.sv
 rtl/qctx/ocn_qctx_lookup.sv
 rtl/qctx/ocn_qctx.sv

@@ -1,6 +1,5 @@
 module tb_qctx;
   import ocn_pkg::*;
-  import ocn_qctx_pkg::*;
 
   localparam int FUNCS = NUM_FUNC;
   localparam int WATCHDOG = 400000;

@@ -1,6 +1,5 @@
 module tb_regs;
   import ocn_pkg::*;
-  import ocn_qctx_pkg::*;
 
   localparam int FUNCS = NUM_FUNC;
   localparam int WATCHDOG = 200000;
