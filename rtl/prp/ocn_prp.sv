@@ -35,7 +35,8 @@ module ocn_prp
   logic       [ PRP_SLOTS-1:0] slot_err_r;
   prp_err_e                    slot_err_kind_r[PRP_SLOTS];
   tag_t                        slot_tag_r     [PRP_SLOTS];
-  slot_walk_t                  slot_walk_r    [PRP_SLOTS];
+  // packed, so synthesis keeps the slots as registers rather than a RAM
+  slot_walk_t [ PRP_SLOTS-1:0] slot_walk_r;
 
   // intake stage a
   logic                        a_valid_r;
