@@ -22,6 +22,19 @@ if [ ${#tops[@]} -gt 0 ]; then
 fi
 printf '%s\n' "${tests[@]}" | xargs -r -P "${JOBS:-2}" -I{} bash scripts/run_test.sh {}
 
+# reference model on its own cases
+out=$build/model_cases
+mkdir -p "$out"
+cases=(dv/cases/*.case)
+if [ -f "${cases[0]}" ] && cc -std=c99 -O2 -Wall -o "$out/ocn_model_test" dv/model/ocn_model_test.c \
+  dv/model/ocn_model.c >"$out/build.log" 2>&1 && "$out/ocn_model_test" "${cases[@]}" >"$out/run.log" 2>&1 &&
+  grep -qx 'TEST PASSED' "$out/run.log"; then
+  echo pass >"$out/result" && echo "PASS model_cases"
+else
+  echo "check, see $out" >"$out/result" && echo "FAIL model_cases: see $out"
+fi
+tests+=(model_cases)
+
 # summary
 passed=0
 failed=0
