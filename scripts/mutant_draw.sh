@@ -1,8 +1,13 @@
 #!/bin/bash
-# usage: scripts/mutant_draw.sh RTL_FILE... COUNT
+# usage: scripts/mutant_draw.sh [--kind data|control] RTL_FILE... COUNT
 # Appends deliberate one-line faults to dv/mutants/mutants.tsv, for the tests
 # to catch. They are only ever applied to a copy of the tree.
 set -eu
+want=any
+if [ "${1:-}" = --kind ]; then
+  want=$2
+  shift 2
+fi
 count=${*: -1}
 files=("${@:1:$#-1}")
 table=dv/mutants/mutants.tsv
@@ -57,6 +62,29 @@ random_source() {
   openssl enc -aes-256-ctr -pass pass:ocn-mutants -nosalt -pbkdf2 </dev/zero 2>/dev/null
 }
 
+# A data line assigns a value other than a flag, handshake, enable or state,
+# with no boolean or compare operator outside a select, and outside any
+# condition.
+kind_of() {
+  local target value
+  case $1 in
+    if\ * | else* | end\ * | case* | for\ * | while* | begin* | end | endcase) echo control && return ;;
+  esac
+  target=$(printf '%s\n' "$1" | sed -nE 's/^(assign +)?([A-Za-z_][A-Za-z0-9_.]*(\[[^]]*\])*(\.[A-Za-z0-9_]+)*) *(<=|=)[^=].*/\2/p')
+  if [ -z "$target" ] || printf '%s\n' "$1" | grep -qE "&&|\|\||(<=|=) *(1'b[01]|'[01]|[01]) *;" ||
+    printf '%s\n' "$target" |
+    grep -qiE 'valid|ready|_en($|_|\[)|^en_|state|busy|pend|push|pop|fire|stall|adv|take|req|ack|rst|clear|flush|grant|sel|done|start|full|empty|kill|free|_end|gap'; then
+    echo control
+    return
+  fi
+  value=${1#*=}
+  if [[ $value != *\?* ]] && printf '%s\n' "$value" | grep -qE '==|!=|[<>]|^ *!'; then
+    echo control
+  else
+    echo data
+  fi
+}
+
 drawn=0
 while IFS=$'\t' read -r file line text; do
   [ "$drawn" -lt "$count" ] || break
@@ -73,10 +101,8 @@ while IFS=$'\t' read -r file line text; do
   [ ${#applicable[@]} -gt 0 ] || continue
   new=${applicable[$((line % ${#applicable[@]}))]}$comment
 
-  case $text in
-    *data*) kind=data ;;
-    *) kind=control ;;
-  esac
+  kind=$(kind_of "$code")
+  [ "$want" = any ] || [ "$kind" = "$want" ] || continue
   last=$((last + 1))
   printf 'm%03d\t%s\t%s\t%s\t%s\t%s\t\n' "$last" "$file" "$line" "$kind" "$text" "$new" >>"$table"
   drawn=$((drawn + 1))
