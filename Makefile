@@ -8,7 +8,7 @@ BUILDS := rtl/ocn.f rtl/ocn_lean.f
 export BUILD JOBS SEED TEST_TIMEOUT TOP_TB
 export TMPDIR := /tmp
 
-.PHONY: lint test elab model mutants mutants-ci clean
+.PHONY: lint test elab model synth mutants mutants-ci clean
 
 lint:
 	@bash scripts/check.sh lint $(BUILDS)
@@ -31,6 +31,10 @@ model:
 	  cc -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
 	  $(BUILD)/model/$$name; \
 	done
+
+# full-size synthesis and timing for ASAP7, outside CI
+synth:
+	@bash scripts/synth.sh
 
 mutants:
 	@bash scripts/mutant_run.sh --all

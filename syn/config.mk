@@ -1,0 +1,27 @@
+export OCN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = ocn_top
+export DESIGN_NICKNAME = ocn_top
+
+export VERILOG_FILES = $(addprefix $(OCN_ROOT)/,$(shell grep -v -e '^[-+#/]' -e '^$$' $(OCN_ROOT)/rtl/ocn.f))
+export VERILOG_DEFINES = -D OCN_RAM_MACROS
+export SDC_FILE = $(OCN_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# slow corner for timing, fast corner kept for hold once the design is placed
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# macros the RAM wrappers can instantiate
+OCN_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
+  fakeram7_256x32 fakeram7_256x256 fakeram7_2048x39 fakeram7_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(OCN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(OCN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*

@@ -1,0 +1,20 @@
+set clk_period 1876
+set io_delay_max [expr {0.3 * $clk_period}]
+set io_delay_min 0
+
+create_clock -name clk -period $clk_period [get_ports i_clk]
+
+set_input_delay -clock clk -max $io_delay_max [all_inputs -no_clocks]
+set_input_delay -clock clk -min $io_delay_min [all_inputs -no_clocks]
+set_output_delay -clock clk -max $io_delay_max [all_outputs]
+set_output_delay -clock clk -min $io_delay_min [all_outputs]
+
+# The synchronous reset fans out to every control register and gets no
+# buffer tree before placement, so it is left untimed here and timed once
+# the tree is built.
+set_false_path -from [get_ports i_rst_n]
+
+group_path -name in2reg -from [all_inputs -no_clocks] -to [all_registers]
+group_path -name reg2out -from [all_registers] -to [all_outputs]
+group_path -name reg2reg -from [all_registers] -to [all_registers]
+group_path -name in2out -from [all_inputs -no_clocks] -to [all_outputs]

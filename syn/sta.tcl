@@ -1,0 +1,80 @@
+foreach lib $::env(OCN_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(OCN_NETLIST)
+link_design ocn_top
+read_sdc $::env(OCN_SDC)
+
+# cell count, area and macros
+set cell_count 0
+set macro_count 0
+set area 0.0
+array set cell_area {}
+foreach cell [get_cells *] {
+  set ref [get_property $cell ref_name]
+  if {![info exists cell_area($ref)]} {
+    set cell_area($ref) [get_property [lindex [get_lib_cells */$ref] 0] area]
+  }
+  incr cell_count
+  set area [expr {$area + $cell_area($ref)}]
+  if {[string match fake* $ref]} {
+    incr macro_count
+  }
+}
+puts [format "cells %d" $cell_count]
+puts [format "area %.1f um2" $area]
+puts [format "macros %d" $macro_count]
+
+# worst setup slack per group
+# Paths into and out of the RAM macros fall into the clock's own group (clk),
+# because the macros are not registers to all_registers.
+set worst ""
+foreach group {reg2reg in2reg reg2out in2out clk} {
+  set paths [find_timing_paths -path_group $group -path_delay max -group_path_count 1]
+  if {[llength $paths] == 0} {
+    puts [format "group %-8s no paths" $group]
+    continue
+  }
+  set slack [get_property [lindex $paths 0] slack]
+  puts [format "group %-8s worst setup slack %8.1f ps" $group $slack]
+  if {$worst eq "" || $slack < $worst} {
+    set worst $slack
+  }
+}
+
+# failing endpoints by unit
+# The netlist is flat, so the unit is the first level of the instance name.
+set failing [find_timing_paths -path_delay max -slack_max 0 -group_path_count 100000 \
+  -endpoint_path_count 1]
+array set unit_count {}
+array set unit_worst {}
+foreach path $failing {
+  set pin [get_full_name [get_property $path endpoint]]
+  set unit [lindex [split [string trimleft $pin \\] ./] 0]
+  set start [get_full_name [get_property $path startpoint]]
+  set from [lindex [split [string trimleft $start \\] ./] 0]
+  set key "$unit <- $from"
+  set slack [get_property $path slack]
+  if {![info exists unit_count($key)]} {
+    set unit_count($key) 0
+    set unit_worst($key) $slack
+  }
+  incr unit_count($key)
+  if {$slack < $unit_worst($key)} {
+    set unit_worst($key) $slack
+  }
+}
+puts [format "failing endpoints %d" [llength $failing]]
+foreach key [lsort [array names unit_count]] {
+  puts [format "  %-40s %6d endpoints, worst %8.1f ps" $key $unit_count($key) $unit_worst($key)]
+}
+
+# path details
+set report $::env(OCN_REPORT)
+report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
+  -fields {fanout cap slew} -digits 1 > $report
+report_checks -path_delay max -slack_max 0 -group_path_count 2000 -endpoint_path_count 1 \
+  -format end >> $report
+puts "path details in $report"
+
+puts [format "worst setup slack %.1f ps" $worst]
