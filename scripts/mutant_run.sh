@@ -52,10 +52,18 @@ if [ "${1:-}" = --one ]; then
 
   (cd "$dir/tree" && BUILD=$dir/build bash scripts/run_test.sh "$test") >/dev/null
   result=$(cat "$dir/build/test/$test/result" 2>/dev/null || echo "crash, no result")
+
+  # a survivor with an equivalence proof in dv/mutants runs it on the same copy
+  if [ "${result%% *}" = pass ] && [ -f "dv/mutants/$id.eqy" ]; then
+    cp "$dir/mutated" "$dir/tree/mutated.sv"
+    (cd "$dir/tree" && eqy -f "dv/mutants/$id.eqy" -d "$dir/eqy") >"$dir/eqy.log" 2>&1 &&
+      result="equivalent by eqy"
+  fi
   cp "$dir/build/test/$test/"*.log "$dir/" 2>/dev/null
   rm -rf "$dir/tree" "$dir/build"
   case ${result%% *} in
     check | assertion) status=killed ;;
+    equivalent) status=equivalent ;;
     build) status=nobuild ;;
     *) status=survived ;;
   esac
@@ -102,6 +110,9 @@ for id in "${rows[@]}"; do
     echo "FAIL $id: no test named"
     failed=$((failed + 1))
   elif [ "$status" = killed ]; then
+    passed=$((passed + 1))
+  elif [ "$status" = equivalent ]; then
+    echo "equivalent survivor $id (dv/mutants/$id.eqy)"
     passed=$((passed + 1))
   elif [ "$status" = survived ] && printf '%s\n' "${waived[@]}" | grep -qx "$id"; then
     echo "waived survivor $id"
