@@ -515,6 +515,27 @@ module tb_prp;
     else seg_ready <= bp_seg ? ($urandom_range(0, 3) != 0) : 1'b1;
   end
 
+  // A slot caches at most one window of list entries. The check reads the
+  // slot state directly, because a stale window base after a chain step is
+  // overwritten by the next window read before a chunk can hit it.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int s = 0; s < ocn_prp_pkg::PRP_SLOTS; s++) begin
+        if (u_dut.slot_valid_r[s] &&
+            (u_dut.slot_walk_r[s].pos_index < u_dut.slot_walk_r[s].buf_base ||
+             int'(u_dut.slot_walk_r[s].pos_index - u_dut.slot_walk_r[s].buf_base) >
+             ocn_prp_pkg::WIN_ENTRIES)) begin
+          fail($sformatf(
+               "slot %0d caches entries %0d to %0d",
+               s,
+               u_dut.slot_walk_r[s].buf_base,
+               u_dut.slot_walk_r[s].pos_index
+               ));
+        end
+      end
+    end
+  end
+
   task automatic send_chunk(xfer_c x, int id, longint unsigned off, int len);
     chunk_t c;
     c = '0;
@@ -868,6 +889,8 @@ module tb_prp;
     one(1, 0, 1300 * 1024 + 77, 2044, 4096 - 800, E_NONE, 100 * 1024, 1200 * 1024 + 77,
         "long chained list");
     one(2, 4, 900 * 1024, 4000, 0, E_NONE, 0, 900 * 1024, "64 KB pages");
+    one(1, 0, 64 * 4096, 0, 4096 - 256, E_NONE, 40 * 4096, 8192,
+        "transfer past the first list page");
     one(2, 4, 200 * 1024, 60 * 1024, 64 * 1024 - 16, E_NONE, 0, 200 * 1024, "64 KB pages, chained");
     one(0, 0, 64 * 1024, 0, 1000, E_NONE, 0, 64 * 1024, "prp2 offset");
     one(0, 0, 60 * 1024, 100, 0, E_ENTRY, 0, 60 * 1024, "entry offset error");
