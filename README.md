@@ -105,10 +105,11 @@ the targets below and closes with one line `N passed, N failed`.
 | Target | What it does |
 |---|---|
 | make lint | Verilator -Wall and slang on the default build and on the build with SGL, PI and virtualization left out (rtl/ocn_lean.f); waivers with reasons in rtl/lint_waivers.vlt |
-| make test | every unit test and every top-level test in dv/tb/tests.list, Verilator with assertions on, random initial state, fixed seed |
+| make test | every unit test and every top-level test in dv/tb/tests.list, Verilator with assertions on, random initial state, fixed seed, and the reference model on its own cases in dv/cases (model_cases) |
 | make elab | Yosys (read_slang) on both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | make mutants-ci | the drawn RTL mutants of the units listed in dv/mutants/enabled.txt (deliberate test bugs, applied only to copies) |
 | make model | the two Murphi models in dv/murphi (outside CI; needs the rumur package) |
+| make synth | synthesis of the full-size default build for ASAP7 in the stock OpenROAD flow, then OpenSTA at 533 MHz at the slow corner (outside CI; needs the flow in FLOW_HOME) |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, and rumur from
 Debian. Coverage, formal proofs and the layout flow are not set up yet.
@@ -151,6 +152,10 @@ met or measured.
 - Two mutants survive and are waived with their reasons in
   dv/mutants/waivers.txt: m012 (a reset value that is never observed) and
   m022 (a PRP engine stall case that the unit test at the CI seed does not
-  reach, so a test for it is still missing). Of the 30 drawn mutants only 4
-  sit on data lines, short of the half that should, because the drawing
-  script does not balance control and data lines.
+  reach, so a test for it is still missing).
+- The mutant table holds 41 rows, of which 15 sit on data lines (the first
+  30 were drawn without regard to kind, the last 11 with
+  `scripts/mutant_draw.sh --kind data`). That is short of half of the table.
+  Mutant m037 survives the sgl unit test and is proved equivalent by eqy
+  (dv/mutants/m037.eqy), which the mutant run repeats and which takes several
+  minutes.
