@@ -15,7 +15,7 @@ if ! "${flow[@]}" synth >"$work/synth.log" 2>&1; then
   exit 1
 fi
 
-libs=$("${flow[@]}" --no-print-directory print-LIB_FILES | sed 's/^LIB_FILES = //')
+libs=$("${flow[@]}" --no-print-directory print-LIB_FILES | sed -n 's/^LIB_FILES[:=] *//p')
 results=$work/results/asap7/ocn_top/base
 OCN_LIBS=$libs OCN_NETLIST=$results/1_2_yosys.v OCN_SDC=$root/syn/constraint.sdc \
   OCN_STAT=$work/reports/asap7/ocn_top/base/synth_stat.txt OCN_REPORT=$work/timing.rpt \

@@ -26,8 +26,8 @@ puts [format "area %.1f um2" $area]
 puts [format "macros %d" $macro_count]
 
 # worst setup slack per group
-# Paths into and out of the RAM macros fall into the clock's own group (clk),
-# because the macros are not registers to all_registers.
+# The RAM macros count as registers. Any path left outside the four groups
+# falls into the clock's own group (clk).
 set worst ""
 foreach group {reg2reg in2reg reg2out in2out clk} {
   set paths [find_timing_paths -path_group $group -path_delay max -group_path_count 1]
