@@ -97,6 +97,32 @@ and their flush, the SGL engine and the PI unit.
 The throughput, fairness, light-function latency and weighted round robin
 targets have not been measured at the top level yet.
 
+## Synthesis
+
+make synth runs the synthesis step of the stock OpenROAD flow for ASAP7 on
+the full-size default build (syn/config.mk, Yosys with the slang front end),
+then OpenSTA at the slow corner with syn/constraint.sdc: one 533 MHz clock,
+input and output delays of 30% of the period on every port as maximum and 0
+as minimum. It prints the cell count, the area, the macro count, the worst
+setup slack of each path group (reg2reg, in2reg, reg2out, in2out) and the
+failing endpoints by unit, and fails when any of these is missing. The flow
+runs in `$(BUILD)/synth`, and the path details are written to
+`$(BUILD)/synth/timing.rpt`.
+
+The reset input is left untimed, because its buffer tree is only built at
+placement. Place and route is not part of make synth.
+
+With OCN_RAM_MACROS defined, as syn/config.mk does, the RAM wrappers build
+every array over 4,096 bits from the platform's macros and keep smaller
+arrays as flops. ocn_ram_1r1w uses the register files (128x64, 64x64 and
+32x46) and ocn_ram_1rw the single-port SRAMs (256x32, 256x256, 2048x39 and
+128x64). The macro that needs the fewest instances is chosen, the array is
+banked by depth and sliced by width, and in the register files words
+narrower than half a row are packed into one row and written through the bit
+mask. Simulation models of these macros are in syn/models. The
+lib_ram_macro unit test runs the mapped wrappers at eight shapes against a
+plain array and checks the macro, bank, slice and packing chosen for each.
+
 ## Build and test
 
 The test command is `bash .ci/run`. It installs what is missing, then runs
@@ -148,7 +174,20 @@ met or measured.
   FLR, controller reset under traffic, SQ deletion, abort, coalescing and
   the throughput, fairness, light-function latency and weighted round robin
   targets are not tested or measured end to end.
-- Coverage, formal proofs, synthesis and place and route have not been run.
+- Coverage, formal proofs and place and route have not been run.
+- make synth has not yet completed on the full-size build. Its technology
+  mapping (ABC on the flattened design) ran for more than an hour on a
+  shared machine without finishing, so the cell count, area, macro count and
+  slack are not reported yet, and no failing path has been fixed from it.
+- The synthesized netlist has no buffer trees, which are only built at
+  placement. In unit-level runs of ocn_intr and ocn_tag_pool, synthesized
+  alone with the flow's mapping script and timed with syn/constraint.sdc
+  outside make synth, the worst paths start on nets of several hundred
+  loads (a flop driving about 500 loads, and an inverter driving the write
+  mask pins of 432 register-file bits). They show up to 13.2 ns (ocn_intr)
+  and 26.1 ns (ocn_tag_pool) of negative slack until placement buffers them.
+  ocn_fw_if, with the 448-way event arm multiplexer, met timing in the same
+  kind of run with 688 ps of slack.
 - Two mutants survive and are waived with their reasons in
   dv/mutants/waivers.txt: m012 (a reset value that is never observed) and
   m022 (a PRP engine stall case that the unit test at the CI seed does not
