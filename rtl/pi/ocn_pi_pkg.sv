@@ -40,8 +40,13 @@ package ocn_pi_pkg;
     PM_STRIP  = 2'd3
   } pi_mode_e;
 
-  // what one chunk does, sent by the data mover ahead of the chunk's beats
+  // what one chunk does, sent by the data mover ahead of the chunk's beats.
+  // resume marks a chunk that starts inside a block, and the guard, reference
+  // tag and position saved under its tag at the end of the previous chunk are
+  // taken instead of blk_index.
   typedef struct packed {
+    tag_t tag;
+    logic resume;
     pi_mode_e mode;
     logic blk_4k;
     logic [1:0] pi_type;
