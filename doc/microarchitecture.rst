@@ -262,6 +262,51 @@ Parked completions replay through a chain queue of 16 entries, at one
 completion every 3 cycles for each CQ. A global count of active chains
 stalls head doorbells and flush operations while 16 chains are active.
 
+Protection information
+~~~~~~~~~~~~~~~~~~~~~~
+
+``ocn_pi`` sees beats with the chunk's first byte on lane 0 and works on
+qwords, because every block, PI and chunk boundary of a PI transfer falls on
+8 bytes. One instance sits in each pipe. Every chunk, with or without PI, is
+announced by a setup (``pi_chunk_t``) that names its tag, mode, block size,
+PI type, PRCHK, ILBRT, block index, LBAT and LBATM.
+
+=====  ============================================================
+Stage  Work
+=====  ============================================================
+0      qword position in the block, PI or insertion point in the beat, reference tag of the block
+1      CRC of each qword alone
+2      qwords combined into the part before the cut and the part after it
+3      running guard, shifted by the qwords of the beat
+4      PI checks, first error of the chunk, repacking for insert and strip
+=====  ============================================================
+
+Each of stages 1 to 3 holds one XOR tree, at most 64 inputs deep in stage 1
+and 16 inputs in stages 2 and 3, with a mux after it. The setup is registered
+one cycle before the chunk's first beat, and the first block's reference tag
+(ILBRT plus the block index, or ILBRT for type 3) is added there. All stages
+move together, so one beat is taken every cycle in every mode. The repacker
+drops the PI qword for strip and puts the tuple in after the block's last
+data qword for insert. An insert beat that overflows by 4 qwords, or a chunk
+end that leaves qwords over, takes one more output cycle, and the input
+waits for it.
+
+A chunk may start and end inside a block when the data mover cuts it at 16
+host bursts. At every chunk end the unit saves, under the chunk's tag, the
+qword position, the reference tag of the open block and the guard carried so
+far. Position and reference tag are written at stage 0 and the guard at
+stage 3, so they sit in two ``ocn_ram_1r1w`` of 4,096 entries. A chunk with
+``resume`` set reads the position and reference tag as its setup is
+registered, and the guard as its first beat enters stage 3. The chunk just
+before it writes in those same cycles, so when that chunk has the same tag
+the unit takes the values from its own registers instead of the RAMs. Any
+earlier chunk has written by then. The PI tuple is never split, so no
+application tag state is kept. The RAMs are never cleared, and an entry is
+read only by a later chunk of the transfer that wrote it.
+
+A chunk's check failures are reported on its last beat. A block split by a
+cut is checked in the chunk that holds its PI.
+
 Host and buffer ports
 ~~~~~~~~~~~~~~~~~~~~~
 

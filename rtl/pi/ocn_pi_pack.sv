@@ -44,26 +44,30 @@ module ocn_pi_pack
   assign take = i_in_valid && o_in_ready;
   assign beat_q = qbeat_t'(i_in.beat.data);
 
-  // qwords this beat adds: the PI qword dropped or appended
+  // qwords this beat adds: the PI qword dropped or put in at the cut
   always_comb begin
     in_q = '0;
     in_count = (QCNT_W + 1)'(i_in.beat.count[5:3]);
-    if (i_in.mode == PM_STRIP) begin
-      for (int k = 0; k < QWORDS; k++) begin
-        in_q[k] = beat_q[k];
+    for (int k = 0; k < QWORDS; k++) begin
+      in_q[k] = beat_q[k];
+    end
+    if (i_in.mode == PM_STRIP && i_in.pi) begin
+      for (int k = 0; k < QWORDS - 1; k++) begin
+        in_q[k] = (qcnt_t'(k) < i_in.cut) ? beat_q[k] : beat_q[k+1];
       end
-      if (i_in.pi) begin
-        for (int k = 0; k < QWORDS - 1; k++) begin
-          in_q[k] = (k < int'(i_in.lane)) ? beat_q[k] : beat_q[k+1];
+      in_count = in_count - 1'b1;
+    end else if (i_in.mode == PM_INSERT && i_in.ins_end) begin
+      for (int k = 1; k <= QWORDS; k++) begin
+        if (qcnt_t'(k) > i_in.cut) begin
+          in_q[k] = beat_q[k-1];
         end
-        in_count = in_count - 1'b1;
       end
-    end else begin
-      for (int k = 0; k < QWORDS; k++) begin
-        in_q[k] = beat_q[k];
+      for (int k = 0; k <= QWORDS; k++) begin
+        if (qcnt_t'(k) == i_in.cut) begin
+          in_q[k] = i_tuple;
+        end
       end
-      in_q[QWORDS] = i_tuple;
-      in_count = (QCNT_W + 1)'(QWORDS) + (QCNT_W + 1)'(i_in.ins_end);
+      in_count = in_count + 1'b1;
     end
   end
 

@@ -57,7 +57,29 @@ package ocn_pi_pkg;
     apptag_t lbatm;
   } pi_chunk_t;
 
-  // beat inside the unit, with its chunk's setup and its place in the block
+  // setup in use, with the first block's reference tag worked out
+  typedef struct packed {
+    tag_t tag;
+    logic resume;
+    pi_mode_e mode;
+    logic blk_4k;
+    logic [1:0] pi_type;
+    logic [2:0] prchk;
+    reftag_t start_ref;
+    apptag_t lbat;
+    apptag_t lbatm;
+  } pi_cfg_t;
+
+  // where the guard of a chunk's first beat starts from
+  typedef enum logic [1:0] {
+    BASE_ZERO = 2'd0,
+    BASE_SEED = 2'd1,
+    BASE_KEEP = 2'd2
+  } base_e;
+
+  // beat inside the unit, with its chunk's setup and its place in the block.
+  // cut is the qword where the block's data ends: the PI qword in check and
+  // strip, the insertion point in insert.
   typedef struct packed {
     nbeat_t beat;
     pi_mode_e mode;
@@ -67,7 +89,7 @@ package ocn_pi_pkg;
     apptag_t lbatm;
     reftag_t reftag;
     logic pi;
-    qlane_t lane;
+    qcnt_t cut;
     logic ins_end;
     logic pend;
   } pi_beat_t;
@@ -77,10 +99,16 @@ package ocn_pi_pkg;
     nbeat_t beat;
     pi_mode_e mode;
     logic pi;
-    qlane_t lane;
+    qcnt_t cut;
     logic ins_end;
     logic pend;
   } pack_beat_t;
+
+  // state saved at a chunk end for a chunk that resumes the block
+  typedef struct packed {
+    pos_t pos;
+    reftag_t ref_tag;
+  } frame_t;
 
   localparam logic [2:0] PRCHK_GUARD = 3'b100;
   localparam logic [2:0] PRCHK_APP = 3'b010;

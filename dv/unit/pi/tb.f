@@ -1,6 +1,7 @@
 rtl/pkg/ocn_pkg.sv
 rtl/lib/ocn_fifo.sv
 rtl/lib/ocn_skid.sv
+rtl/lib/ocn_ram_1r1w.sv
 rtl/dma/ocn_dma_pkg.sv
 rtl/pi/ocn_pi_pkg.sv
 rtl/pi/ocn_pi_crc.sv

@@ -77,6 +77,10 @@ module tb_pi;
   int escape_pct = 0;
   int side_pct = 0;
   int mode_weight[4] = '{1, 1, 1, 1};
+  int cut_pct = 0;
+  int abandon_pct = 0;
+  int max_active = 1;
+  bit hold_beats = 1'b0;
 
   // stimulus and scoreboard
   pi_chunk_t setup_q[$];
@@ -115,6 +119,18 @@ module tb_pi;
   int seen_pi_first = 0;
   int seen_masked_app = 0;
   int seen_ref_wrap = 0;
+  int seen_cut[4][2][513];
+  int seen_resume_next[4];
+  int seen_resume_other[4];
+  int seen_split_sc[4][256];
+  int seen_type3_ref = 0;
+  int seen_prchk_alone[3];
+  int seen_reuse = 0;
+
+  // transfers in the model
+  int last_tag = -1;
+  int strip_open_ends = 0;
+  bit abandoned[4096];
 
   function automatic void fail(string msg);
     if (!failed) $display("TEST FAILED: %s (cycle %0d)", msg, cycle);
@@ -171,7 +187,7 @@ module tb_pi;
     if (app == 16'hFFFF && (cfg.pi_type != 2'd3 || ref_tag == 32'hFFFF_FFFF)) return 8'h00;
     if (cfg.prchk[2] && guard != crc) return 8'h82;
     if (cfg.prchk[1] && ((app ^ cfg.lbat) & cfg.lbatm) != 16'h0000) return 8'h83;
-    if (cfg.prchk[0] && ref_tag != model_ref(cfg, block)) return 8'h84;
+    if (cfg.prchk[0] && cfg.pi_type != 2'd3 && ref_tag != model_ref(cfg, block)) return 8'h84;
     return 8'h00;
   endfunction
 
@@ -203,113 +219,146 @@ module tb_pi;
     return q;
   endfunction
 
-  function automatic chunk_c make_chunk();
-    chunk_c c;
+  // one transfer as the model sees it, cut into chunks as it is queued
+  /* verilator lint_off DECLFILENAME */
+  class xfer_c;
+    pi_chunk_t cfg;
+    int blocks;
+    int blk_qw;
+    int stream_qw;
+    bytes_q_t in_bytes;
+    bytes_q_t out_bytes;
+    int out_at[];
+    int pi_at[];
+    logic [7:0] sc[];
+    int next_qw;
+    int first_cut;
+  endclass
+  /* verilator lint_on DECLFILENAME */
+
+  xfer_c active[$];
+  xfer_c sweep;
+
+  function automatic pi_chunk_t random_cfg(pi_mode_e mode, int size);
+    pi_chunk_t cfg;
+    cfg = '0;
+    cfg.mode = mode;
+    cfg.tag = tag_t'($urandom);
+    cfg.blk_4k = (size < 0) ? chance(30) : size[0];
+    cfg.pi_type = 2'(rand_range(1, 3));
+    cfg.prchk = 3'(rand_range(0, 7));
+    if (chance(60)) cfg.prchk = 3'b111;
+    cfg.ilbrt = $urandom;
+    cfg.blk_index = 16'($urandom);
+    if (chance(5)) begin
+      cfg.ilbrt = 32'hFFFF_FFFF - 32'(rand_range(0, 6));
+      cfg.blk_index = '0;
+    end
+    cfg.lbat = 16'($urandom);
+    case (rand_range(
+        0, 3
+    ))
+      0: cfg.lbatm = 16'hFFFF;
+      1: cfg.lbatm = 16'h0000;
+      default: cfg.lbatm = 16'($urandom);
+    endcase
+    return cfg;
+  endfunction
+
+  // the whole transfer's bytes in and out, and the result of every block's checks
+  function automatic xfer_c make_xfer(pi_mode_e mode, int blocks, int size);
+    xfer_c x;
     int blk;
-    int length;
     int base;
-    int beats;
-    int beat;
+    int qw;
     logic [15:0] crc;
     logic [15:0] guard;
     logic [15:0] app;
     logic [31:0] ref_tag;
-    logic [7:0] sc;
     int fault;
-    bytes_q_t in_b;
-    bytes_q_t out_b;
 
-    c = new();
-    c.cfg = '0;
-    c.cfg.mode = pick_mode();
-    c.cfg.blk_4k = chance(30);
-    c.cfg.pi_type = 2'(rand_range(1, 3));
-    c.cfg.prchk = 3'(rand_range(0, 7));
-    if (chance(60)) c.cfg.prchk = 3'b111;
-    c.cfg.ilbrt = $urandom;
-    c.cfg.blk_index = 16'($urandom);
-    if (chance(5)) begin
-      c.cfg.ilbrt = 32'hFFFF_FFFF - 32'(rand_range(0, 6));
-      c.cfg.blk_index = '0;
-    end
-    c.cfg.lbat = 16'($urandom);
-    case (rand_range(
-        0, 3
-    ))
-      0: c.cfg.lbatm = 16'hFFFF;
-      1: c.cfg.lbatm = 16'h0000;
-      default: c.cfg.lbatm = 16'($urandom);
-    endcase
-    blk = c.cfg.blk_4k ? 4096 : 512;
+    x = new();
+    x.cfg = random_cfg(mode, size);
+    x.blocks = blocks;
+    blk = x.cfg.blk_4k ? 4096 : 512;
+    x.blk_qw = blk / 8;
+    x.stream_qw = x.blk_qw + ((mode == PM_INSERT) ? 0 : 1);
+    x.out_at = new[blocks * x.stream_qw + 1];
+    x.pi_at = new[blocks];
+    x.sc = new[blocks];
+    x.next_qw = 0;
+    x.first_cut = -1;
+    x.out_at[0] = 0;
+    qw = 0;
+    seen_cfg[mode][x.cfg.blk_4k][x.cfg.pi_type]++;
+    if (x.cfg.ilbrt > 32'hFFFF_FFF0 && x.cfg.pi_type != 2'd3) seen_ref_wrap++;
 
-    if (c.cfg.mode == PM_PASS) begin
-      length = chance(30) ? rand_range(1, 40) : rand_range(1, 4096);
-      in_b = block_bytes(length);
-      out_b = in_b;
-      c.blocks = 0;
-    end else begin
-      if (c.cfg.blk_4k) c.blocks = 1;
-      else if (c.cfg.mode == PM_CHECK) c.blocks = rand_range(1, 7);
-      else c.blocks = rand_range(1, 8);
-      seen_cfg[c.cfg.mode][c.cfg.blk_4k][c.cfg.pi_type]++;
-      if (c.cfg.ilbrt > 32'hFFFF_FFF0 && c.cfg.pi_type != 2'd3) seen_ref_wrap++;
-      for (int k = 0; k < c.blocks; k++) begin
-        base = in_b.size();
-        in_b = {in_b, block_bytes(blk)};
-        crc  = crc16_t10(in_b, base, blk);
-        for (int i = 0; i < blk; i++) out_b.push_back(in_b[base+i]);
-        if (c.cfg.mode == PM_INSERT) begin
-          out_b = {out_b, tuple_bytes(crc, c.cfg.lbat, model_ref(c.cfg, k))};
-          continue;
+    for (int k = 0; k < blocks; k++) begin
+      base = x.in_bytes.size();
+      x.in_bytes = {x.in_bytes, block_bytes(blk)};
+      crc = crc16_t10(x.in_bytes, base, blk);
+      for (int i = 0; i < blk; i++) x.out_bytes.push_back(x.in_bytes[base+i]);
+      x.sc[k] = '0;
+      x.pi_at[k] = -1;
+      if (mode == PM_INSERT) begin
+        x.out_bytes = {x.out_bytes, tuple_bytes(crc, x.cfg.lbat, model_ref(x.cfg, k))};
+        for (int j = 0; j < x.blk_qw; j++, qw++) begin
+          x.out_at[qw+1] = x.out_at[qw] + ((j == x.blk_qw - 1) ? 16 : 8);
         end
-
-        // PI as the host or the media wrote it, then faults and escapes
-        guard = crc;
-        app = (c.cfg.lbat & c.cfg.lbatm) | (16'($urandom) & ~c.cfg.lbatm);
-        ref_tag = model_ref(c.cfg, k);
-        if (chance(bad_pct)) begin
-          fault = rand_range(0, 4);
-          case (fault)
-            0: in_b[base+rand_range(0, blk-1)] ^= 8'(1 << rand_range(0, 7));
-            1: guard ^= 16'(1 << rand_range(0, 15));
-            2: if (c.cfg.lbatm != '0) app ^= c.cfg.lbatm & 16'(1 << rand_range(0, 15));
-            3: ref_tag = ref_tag + 32'd1;
-            default: ref_tag ^= 32'(1 << rand_range(0, 31));
-          endcase
-          if (fault == 0) begin
-            for (int i = 0; i < blk; i++) out_b[out_b.size()-blk+i] = in_b[base+i];
-          end
-          if (chance(30)) guard ^= 16'h8000;
-        end
-        if (chance(escape_pct)) begin
-          app = 16'hFFFF;
-          if (c.cfg.pi_type == 2'd3 && chance(70)) ref_tag = 32'hFFFF_FFFF;
-          if (chance(50)) guard = ~guard;
-          if (chance(50)) ref_tag = ref_tag ^ 32'h0000_0100;
-        end
-        if (app != c.cfg.lbat && c.cfg.lbatm != 16'hFFFF && c.cfg.prchk[1]) seen_masked_app++;
-        crc = crc16_t10(in_b, base, blk);
-        sc  = model_check(c.cfg, k, crc, guard, app, ref_tag);
-        if (app == 16'hFFFF && (c.cfg.pi_type != 2'd3 || ref_tag == 32'hFFFF_FFFF) &&
-            (guard != crc || ref_tag != model_ref(
-                c.cfg, k
-            ))) begin
-          seen_escape++;
-        end
-        in_b = {in_b, tuple_bytes(guard, app, ref_tag)};
-        if (c.cfg.mode == PM_CHECK) out_b = {out_b, tuple_bytes(guard, app, ref_tag)};
-        if (sc != '0 && c.fail_beat < 0) begin
-          c.fail_beat = (in_b.size() - 1) / 32;
-          c.fail_sc   = sc;
-        end
+        continue;
       end
+
+      // PI as the host or the media wrote it, then faults and escapes
+      guard = crc;
+      app = (x.cfg.lbat & x.cfg.lbatm) | (16'($urandom) & ~x.cfg.lbatm);
+      ref_tag = model_ref(x.cfg, k);
+      if (chance(bad_pct)) begin
+        fault = rand_range(0, 4);
+        case (fault)
+          0: x.in_bytes[base+rand_range(0, blk-1)] ^= 8'(1 << rand_range(0, 7));
+          1: guard ^= 16'(1 << rand_range(0, 15));
+          2: if (x.cfg.lbatm != '0) app ^= x.cfg.lbatm & 16'(1 << rand_range(0, 15));
+          3: ref_tag = ref_tag + 32'd1;
+          default: ref_tag ^= 32'(1 << rand_range(0, 31));
+        endcase
+        if (fault == 0) begin
+          for (int i = 0; i < blk; i++) x.out_bytes[x.out_bytes.size()-blk+i] = x.in_bytes[base+i];
+        end
+        if (chance(30)) guard ^= 16'h8000;
+      end
+      if (chance(escape_pct)) begin
+        app = 16'hFFFF;
+        if (x.cfg.pi_type == 2'd3 && chance(70)) ref_tag = 32'hFFFF_FFFF;
+        if (chance(50)) guard = ~guard;
+        if (chance(50)) ref_tag = ref_tag ^ 32'h0000_0100;
+      end
+      if (app != x.cfg.lbat && x.cfg.lbatm != 16'hFFFF && x.cfg.prchk[1]) seen_masked_app++;
+      crc = crc16_t10(x.in_bytes, base, blk);
+      x.sc[k] = model_check(x.cfg, k, crc, guard, app, ref_tag);
+      if (app == 16'hFFFF && (x.cfg.pi_type != 2'd3 || ref_tag == 32'hFFFF_FFFF) &&
+          (guard != crc || ref_tag != model_ref(
+              x.cfg, k
+          ))) begin
+        seen_escape++;
+      end
+      if (x.cfg.pi_type == 2'd3 && x.cfg.prchk[0] && x.sc[k] == '0 && ref_tag != x.cfg.ilbrt &&
+          ref_tag != 32'hFFFF_FFFF) begin
+        seen_type3_ref++;
+      end
+      x.in_bytes = {x.in_bytes, tuple_bytes(guard, app, ref_tag)};
+      if (mode == PM_CHECK) x.out_bytes = {x.out_bytes, tuple_bytes(guard, app, ref_tag)};
+      for (int j = 0; j <= x.blk_qw; j++, qw++) begin
+        x.out_at[qw+1] = x.out_at[qw] + ((j == x.blk_qw && mode == PM_STRIP) ? 0 : 8);
+      end
+      x.pi_at[k] = qw - 1;
     end
+    return x;
+  endfunction
 
-    c.in_bytes = in_b;
-    c.out_bytes = out_b;
-
-    // read errors and terminations from upstream, sticky to the chunk end
-    beats = (in_b.size() + 31) / 32;
+  // read errors and terminations from upstream, sticky to the chunk end, then the beats
+  function automatic void finish_chunk(chunk_c c);
+    int beats;
+    beats = (c.in_bytes.size() + 31) / 32;
     if (chance(side_pct)) begin
       c.err_beat = rand_range(0, beats - 1);
       c.read_status = chance(50) ? mk_status(SCT_GENERIC, SC_DATA_XFER_ERROR) :
@@ -324,31 +373,161 @@ module tb_pi;
       c.exp_err = 1'b1;
       c.exp_status = mk_status(SCT_MEDIA, c.fail_sc);
       seen_sc[c.fail_sc]++;
+      for (int b = 0; b < 3; b++) if (c.cfg.prchk == 3'(1 << b)) seen_prchk_alone[b]++;
       if (c.err_beat >= 0) seen_pi_first++;
     end
     c.exp_term = c.term_beat >= 0;
 
-    for (beat = 0; beat < beats; beat++) begin
+    for (int beat = 0; beat < beats; beat++) begin
       nbeat_t nb;
       nb.data = {8{$urandom}};
       for (int lane = 0; lane < 32; lane++) begin
-        if (beat * 32 + lane < in_b.size()) nb.data[8*lane+:8] = in_b[beat*32+lane];
+        if (beat * 32 + lane < c.in_bytes.size()) nb.data[8*lane+:8] = c.in_bytes[beat*32+lane];
       end
-      nb.count = (beat == beats - 1) ? 6'(in_b.size() - beat * 32) : 6'd32;
+      nb.count = (beat == beats - 1) ? 6'(c.in_bytes.size() - beat * 32) : 6'd32;
       nb.chunk_end = beat == beats - 1;
       nb.err = c.err_beat >= 0 && beat >= c.err_beat;
       nb.status = nb.err ? c.read_status : status_t'(15'($urandom));
       nb.term = c.term_beat >= 0 && beat >= c.term_beat;
       beat_q.push_back(nb);
     end
-    return c;
-  endfunction
-
-  function automatic void queue_chunk();
-    chunk_c c;
-    c = make_chunk();
     setup_q.push_back(c.cfg);
     exp_q.push_back(c);
+  endfunction
+
+  // chunk without PI, of any byte length, and a tag that may belong to a PI transfer
+  function automatic void queue_pass();
+    chunk_c c;
+    int length;
+    c = new();
+    c.cfg = random_cfg(PM_PASS, -1);
+    if (chance(50) && active.size() > 0) c.cfg.tag = active[rand_range(0, active.size() - 1)].cfg.tag;
+    c.cfg.resume = chance(50);
+    length = chance(30) ? rand_range(1, 40) : rand_range(1, 4096);
+    c.in_bytes = block_bytes(length);
+    c.out_bytes = c.in_bytes;
+    c.blocks = 0;
+    finish_chunk(c);
+    last_tag = -1;
+  endfunction
+
+  // qwords of the next chunk: a forced first cut, the rest, a few qwords, or up
+  // to a block boundary
+  function automatic int pick_length(xfer_c x);
+    int total;
+    int first;
+    int length;
+    total = x.blocks * x.stream_qw;
+    first = x.next_qw;
+    if (x.first_cut >= 0 && first == 0) begin
+      length = x.first_cut;
+    end else if (!chance(cut_pct)) begin
+      length = x.stream_qw - first % x.stream_qw + x.stream_qw * rand_range(0, x.blocks);
+    end else begin
+      case (rand_range(
+          0, 3
+      ))
+        0: length = total - first;
+        1: length = rand_range(1, 8);
+        default: length = rand_range(1, 2 * x.stream_qw);
+      endcase
+    end
+    if (length > total - first) length = total - first;
+
+    // a strip chunk never holds a PI qword alone
+    if (x.cfg.mode == PM_STRIP) begin
+      if (length == 1 && first % x.stream_qw == x.blk_qw) length = 2;
+      if (first + length == total - 1) length = total - first;
+    end
+    return length;
+  endfunction
+
+  function automatic void queue_xfer_chunk(xfer_c x);
+    chunk_c c;
+    int first;
+    int length;
+    int pos;
+
+    first = x.next_qw;
+    length = pick_length(x);
+    x.next_qw = first + length;
+
+    c = new();
+    c.cfg = x.cfg;
+    c.blocks = x.blocks;
+    c.cfg.resume = first % x.stream_qw != 0;
+    c.cfg.blk_index = c.cfg.resume ? 16'($urandom) : x.cfg.blk_index + 16'(first / x.stream_qw);
+    for (int i = first * 8; i < (first + length) * 8; i++) c.in_bytes.push_back(x.in_bytes[i]);
+    for (int i = x.out_at[first]; i < x.out_at[first+length]; i++) begin
+      c.out_bytes.push_back(x.out_bytes[i]);
+    end
+
+    // first failing block whose PI is in the chunk
+    for (int k = 0; k < x.blocks && c.fail_beat < 0; k++) begin
+      if (x.pi_at[k] >= first && x.pi_at[k] < first + length && x.sc[k] != '0) begin
+        c.fail_beat = (x.pi_at[k] - first) / 4;
+        c.fail_sc   = x.sc[k];
+        if (k * x.stream_qw < first) seen_split_sc[x.cfg.mode][x.sc[k]]++;
+      end
+    end
+
+    // cut positions inside a block, and what passed between the two halves
+    pos = x.next_qw % x.stream_qw;
+    if (pos != 0) seen_cut[x.cfg.mode][x.cfg.blk_4k][pos]++;
+    if (pos != 0 && x.cfg.mode == PM_STRIP) strip_open_ends++;
+    if (c.cfg.resume) begin
+      if (last_tag == int'(x.cfg.tag)) seen_resume_next[x.cfg.mode]++;
+      else seen_resume_other[x.cfg.mode]++;
+    end
+    finish_chunk(c);
+    last_tag = int'(x.cfg.tag);
+  endfunction
+
+  function automatic bit tag_busy(tag_t tag, xfer_c skip);
+    foreach (active[i]) if (active[i] != skip && active[i].cfg.tag == tag) return 1'b1;
+    if (sweep != null && sweep != skip && sweep.cfg.tag == tag) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic xfer_c new_xfer(pi_mode_e mode, int blocks, int size);
+    xfer_c x;
+    x = make_xfer(mode, blocks, size);
+    x.cfg.tag = tag_t'(chance(70) ? rand_range(0, 7) : int'($urandom % 4096));
+    while (tag_busy(x.cfg.tag, x)) x.cfg.tag = x.cfg.tag + 1'b1;
+    if (abandoned[x.cfg.tag]) seen_reuse++;
+    abandoned[x.cfg.tag] = 1'b0;
+    return x;
+  endfunction
+
+  // next chunk of a random active transfer, or a chunk without PI
+  function automatic void queue_chunk();
+    pi_mode_e mode;
+    int pick;
+    xfer_c x;
+    mode = pick_mode();
+    if (mode == PM_PASS) begin
+      queue_pass();
+      return;
+    end
+    if (active.size() == 0 || (active.size() < max_active && chance(30))) begin
+      active.push_back(new_xfer(mode, chance(30) ? rand_range(1, 2) : rand_range(1, 8), -1));
+    end
+    pick = rand_range(0, active.size() - 1);
+    x = active[pick];
+    queue_xfer_chunk(x);
+    if (x.next_qw == x.blocks * x.stream_qw) begin
+      active.delete(pick);
+    end else if (x.next_qw % x.stream_qw != 0 && chance(abandon_pct)) begin
+      abandoned[x.cfg.tag] = 1'b1;
+      active.delete(pick);
+    end
+  endfunction
+
+  function automatic void finish_active();
+    while (active.size() > 0) begin
+      queue_xfer_chunk(active[0]);
+      if (active[0].next_qw == active[0].blocks * active[0].stream_qw) active.delete(0);
+    end
   endfunction
 
   // output beat against the head chunk of the model
@@ -465,7 +644,7 @@ module tb_pi;
       end
       if (in_valid && in_ready) void'(beat_q.pop_front());
       if (!in_valid || in_ready) begin
-        if (beat_q.size() > 0 && !chance(in_gap_pct)) begin
+        if (beat_q.size() > 0 && !hold_beats && !chance(in_gap_pct)) begin
           in_valid <= 1'b1;
           in_beat  <= beat_q[0];
         end else begin
@@ -505,7 +684,36 @@ module tb_pi;
       while (exp_q.size() > 8) @(posedge clk);
       queue_chunk();
     end
+    finish_active();
     wait_drain();
+  endtask
+
+  // a first cut at every qword of a block in each mode and size, with other
+  // tags between the two chunks
+  task automatic run_sweep();
+    pi_mode_e modes[3];
+    int limit;
+    int count;
+    modes = '{PM_CHECK, PM_INSERT, PM_STRIP};
+    count = 0;
+    for (int size = 0; size < 2; size++) begin
+      foreach (modes[m]) begin
+        limit = ((size != 0) ? 512 : 64) + ((modes[m] == PM_INSERT) ? 0 : 1);
+        for (int cut = 1; cut < limit; cut++) begin
+          while (exp_q.size() > 8) @(posedge clk);
+          sweep = new_xfer(modes[m], 2, size);
+          sweep.first_cut = cut;
+          queue_xfer_chunk(sweep);
+          repeat (rand_range(0, 2)) queue_chunk();
+          while (sweep.next_qw < sweep.blocks * sweep.stream_qw) queue_xfer_chunk(sweep);
+          sweep = null;
+          count++;
+        end
+      end
+    end
+    finish_active();
+    wait_drain();
+    $display("cut sweep: %0d split transfers, %0d chunks in all", count, chunks_done);
   endtask
 
   task automatic start_measure();
@@ -520,21 +728,36 @@ module tb_pi;
     out_taken = 0;
   endtask
 
-  // queue a whole phase first, so the input never waits on the testbench
+  // Queue a whole phase first, so the input never waits on the testbench. A
+  // strip chunk that ends inside a block may flush its last qwords in one more
+  // output cycle, and only those may stall the input.
   task automatic run_rate(string name, bit input_side);
+    int open_ends;
+    open_ends = strip_open_ends;
     setup_gap_pct = 0;
     in_gap_pct = 0;
     ready_pct = 100;
     start_measure();
+    hold_beats = 1'b1;
     for (int n = 0; n < RATE_CHUNKS; n++) queue_chunk();
+    finish_active();
+    repeat (3) @(posedge clk);
+    hold_beats = 1'b0;
     wait_drain();
     measure = 1'b0;
     $display(
-        "%s: %0d beats in over %0d cycles with %0d input stalls, %0d beats out over %0d cycles with %0d idle",
+        "%s: %0d beats in over %0d cycles with %0d input stalls, %0d beats out over %0d cycles with %0d idle, %0d strip chunks ending inside a block",
         name, in_taken, in_last - in_first + 1, in_stalls, out_taken, out_last - out_first + 1,
-        out_idle);
-    if (input_side && in_stalls != 0)
-      fail($sformatf("%s: input stalled %0d cycles", name, in_stalls));
+        out_idle, strip_open_ends - open_ends);
+    open_ends = strip_open_ends - open_ends;
+    if (input_side && in_stalls > open_ends) begin
+      fail($sformatf(
+           "%s: input stalled %0d cycles with %0d strip chunks ending inside a block",
+           name,
+           in_stalls,
+           open_ends
+           ));
+    end
     if (!input_side && out_idle != 0) fail($sformatf("%s: output idle %0d cycles", name, out_idle));
   endtask
 
@@ -560,6 +783,8 @@ module tb_pi;
     setup_q.delete();
     beat_q.delete();
     exp_q.delete();
+    active.delete();
+    last_tag = -1;
     got_bytes.delete();
     got_beats = 0;
     got_err = 1'b0;
@@ -576,6 +801,7 @@ module tb_pi;
     first_after_reset = 1'b1;
     in_reset = 1'b0;
     for (int n = 0; n < 10; n++) queue_chunk();
+    finish_active();
     wait_drain();
     $display("reset %0d: held %0d cycles, traffic after it checked", index, hold);
   endtask
@@ -624,10 +850,39 @@ module tb_pi;
     if (seen_read_first == 0 || seen_pi_first == 0) fail("error order cases not reached");
     if (seen_masked_app == 0) fail("no application tag masked by LBATM");
     if (seen_ref_wrap == 0) fail("no reference tag wrap");
+    if (seen_type3_ref == 0) fail("no type 3 reference tag left uncompared");
+    if (seen_reuse == 0) fail("no tag reused after a transfer left a block open");
+    for (int m = 1; m < 4; m++) begin
+      for (int size = 0; size < 2; size++) begin
+        for (int cut = 1; cut < ((size != 0) ? 512 : 64) + ((pi_mode_e'(m) == PM_INSERT) ? 0 : 1); cut++) begin
+          if (seen_cut[m][size][cut] == 0) begin
+            fail($sformatf("mode %0d, 4k %0d: no cut after qword %0d of a block", m, size, cut));
+          end
+        end
+      end
+      if (seen_resume_next[m] == 0 || seen_resume_other[m] == 0) begin
+        fail($sformatf("mode %0d: resumes behind the same and another tag not both seen", m));
+      end
+    end
+    for (int m = 1; m < 4; m += 2) begin
+      if (seen_split_sc[m][8'h82] == 0 || seen_split_sc[m][8'h83] == 0 ||
+          seen_split_sc[m][8'h84] == 0) begin
+        fail($sformatf("mode %0d: a check error of a split block was never reported", m));
+      end
+    end
+    for (int b = 0; b < 3; b++) begin
+      if (seen_prchk_alone[b] == 0) fail($sformatf("PRCHK bit %0d never alone on a failing block", b));
+    end
     $display(
         "coverage: guard %0d, application %0d, reference %0d, escapes %0d, read first %0d, check first %0d",
         seen_sc[8'h82], seen_sc[8'h83], seen_sc[8'h84], seen_escape, seen_read_first,
         seen_pi_first);
+    $display(
+        "split blocks: check %0d/%0d/%0d, strip %0d/%0d/%0d errors, resumes behind own tag %0d, behind others %0d, type 3 tags left %0d",
+        seen_split_sc[1][8'h82], seen_split_sc[1][8'h83], seen_split_sc[1][8'h84],
+        seen_split_sc[3][8'h82], seen_split_sc[3][8'h83], seen_split_sc[3][8'h84],
+        seen_resume_next[1] + seen_resume_next[2] + seen_resume_next[3],
+        seen_resume_other[1] + seen_resume_other[2] + seen_resume_other[3], seen_type3_ref);
   endtask
 
   initial begin
@@ -652,10 +907,14 @@ module tb_pi;
     run_chunks(RANDOM_CHUNKS / 3);
     $display("clean traffic: %0d chunks", chunks_done);
 
-    // faults, escapes and upstream errors
+    // faults, escapes and upstream errors, with chunks of several transfers
+    // cut inside blocks
     bad_pct = 25;
     escape_pct = 10;
     side_pct = 15;
+    cut_pct = 40;
+    max_active = 4;
+    abandon_pct = 3;
     run_chunks(RANDOM_CHUNKS - RANDOM_CHUNKS / 3);
     $display("random traffic with faults: %0d chunks", chunks_done);
 
@@ -666,6 +925,17 @@ module tb_pi;
     in_gap_pct = 40;
     run_chunks(ERROR_CHUNKS);
     $display("fault-heavy traffic: %0d chunks", chunks_done);
+
+    bad_pct = 20;
+    escape_pct = 5;
+    side_pct = 5;
+    ready_pct = 70;
+    in_gap_pct = 15;
+    run_sweep();
+
+    cut_pct = 0;
+    max_active = 1;
+    abandon_pct = 0;
 
     // full rate: the input never waits without insertion, the output never idles without stripping
     bad_pct = 10;
@@ -679,6 +949,18 @@ module tb_pi;
     run_rate("insert only", 1'b0);
     mode_weight = '{0, 0, 0, 1};
     run_rate("strip only", 1'b1);
+
+    // the same with chunks cut inside blocks and transfers interleaved
+    cut_pct = 60;
+    max_active = 4;
+    mode_weight = '{1, 2, 0, 0};
+    run_rate("check and pass, cut", 1'b1);
+    mode_weight = '{0, 0, 1, 0};
+    run_rate("insert only, cut", 1'b0);
+    mode_weight = '{0, 0, 0, 1};
+    run_rate("strip only, cut", 1'b1);
+    cut_pct = 0;
+    max_active = 1;
     mode_weight = '{1, 1, 1, 1};
 
     for (int r = 0; r < RESETS; r++) reset_mid_traffic(r);
