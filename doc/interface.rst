@@ -2286,5 +2286,3 @@ These differ from the specification above in the current build.
   format with a nonzero PI type is refused.
 * A chunk is not limited to 16 host bursts. Only the charge of at least 256
   bytes for every host burst is built.
-* With PRCHK bit 0 set, the PI unit compares the reference tag of a type 3
-  block with ILBRT, although type 3 reference tags are not to be compared.

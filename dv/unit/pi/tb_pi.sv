@@ -401,7 +401,7 @@ module tb_pi;
     int length;
     c = new();
     c.cfg = random_cfg(PM_PASS, -1);
-    if (chance(50) && active.size() > 0) c.cfg.tag = active[rand_range(0, active.size() - 1)].cfg.tag;
+    if (chance(50) && active.size() > 0) c.cfg.tag = active[rand_range(0, active.size()-1)].cfg.tag;
     c.cfg.resume = chance(50);
     length = chance(30) ? rand_range(1, 40) : rand_range(1, 4096);
     c.in_bytes = block_bytes(length);
@@ -688,8 +688,9 @@ module tb_pi;
     wait_drain();
   endtask
 
-  // a first cut at every qword of a block in each mode and size, with other
-  // tags between the two chunks
+  // A first cut at every qword of a block in each mode and size, with other
+  // tags between the two chunks. Strip takes a second 4 KB block so that a cut
+  // just ahead of the first PI leaves more than the PI to the next chunk.
   task automatic run_sweep();
     pi_mode_e modes[3];
     int limit;
@@ -701,7 +702,7 @@ module tb_pi;
         limit = ((size != 0) ? 512 : 64) + ((modes[m] == PM_INSERT) ? 0 : 1);
         for (int cut = 1; cut < limit; cut++) begin
           while (exp_q.size() > 8) @(posedge clk);
-          sweep = new_xfer(modes[m], 2, size);
+          sweep = new_xfer(modes[m], (size == 0 || modes[m] == PM_STRIP) ? 2 : 1, size);
           sweep.first_cut = cut;
           queue_xfer_chunk(sweep);
           repeat (rand_range(0, 2)) queue_chunk();
@@ -854,7 +855,11 @@ module tb_pi;
     if (seen_reuse == 0) fail("no tag reused after a transfer left a block open");
     for (int m = 1; m < 4; m++) begin
       for (int size = 0; size < 2; size++) begin
-        for (int cut = 1; cut < ((size != 0) ? 512 : 64) + ((pi_mode_e'(m) == PM_INSERT) ? 0 : 1); cut++) begin
+        for (
+            int cut = 1;
+            cut < ((size != 0) ? 512 : 64) + ((pi_mode_e'(m) == PM_INSERT) ? 0 : 1);
+            cut++
+        ) begin
           if (seen_cut[m][size][cut] == 0) begin
             fail($sformatf("mode %0d, 4k %0d: no cut after qword %0d of a block", m, size, cut));
           end
@@ -871,7 +876,8 @@ module tb_pi;
       end
     end
     for (int b = 0; b < 3; b++) begin
-      if (seen_prchk_alone[b] == 0) fail($sformatf("PRCHK bit %0d never alone on a failing block", b));
+      if (seen_prchk_alone[b] == 0)
+        fail($sformatf("PRCHK bit %0d never alone on a failing block", b));
     end
     $display(
         "coverage: guard %0d, application %0d, reference %0d, escapes %0d, read first %0d, check first %0d",

@@ -136,8 +136,6 @@ met or measured.
   commands and PI formats are refused. The data mover does not cap an SGL
   chunk at 16 host bursts, so fragmented SGLs are not yet limited in their
   use of write and read slots.
-- The PI unit compares the type 3 reference tag against ILBRT when PRCHK
-  bit 0 is set, where the specification does not compare it.
 - EVT_FATAL carries local QID 0 for SQE fetch and CQE write errors.
 - Rules 1, 4, 5 and 10 of doc/protocol_models.rst (the drain waiting for
   in-flight doorbells and delete markers, notifications ignored for SQs of a
