@@ -281,8 +281,8 @@ Stage  Work
 4      PI checks, first error of the chunk, repacking for insert and strip
 =====  ============================================================
 
-Each of stages 1 to 3 holds one XOR tree, at most 64 inputs deep in stage 1
-and 16 inputs in stages 2 and 3, with a mux after it. The setup is registered
+Each of stages 1 to 3 holds one XOR tree and a mux. The trees take at most
+64 inputs in stages 1 and 2 and 17 in stage 3. The setup is registered
 one cycle before the chunk's first beat, and the first block's reference tag
 (ILBRT plus the block index, or ILBRT for type 3) is added there. All stages
 move together, so one beat is taken every cycle in every mode. The repacker

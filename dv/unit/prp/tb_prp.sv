@@ -503,9 +503,12 @@ module tb_prp;
   // handshakes seen at the last edge, read by the drivers at the falling edge
   logic chunk_taken;
   logic beat_taken;
+  int   a_stall_wait = 0;
   always @(posedge clk) begin
     chunk_taken <= chunk_valid && chunk_ready;
-    beat_taken  <= list_rdata_valid && list_rdata_ready;
+    // reach check only, read from inside the engine
+    if (rst_n && u_dut.a_valid_r && !u_dut.a_adv && u_dut.in_valid) a_stall_wait++;
+    beat_taken <= list_rdata_valid && list_rdata_ready;
   end
 
   // segment ready
@@ -794,6 +797,32 @@ module tb_prp;
     $display("[%0d] stalled pipeline: 8 transfers", cycle);
   endtask
 
+  // Walks of function 0 wait on slow list reads, so the walker keeps
+  // requeueing them and stage c waits a cycle on every requeue. Chunks of
+  // function 1 that start past PRP1, and so need a walk too, are then offered
+  // one per cycle, which keeps stages a to c full, so each requeue leaves a
+  // chunk waiting behind a stalled stage a.
+  task automatic stall_input_case();
+    xfer_c set[$];
+    int waits;
+    for (int i = 0; i < 24; i++) begin
+      xfer_c x;
+      x = make_cmd((i < 8) ? 0 : 1, 0, 40 * 1024, 0, 8 * i, E_NONE, (i < 8) ? 400 : 0);
+      x.tag = new_tag();
+      start_xfer(x, 4096, 36 * 1024);
+      x.max_chunk = 4096;
+      set.push_back(x);
+    end
+    waits = a_stall_wait;
+    for (int i = 0; i < 8; i++) next_chunk(set[i]);
+    repeat (30) @(negedge clk);
+    for (int i = 8; i < 24; i++) next_chunk(set[i]);
+    run_set(set, 32);
+    if (a_stall_wait == waits) fail("no chunk waited behind a stalled stage a");
+    $display("[%0d] stalled input: %0d cycles with a chunk behind a stalled stage a", cycle,
+             a_stall_wait - waits);
+  endtask
+
   task automatic random_case(int count);
     xfer_c set[$];
     for (int i = 0; i < count; i++) begin
@@ -888,13 +917,15 @@ module tb_prp;
     reuse_case();
     hw_reset_case();
     stall_case();
+    stall_input_case();
     random_case(400);
 
     repeat (50) @(negedge clk);
     if (inflight.size() != 0) fail("chunks left in flight");
     if (lq.size() != 0) fail("list reads left in flight");
     if (chunks_done == 0) fail("no chunk translated");
-    $display("chunks %0d, segments %0d, list reads %0d", chunks_done, segs_seen, list_reads);
+    $display("chunks %0d, segments %0d, list reads %0d, stage a stalls with a chunk waiting %0d",
+             chunks_done, segs_seen, list_reads, a_stall_wait);
     if (fails == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", fails);
     $finish;

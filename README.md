@@ -146,9 +146,8 @@ met or measured.
   the throughput, fairness, light-function latency and weighted round robin
   targets are not tested or measured end to end.
 - Coverage, formal proofs, synthesis and place and route have not been run.
-- Two mutants survive and are waived with their reasons in
-  dv/mutants/waivers.txt: m012 (a reset value that is never observed) and
-  m022 (a PRP engine stall case that the unit test at the CI seed does not
-  reach, so a test for it is still missing). Of the 30 drawn mutants only 4
-  sit on data lines, short of the half that should, because the drawing
-  script does not balance control and data lines.
+- One mutant survives and is waived with its reason in
+  dv/mutants/waivers.txt: m012 (a reset value that is never observed). Of
+  the 30 drawn mutants only 4 sit on data lines, short of the half that
+  should, because the drawing script does not balance control and data
+  lines.
