@@ -411,8 +411,8 @@ module tb_pi;
     last_tag = -1;
   endfunction
 
-  // qwords of the next chunk: a forced first cut, the rest, a few qwords, or up
-  // to a block boundary
+  // qwords of the next chunk: a forced first cut, up to a block boundary, or
+  // a cut anywhere
   function automatic int pick_length(xfer_c x);
     int total;
     int first;
@@ -545,6 +545,15 @@ module tb_pi;
     for (int lane = 0; lane < int'(beat.count); lane++) got_bytes.push_back(beat.data[8*lane+:8]);
     got_beats++;
     if (beat.err) got_err = 1'b1;
+    if (got_bytes.size() > c.out_bytes.size()) begin
+      fail($sformatf(
+           "chunk %0d mode %0d: %0d bytes out before its end, expected %0d",
+           chunks_done,
+           c.cfg.mode,
+           got_bytes.size(),
+           c.out_bytes.size()
+           ));
+    end
     if (!beat.chunk_end) return;
 
     if (got_bytes.size() != c.out_bytes.size()) begin
