@@ -282,14 +282,15 @@ Stage  Work
 =====  ============================================================
 
 Each of stages 1 to 3 holds one XOR tree and a mux. The trees take at most
-64 inputs in stages 1 and 2 and 17 in stage 3. The setup is registered
-one cycle before the chunk's first beat, and the first block's reference tag
-(ILBRT plus the block index, or ILBRT for type 3) is added there. All stages
-move together, so one beat is taken every cycle in every mode. The repacker
-drops the PI qword for strip and puts the tuple in after the block's last
-data qword for insert. An insert beat that overflows by 4 qwords, or a chunk
-end that leaves qwords over, takes one more output cycle, and the input
-waits for it.
+64 inputs in stages 1 and 2 and 17 in stage 3. A setup passes a 2-entry
+FIFO and is registered before its chunk's first beat enters stage 0, so it
+must arrive at least two cycles ahead of that beat to cost no cycle. The
+first block's reference tag (ILBRT plus the block index, or ILBRT for type
+3) is added as the setup is registered. All stages move together, and a beat
+is taken every cycle unless the repacker needs an extra output cycle. The
+repacker drops the PI qword for strip and puts the tuple in after the
+block's last data qword for insert. An insert beat that overflows by 4
+qwords, or a chunk end that leaves qwords over, takes that extra cycle.
 
 A chunk may start and end inside a block when the data mover cuts it at 16
 host bursts. At every chunk end the unit saves, under the chunk's tag, the
