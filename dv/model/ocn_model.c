@@ -250,6 +250,8 @@ static int host_rd_err(uint64_t addr, uint64_t length) {
   return in_erange(host_err, host_nerr, lo, hi - lo, 0);
 }
 
+int ocn_model_host_read_fails(long long addr, long long length) { return host_rd_err((uint64_t)addr, (uint64_t)length); }
+
 /* state */
 
 typedef struct {
@@ -309,6 +311,7 @@ typedef struct {
   int admin, psdt;
   int hw_status;
   int xdir, lba, pi_en;
+  ocn_pi_t pi;
   unsigned nsidx;
   uint32_t host_len;
   int len_known, dir_fixed, dir;
@@ -761,6 +764,13 @@ static void parse_sqe(int id) {
   if (nsid != 0xFFFFFFFFu) {
     int pract = (cdw12 >> 29) & 1;
     c->pi_en = nss[c->nsidx].pi_type != 0 && opattr[opcode].pi;
+    c->pi.type = nss[c->nsidx].pi_type;
+    c->pi.blk4k = nss[c->nsidx].blk4k;
+    c->pi.pract = pract;
+    c->pi.prchk = (int)((cdw12 >> 26) & 7);
+    c->pi.ilbrt = le32(s + 56);
+    c->pi.lbat = (uint16_t)le32(s + 60);
+    c->pi.lbatm = (uint16_t)(le32(s + 60) >> 16);
     if (c->lba) {
       uint64_t nsze = nss[c->nsidx].nsze;
       uint64_t block = nss[c->nsidx].blk4k ? 4096 : 512;
@@ -1642,7 +1652,7 @@ static void expect_done(int source, unsigned tag, int code, unsigned status, int
   dones[i].cmd = cmd;
 }
 
-#define MAX_SEGS 1024
+#define MAX_SEGS 4096
 
 static void xfer_request(long long cycle, int source, const uint32_t *msg) {
   unsigned tag = (unsigned)bits(msg, 184, 12);
@@ -1657,6 +1667,8 @@ static void xfer_request(long long cycle, int source, const uint32_t *msg) {
   int reject = 0, status, i, nsegs = 0;
   ocn_seg_t *segs;
   int err_status = -1;
+  uint32_t buf_len;
+  uint8_t *host_bytes, *buf_bytes;
 
   if (id < 0 || !cmds[id].live || cmds[id].released) {
     expect_done(source, tag, XD_REJECT, 0, -1);
@@ -1675,6 +1687,10 @@ static void xfer_request(long long cycle, int source, const uint32_t *msg) {
   if (c->xdir == XDIR_H2B && dir != DIR_H2B) reject = 1;
   if (c->xdir == XDIR_B2H && dir != DIR_B2H) reject = 1;
   if (c->xdir == XDIR_REQ && c->dir_fixed && dir != c->dir) reject = 1;
+  if (c->pi_en) {
+    uint32_t block = (c->pi.blk4k ? 4096u : 512u) + (c->pi.pract ? 0u : 8u);
+    if (offset % block || length % block) reject = 1;
+  }
   if (reject) {
     note(cycle, "transfer tag %u rejected", tag);
     expect_done(source, tag, XD_REJECT, 0, id);
@@ -1694,32 +1710,58 @@ static void xfer_request(long long cycle, int source, const uint32_t *msg) {
     c->xfer_active = 1;
     return;
   }
-  if (c->pi_en) fail(cycle, "transfer for tag %u needs protection information, which the model does not cover", tag);
-  if (c->psdt != 0) fail(cycle, "transfer for tag %u uses an SGL, which the model does not cover", tag);
-
   segs = (ocn_seg_t *)calloc(MAX_SEGS, sizeof(ocn_seg_t));
   walk_read_err = 0;
-  status = ocn_model_prp_walk(le64(c->sqe + 24), le64(c->sqe + 32), fns[c->func].mps, c->host_len, offset, length,
-                              segs, MAX_SEGS, &nsegs);
+  if (c->psdt == 1)
+    status = ocn_model_sgl_walk(c->sqe + 24, dir == DIR_B2H, offset, length, segs, MAX_SEGS, &nsegs);
+  else
+    status = ocn_model_prp_walk(le64(c->sqe + 24), le64(c->sqe + 32), fns[c->func].mps, c->host_len, offset, length,
+                                segs, MAX_SEGS, &nsegs);
   if (status)
     err_status = status;
   else if (nsegs > MAX_SEGS)
     fail(cycle, "transfer for tag %u has more host segments than the model holds", tag);
   else if (walk_read_err)
     err_status = (int)mk_status(0, SC_DATA_XFER);
+  if (nsegs > MAX_SEGS) nsegs = MAX_SEGS;
+  buf_len = c->pi_en ? ocn_model_pi_buf_len(&c->pi, length) : length;
 
   if (err_status < 0) {
     if (dir == DIR_B2H) {
       for (i = 0; i < nsegs; i++)
-        if (in_erange(host_err, host_nerr, segs[i].addr, segs[i].length, 1)) err_status = (int)mk_status(0, SC_DATA_XFER);
-      if (err_status < 0 && in_erange(buf_err, buf_nerr, buf_addr, length, 0))
+        if (!segs[i].bucket && in_erange(host_err, host_nerr, segs[i].addr, segs[i].length, 1))
+          err_status = (int)mk_status(0, SC_DATA_XFER);
+      if (err_status < 0 && in_erange(buf_err, buf_nerr, buf_addr, buf_len, 0))
         err_status = (int)mk_status(0, SC_INTERNAL);
     } else {
       for (i = 0; i < nsegs; i++)
         if (host_rd_err(segs[i].addr, segs[i].length)) err_status = (int)mk_status(0, SC_DATA_XFER);
-      if (err_status < 0 && in_erange(buf_err, buf_nerr, buf_addr, length, 1))
+      if (err_status < 0 && in_erange(buf_err, buf_nerr, buf_addr, buf_len, 1))
         err_status = (int)mk_status(0, SC_INTERNAL);
     }
+  }
+
+  /* both sides of the transfer as byte streams, with protection information applied */
+  host_bytes = (uint8_t *)calloc(length, 1);
+  buf_bytes = (uint8_t *)calloc(buf_len, 1);
+  if (err_status < 0) {
+    int s;
+    uint64_t j, k = 0;
+    if (dir == DIR_B2H) {
+      for (j = 0; j < buf_len; j++) buf_bytes[j] = img_get(&buf_img, (uint64_t)buf_addr + j);
+      if (c->pi_en)
+        status = ocn_model_pi_move(&c->pi, 1, offset, buf_bytes, buf_len, host_bytes);
+      else
+        memcpy(host_bytes, buf_bytes, length);
+    } else {
+      for (s = 0; s < nsegs; s++)
+        for (j = 0; j < segs[s].length; j++, k++) host_bytes[k] = img_get(&host_img, segs[s].addr + j);
+      if (c->pi_en)
+        status = ocn_model_pi_move(&c->pi, 0, offset, host_bytes, length, buf_bytes);
+      else
+        memcpy(buf_bytes, host_bytes, length);
+    }
+    if (status) err_status = status;
   }
 
   i = done_slot();
@@ -1728,9 +1770,9 @@ static void xfer_request(long long cycle, int source, const uint32_t *msg) {
   dones[i].cmd = id;
   dones[i].dir = dir;
   dones[i].buf_addr = buf_addr;
-  dones[i].length = length;
+  dones[i].length = buf_len;
   dones[i].segs = segs;
-  dones[i].nsegs = nsegs > MAX_SEGS ? MAX_SEGS : nsegs;
+  dones[i].nsegs = nsegs;
   c->xfer_active = 1;
 
   if (err_status >= 0) {
@@ -1740,7 +1782,7 @@ static void xfer_request(long long cycle, int source, const uint32_t *msg) {
     dones[i].codes = 1 << XD_ERROR;
     dones[i].status = (unsigned)err_status;
     c->xfer_err = err_status;
-    if (status && dir == DIR_B2H) {
+    if (status && c->psdt == 0 && dir == DIR_B2H) {
       /* past a PRP error the block may still have written part of the range */
       walk_lenient = 1;
       (void)ocn_model_prp_walk(le64(c->sqe + 24), le64(c->sqe + 32), fns[c->func].mps, c->host_len, offset, length,
@@ -1750,28 +1792,33 @@ static void xfer_request(long long cycle, int source, const uint32_t *msg) {
     }
     for (s = 0; s < dones[i].nsegs; s++)
       for (j = 0; j < segs[s].length; j++)
-        if (dir == DIR_B2H) img_dont_care(&host_img, segs[s].addr + j);
-    for (j = 0; j < length; j++)
+        if (dir == DIR_B2H && !segs[s].bucket) img_dont_care(&host_img, segs[s].addr + j);
+    for (j = 0; j < buf_len; j++)
       if (dir == DIR_H2B) img_dont_care(&buf_img, (uint64_t)buf_addr + j);
-    return;
-  }
-
-  dones[i].codes = 1 << XD_OK;
-  {
-    int s;
+  } else {
+    int s, kept = 0;
     uint64_t j, k = 0;
+    dones[i].codes = 1 << XD_OK;
+    if (dir == DIR_B2H) {
+      for (s = 0; s < nsegs; s++)
+        for (j = 0; j < segs[s].length; j++, k++)
+          if (!segs[s].bucket) {
+            img_expect(&host_img, segs[s].addr + j, host_bytes[k], id);
+            c->expected_bytes++;
+          }
+    } else {
+      for (j = 0; j < buf_len; j++) img_expect(&buf_img, (uint64_t)buf_addr + j, buf_bytes[j], id);
+      c->expected_bytes += buf_len;
+    }
+    /* bit bucket bytes are never written, so only data segments wait for their writes */
     for (s = 0; s < nsegs; s++)
-      for (j = 0; j < segs[s].length; j++, k++) {
-        uint64_t haddr = segs[s].addr + j, baddr = (uint64_t)buf_addr + k;
-        if (dir == DIR_B2H)
-          img_expect(&host_img, haddr, img_get(&buf_img, baddr), id);
-        else
-          img_expect(&buf_img, baddr, img_get(&host_img, haddr), id);
-      }
+      if (!segs[s].bucket) segs[kept++] = segs[s];
+    dones[i].nsegs = kept;
+    note(cycle, "transfer tag %u dir %d offset %u length %u buf 0x%x in %d host segments", tag, dir, offset, length,
+         buf_addr, nsegs);
   }
-  c->expected_bytes += length;
-  note(cycle, "transfer tag %u dir %d offset %u length %u buf 0x%x in %d host segments", tag, dir, offset, length,
-       buf_addr, nsegs);
+  free(host_bytes);
+  free(buf_bytes);
 }
 
 static void stray(long long cycle, int source, unsigned tag, int func, int reason) {

@@ -74,10 +74,30 @@ int ocn_model_cq_peak(int func, int qid);
 typedef struct {
   uint64_t addr;
   uint32_t length;
+  int bucket;
 } ocn_seg_t;
 
 int ocn_model_prp_walk(uint64_t prp1, uint64_t prp2, unsigned mps, uint32_t host_len, uint32_t offset,
                        uint32_t length, ocn_seg_t *segs, int max_segs, int *nsegs);
+
+/* host memory as the walks see it */
+int ocn_model_host_read_fails(long long addr, long long length);
+
+/* sgl walk, in ocn_model_sgl.c */
+int ocn_model_sgl_walk(const uint8_t *sgl1, int b2h, uint32_t offset, uint32_t length, ocn_seg_t *segs,
+                       int max_segs, int *nsegs);
+
+/* protection information, in ocn_model_pi.c */
+typedef struct {
+  int type, blk4k, pract, prchk;
+  uint32_t ilbrt;
+  uint16_t lbat, lbatm;
+} ocn_pi_t;
+
+uint16_t ocn_model_crc16(const uint8_t *data, uint32_t length);
+uint32_t ocn_model_pi_buf_len(const ocn_pi_t *pi, uint32_t host_bytes);
+int ocn_model_pi_move(const ocn_pi_t *pi, int b2h, uint32_t offset, const uint8_t *src, uint32_t src_len,
+                      uint8_t *dst);
 
 #ifdef __cplusplus
 }

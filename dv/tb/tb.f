@@ -8,3 +8,5 @@ dv/tb/tb_ocn_be_if.sv
 dv/tb/tb_ocn_pkg.sv
 dv/tb/tb_ocn.sv
 dv/model/ocn_model.c
+dv/model/ocn_model_sgl.c
+dv/model/ocn_model_pi.c
