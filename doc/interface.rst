@@ -1749,11 +1749,39 @@ buckets do not count as data for this rule. A walk of a function that enters
 controller reset or FLR ends with Data Transfer Error, and its transfer ends
 with ``XD_ABORT``.
 
+The walk checks each descriptor when it reaches it, in list order, and the
+first failing descriptor decides the status given under `Transfer errors`_.
+A descriptor is reached when the bytes described before it end before the
+end of the transfer, so a descriptor past the host data length is never
+checked, even when it was read ahead. Within one descriptor the type and
+subtype are checked first, so a Segment descriptor of an unsupported subtype
+gives SGL Descriptor Type Invalid. The rules for Segment descriptors in the
+table apply to Last Segment descriptors as well. The count of 16 includes
+SGL1 when it is a Segment or Last Segment descriptor. The SGL ends after the
+last descriptor of a last segment, after the last descriptor of any segment
+when that is not a Segment or Last Segment descriptor, and after SGL1 when it
+is a Data Block or Bit Bucket. A host read error on a list read fails the walk
+when it reaches a descriptor held in a failing beat.
+
 Data moves in chunks of at most 4 KB of host data. A chunk of a PI transfer
 holds whole blocks, and exactly one block when a block with its PI exceeds 4
 KB. Each direction shares the data path among functions by deficit round robin
 in bytes, with each function's quantum set by ``CTL_DMA_WEIGHT``. A chunk is
 charged its bytes, and every host burst in it is charged at least 256 bytes.
+
+With a chunk also ending after 16 host bursts, the shares of functions with
+very different layouts follow from the charge. A function whose SGL has
+one-byte data blocks at scattered addresses gets chunks of 16 one-byte
+bursts, charged 4,096 bytes for 16 bytes of host data. A function reading
+whole 4 KB pages through PRPs gets chunks of 4,096 bytes in 8 bursts, also
+charged 4,096 bytes. At equal weight, while both have chunks waiting, the
+PRP function therefore moves 256 times the host data of the SGL function and
+8 of every 9 host data beats. The charges of two such functions differ by at
+most one quantum and one chunk (8,192 bytes at the default weight), and a
+function with no chunk waiting, such as the SGL function while its
+descriptor reads are outstanding, gives up its turn. Over any window in
+which the PRP function has chunks waiting, it moves at least 256 times the
+host data bytes of the SGL function, less 8,192 bytes.
 
 When a transfer's data has been written (host B responses for B2H, buffer B
 responses for H2B), the done is sent. After an error, the remaining chunks of
@@ -1785,8 +1813,8 @@ the command's CQE carries that status.
    * - SGL descriptor of an unsupported type or subtype, or a Bit Bucket in
        an H2B transfer
      - SGL Descriptor Type Invalid (0/11h)
-   * - SGL Segment descriptor that is not last in its segment, Segment or
-       Last Segment in a last segment, segment length not a multiple of 16
+   * - SGL Segment or Last Segment descriptor that is not last in its
+       segment, Segment or Last Segment in a last segment, segment length not a multiple of 16
        or zero, segment address not 8-byte aligned, or 16 successive segment
        descriptors without data
      - Invalid SGL Segment Descriptor (0/0Dh)
@@ -2274,6 +2302,11 @@ cycles plus or minus 25%, and the back end answering at once.
        high, medium and low SQs backlogged, over 20,000 fetches, divided by
        (W + 1) / (HPW + MPW + LPW + 3) with W the class's weight field
      - 0.98 to 1.02
+
+The light-function limit also holds for the completions of such a function
+while other functions saturate the host write channel. The AW of its CQE
+write follows the handshake of its completion message, and the AW of its
+MSI-X write follows the CQE's B response, each by at most L + 600 cycles.
 
 Known issues
 ------------

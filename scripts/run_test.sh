@@ -1,7 +1,8 @@
 #!/bin/bash
-# usage: scripts/run_test.sh NAME | --build-top
+# usage: scripts/run_test.sh NAME | --build-top | --build-lean
 # BUILD/test/NAME/result gets one of pass, check, assertion, build, timeout or
-# crash, then the reason.
+# crash, then the reason. A top-level NAME of the form lean/TEST runs TEST on
+# the build with SGL, PI and virtualization left out.
 set -u
 build=$(realpath -m "${BUILD:-build}")/test
 seed=${SEED:-1}
@@ -10,10 +11,13 @@ flags=(--binary --assert --timing -Wall -Wno-fatal --x-assign unique --x-initial
 # the top-level testbench is one large build, so it takes every core
 top_jobs=${JOBS:-$(nproc)}
 
-if [ "$1" = --build-top ]; then
-  mkdir -p "$build/top"
+if [ "$1" = --build-top ] || [ "$1" = --build-lean ]; then
+  top=top
+  # rtl/ocn_lean.f sets the parameters and reads rtl/ocn.f itself
+  [ "$1" = --build-lean ] && top=lean && flags=("${flags[@]/#rtl\/ocn.f/rtl/ocn_lean.f}")
+  mkdir -p "$build/$top"
   verilator "${flags[@]}" --build-jobs "$top_jobs" -f dv/tb/tb.f --top-module "${TOP_TB:-tb_ocn}" \
-    -Mdir "$build/top/obj" -o tb >"$build/top/build.log" 2>&1
+    -Mdir "$build/$top/obj" -o tb >"$build/$top/build.log" 2>&1
   exit
 fi
 
@@ -39,9 +43,11 @@ if [ -f "dv/unit/$name/tb.f" ]; then
   binary=$out/obj/tb
   plusargs=()
 else
-  binary=$build/top/obj/tb
-  plusargs=("+TEST=$name")
-  [ -x "$binary" ] || finish "build error, see $build/top/build.log"
+  top=top
+  [ "${name%%/*}" = lean ] && top=lean
+  binary=$build/$top/obj/tb
+  plusargs=("+TEST=${name#lean/}")
+  [ -x "$binary" ] || finish "build error, see $build/$top/build.log"
 fi
 
 timeout "${TEST_TIMEOUT:-600}" "$binary" +verilator+rand+reset+2 "+verilator+seed+$seed" \

@@ -20,6 +20,7 @@ mkdir -p "$build"
 if [ ${#tops[@]} -gt 0 ]; then
   bash scripts/run_test.sh --build-top
 fi
+printf '%s\n' "${tops[@]}" | grep -q '^lean/' && bash scripts/run_test.sh --build-lean
 printf '%s\n' "${tests[@]}" | xargs -r -P "${JOBS:-2}" -I{} bash scripts/run_test.sh {}
 
 # summary

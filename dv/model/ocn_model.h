@@ -95,6 +95,7 @@ typedef struct {
 } ocn_pi_t;
 
 uint16_t ocn_model_crc16(const uint8_t *data, uint32_t length);
+int ocn_model_crc16_words(const uint32_t *words, int length);
 uint32_t ocn_model_pi_buf_len(const ocn_pi_t *pi, uint32_t host_bytes);
 int ocn_model_pi_move(const ocn_pi_t *pi, int b2h, uint32_t offset, const uint8_t *src, uint32_t src_len,
                       uint8_t *dst);

@@ -20,6 +20,15 @@ uint16_t ocn_model_crc16(const uint8_t *data, uint32_t length) {
   return (uint16_t)crc;
 }
 
+/* for the testbench: bytes packed little-endian in 32-bit words, as a packed vector over DPI-C */
+int ocn_model_crc16_words(const uint32_t *words, int length) {
+  uint8_t block[4096];
+  int i;
+  if (length < 0 || length > 4096) return -1;
+  for (i = 0; i < length; i++) block[i] = (uint8_t)(words[i >> 2] >> ((i & 3) * 8));
+  return ocn_model_crc16(block, (uint32_t)length);
+}
+
 static uint32_t block_size(const ocn_pi_t *pi) { return pi->blk4k ? 4096u : 512u; }
 
 static uint32_t host_block(const ocn_pi_t *pi) { return block_size(pi) + (pi->pract ? 0u : PI_BYTES); }

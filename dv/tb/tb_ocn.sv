@@ -184,6 +184,7 @@ module tb_ocn;
 
   tb_ocn_env env;
   tb_ocn_tests tests;
+  tb_ocn_tests_sgl_pi sgl_pi_tests;
   bit reported = 1'b0;
 
   function automatic void report();
@@ -222,12 +223,19 @@ module tb_ocn;
     env.set_stall(stall);
     if ($value$plusargs("WATCHDOG=%d", limit)) env.watchdog = limit;
     tests = new(env);
+    sgl_pi_tests = new(env);
+    sgl_pi_tests.sgl_en = SGL_EN;
+    sgl_pi_tests.pi_en = PI_EN;
     $display("tb: test %s, host latency %0d +-%0d%%, stall %0d%%", name, latency, jitter, stall);
 
     repeat (20) @(posedge clk);
     sys.rst_n <= 1'b1;
     @(posedge clk);
-    tests.run(name);
+    begin
+      bit known;
+      sgl_pi_tests.run_named(name, known);
+      if (!known) tests.run(name);
+    end
     if (!tb_ocn_check_pkg::failed) env.final_check();
     report();
   end

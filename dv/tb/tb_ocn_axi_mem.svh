@@ -72,6 +72,16 @@ class tb_axi_mem;
   longint write_beats;
   longint last_read_latency;
 
+  // written bytes per function within [count_lo, count_hi)
+  longint data_bytes[int];
+  longint unsigned count_lo;
+  longint unsigned count_hi;
+  // AW and B cycles of the writes of one function, by write sequence number
+  int watch_func;
+  longint watch_aw[int];
+  longint unsigned watch_addr[int];
+  longint watch_b[int];
+
   function new(virtual tb_ocn_axi_if vif, bit host, int latency, int jitter_pct);
     this.vif = vif;
     this.host = host;
@@ -86,6 +96,9 @@ class tb_axi_mem;
     this.read_beats = 0;
     this.write_beats = 0;
     this.last_read_latency = 0;
+    this.count_lo = 0;
+    this.count_hi = 0;
+    this.watch_func = -1;
     reset();
   endfunction
 
@@ -241,6 +254,10 @@ class tb_axi_mem;
       a.seq = seq_next++;
       a.err = in_error(a.addr, longint'(a.beats) * 32, 1'b1);
       aw_q.push_back(a);
+      if (a.func == watch_func) begin
+        watch_aw[a.seq]   = cycle;
+        watch_addr[a.seq] = vif.awaddr;
+      end
       writes++;
       if (trace)
         $display(
@@ -269,6 +286,7 @@ class tb_axi_mem;
       longint unsigned addr = a.addr + 32 * longint'(w_beat);
       if (!a.err)
         for (int b = 0; b < 32; b++) if (w.strb[b]) mem[addr+longint'(b)] = w.data[8*b+:8];
+      if (addr >= count_lo && addr < count_hi) data_bytes[a.func] += longint'($countones(w.strb));
       if (host)
         ocn_model_host_wbeat(w.cycle, a.seq, a.aw_cycle, longint'(addr), a.func, w.data, w.strb,
                              int'(w.last));
@@ -290,6 +308,7 @@ class tb_axi_mem;
 
     // write responses in order of readiness
     if (vif.bvalid && vif.bready) begin
+      if (watch_aw.exists(b_cur.seq)) watch_b[b_cur.seq] = cycle;
       if (host) ocn_model_host_b(cycle, b_cur.seq, b_cur.err ? 2 : 0);
       else ocn_model_buf_b(cycle, b_cur.seq, b_cur.err ? 2 : 0);
       b_active = 1'b0;

@@ -11,6 +11,10 @@ class tb_be;
   xfer_msg_t wait_cpl[int];
   xfer_done_t done_log[$];
   baddr_t buf_next;
+  // buffer address of a command's transfer chosen by the test, by CID, with read data already there
+  baddr_t buf_at[int];
+  // cycle of each completion message handshake, by tag
+  longint cpl_cycle[int];
 
   be_cmd_t cmd_log[$];
   longint cmd_first_valid[$];
@@ -65,7 +69,9 @@ class tb_be;
     cpl.status = STATUS_OK;
     if (length > 0 && (opcode == 8'h01 || opcode == 8'h02 || opcode == 8'h05)) begin
       xfer_msg_t x = '0;
-      baddr_t addr = alloc(length);
+      bit placed = buf_at.exists(int'(cid));
+      // inserted protection information needs 8 more buffer bytes per 512
+      baddr_t addr = placed ? buf_at[int'(cid)] : alloc(c.pi_en ? length + length / 64 : length);
       x.kind = XM_XFER;
       x.tag = c.tag;
       x.dir = opcode == 8'h02 ? DIR_B2H : DIR_H2B;
@@ -74,7 +80,8 @@ class tb_be;
       x.total_len = xlen_t'(length);
       x.buf_addr = addr;
       // read data is in the buffer before the request
-      if (x.dir == DIR_B2H)
+      buf_at.delete(int'(cid));
+      if (x.dir == DIR_B2H && !placed)
         for (int i = 0; i < length; i++)
         bufmem.sw_write(longint'(addr) + longint'(i), 8'((i * 29) ^ (i >> 8) ^ int'(c.tag)));
       xfer_q.push_back(x);
@@ -103,6 +110,7 @@ class tb_be;
 
     if (vif.xfer_valid && vif.xfer_ready) begin
       ocn_model_xfer_msg(cycle, SRC_BE, xfer_q[0]);
+      if (xfer_q[0].kind == XM_CPL) cpl_cycle[int'(xfer_q[0].tag)] = cycle;
       last_xfer_cycle = cycle;
       void'(xfer_q.pop_front());
     end
