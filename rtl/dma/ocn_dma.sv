@@ -1,13 +1,11 @@
 module ocn_dma
   import ocn_pkg::*;
   import ocn_dma_pkg::*;
+  import ocn_pi_pkg::*;
 #(
     parameter int FUNCS  = NUM_FUNC,
     parameter bit SGL_EN = 1'b1,
-    // PI_EN is taken for the PI unit, which will sit in the pipes' PI stage
-    /* verilator lint_off UNUSEDPARAM */
     parameter bit PI_EN  = 1'b1
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -96,9 +94,7 @@ module ocn_dma
   localparam int OUT_DEPTH = 4;
   localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int ACTIVE_W = TAG_W + 1;
-  localparam int SEG_CNT_W = $clog2(SEG_FIFO_DEPTH + 1);
   localparam int DONE_W = $clog2(DIR_IDS + 1);
-  localparam int SGL_STREAM = SEG_FIFO_DEPTH - 4;
 
   typedef logic [FIDX_W-1:0] fidx_t;
 
@@ -124,6 +120,9 @@ module ocn_dma
   logic [1:0] xl_valid[2];
   lid_t xl_id[2][2];
   logic [1:0] xl_err[2];
+  logic [1:0] xl_cut;
+  clen_t xl_len[2];
+  logic [1:0] xl_done;
   logic [1:0] ct_rd_en;
   lid_t ct_rd_id[2];
   dchunk_t ct_rd_data[2];
@@ -177,6 +176,10 @@ module ocn_dma
   chunk_t lk_chunk;
   logic lk_done;
   cut_t lk_cut;
+  logic [BLK_IDX_W-1:0] idx_520_r;
+  logic [BLK_IDX_W-1:0] idx_4104_r;
+  pi_chunk_t lk_pi;
+  pi_chunk_t pi_rd_data[2];
 
   // ends
   logic end_pick_valid;
@@ -192,7 +195,7 @@ module ocn_dma
   logic unused_bits;
   assign unused_bits = ^{i_ctl.arg1, i_ctl.arg0[63:QUANTUM_W], i_cmd_ctx_rd_data.func,
                          i_cmd_ctx_rd_data.nsidx, i_cmd_ctx_rd_data.opcode,
-                         i_cmd_ctx_rd_data.xdir, i_cmd_ctx_rd_data.pi};
+                         i_cmd_ctx_rd_data.xdir};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // no request is taken while in reset
@@ -270,6 +273,9 @@ module ocn_dma
         .i_xl_valid      (xl_valid[d]),
         .i_xl_id         (xl_id[d]),
         .i_xl_err        (xl_err[d]),
+        .i_xl_cut        (xl_cut[d]),
+        .i_xl_len        (xl_len[d]),
+        .o_xl_done       (xl_done[d]),
         .i_ct_rd_en      (ct_rd_en[d]),
         .i_ct_rd_id      (ct_rd_id[d]),
         .o_ct_rd_data    (ct_rd_data[d]),
@@ -354,6 +360,69 @@ module ocn_dma
     lk_chunk.last = lk_cut.last;
   end
 
+  // block index of the chunk start. The offset is a whole number of host
+  // blocks, so for 520 and 4104 byte blocks the divide by 65 or 513 is a
+  // multiply by its inverse modulo 2^16.
+  always_ff @(posedge i_clk) begin
+    idx_520_r <= BLK_IDX_W'(lk_cut_r[0].offset[XLEN_W-1:3]) -
+        BLK_IDX_W'({lk_cut_r[0].offset[XLEN_W-1:3], 6'd0}) +
+        BLK_IDX_W'({lk_cut_r[0].offset[XLEN_W-1:3], 12'd0});
+    idx_4104_r <= BLK_IDX_W'(lk_cut_r[0].offset[XLEN_W-1:3]) -
+        BLK_IDX_W'({lk_cut_r[0].offset[XLEN_W-1:3], 9'd0});
+  end
+
+  always_comb begin
+    lk_pi = '0;
+    lk_pi.tag = lk_cut.tag;
+    lk_pi.resume = lk_cut.resume;
+    lk_pi.mode = pi_mode(dir_e'(lk_cut.id[CHUNK_ID_W-1]), i_cmd_ctx_rd_data.pi.en,
+                         i_cmd_ctx_rd_data.pi.pract);
+    lk_pi.blk_4k = i_cmd_ctx_rd_data.pi.blk_4k;
+    lk_pi.pi_type = i_cmd_ctx_rd_data.pi.pi_type;
+    lk_pi.prchk = i_cmd_ctx_rd_data.pi.prchk;
+    lk_pi.ilbrt = i_cmd_ctx_rd_data.pi.ilbrt;
+    lk_pi.lbat = i_cmd_ctx_rd_data.pi.lbat;
+    lk_pi.lbatm = i_cmd_ctx_rd_data.pi.lbatm;
+    unique case ({
+      i_cmd_ctx_rd_data.pi.pract, i_cmd_ctx_rd_data.pi.blk_4k
+    })
+      2'b00:   lk_pi.blk_index = idx_520_r;
+      2'b01:   lk_pi.blk_index = idx_4104_r;
+      2'b10:   lk_pi.blk_index = BLK_IDX_W'(lk_cut.offset[XLEN_W-1:9]);
+      default: lk_pi.blk_index = BLK_IDX_W'(lk_cut.offset[XLEN_W-1:12]);
+    endcase
+  end
+
+  // PI setup of each chunk, read by the pipe front with the chunk table
+  if (PI_EN) begin : g_pi_tab
+    for (genvar d = 0; d < 2; d++) begin : g_dir
+      logic [$bits(pi_chunk_t)-1:0] rd_data;
+
+      ocn_ram_1r1w #(
+          .WIDTH($bits(pi_chunk_t)),
+          .DEPTH(DIR_IDS)
+      ) u_tab (
+          .i_clk    (i_clk),
+          .i_wr_en  (lk_done && lk_cut.id[CHUNK_ID_W-1] == 1'(d)),
+          .i_wr_addr(lid_t'(lk_cut.id)),
+          .i_wr_data(lk_pi),
+          .i_rd_en  (ct_rd_en[d]),
+          .i_rd_addr(ct_rd_id[d]),
+          .o_rd_data(rd_data)
+      );
+
+      assign pi_rd_data[d] = pi_chunk_t'(rd_data);
+    end
+  end else begin : g_no_pi_tab
+    assign pi_rd_data[0] = '0;
+    assign pi_rd_data[1] = '0;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic pi_unused;
+    assign pi_unused = ^{lk_pi, i_cmd_ctx_rd_data.pi};
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
+
   ocn_fifo #(
       .WIDTH($bits(chunk_t)),
       .DEPTH(OUT_DEPTH)
@@ -428,9 +497,17 @@ module ocn_dma
 
     for (genvar d = 0; d < 2; d++) begin : g_sseg
       logic push;
-      logic [SEG_CNT_W-1:0] count;
+      logic here;
       logic [DONE_W-1:0] done_r;
+      clen_t sum_r;
+      clen_t length_r[DIR_IDS];
+      logic end_valid_r;
+      lid_t end_id_r;
+      logic end_err_r;
+      clen_t end_len_r;
+
       assign push = i_sgl_seg_valid && o_sgl_seg_ready && i_sgl_seg.id[CHUNK_ID_W-1] == 1'(d);
+      assign here = lk_cut.id[CHUNK_ID_W-1] == 1'(d);
 
       ocn_fifo_ram #(
           .WIDTH($bits(host_seg_t)),
@@ -444,24 +521,53 @@ module ocn_dma
           .o_out_valid(sseg_valid[d]),
           .i_out_ready(sseg_ready[d]),
           .o_out_data (sseg[d]),
-          .o_count    (count)
+          .o_count    ()
       );
+
+      // host bytes of each chunk sent and translated, to find chunks the
+      // engine ended at 16 host bursts
+      always_ff @(posedge i_clk) begin
+        if (lk_done && to_sgl && here) begin
+          length_r[lid_t'(lk_cut.id)] <= lk_cut.length;
+        end
+      end
 
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
+          sum_r <= '0;
+          end_valid_r <= 1'b0;
+        end else begin
+          end_valid_r <= push && i_sgl_seg.last;
+          if (push) begin
+            sum_r <= i_sgl_seg.last ? '0 : sum_r + i_sgl_seg.length;
+          end
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        end_id_r  <= lid_t'(i_sgl_seg.id);
+        end_err_r <= i_sgl_seg.err;
+        end_len_r <= sum_r + i_sgl_seg.length;
+      end
+
+      assign xl_valid[d][1] = end_valid_r;
+      assign xl_id[d][1] = end_id_r;
+      assign xl_err[d][1] = end_err_r;
+      assign xl_cut[d] = !end_err_r && end_len_r != length_r[end_id_r];
+      assign xl_len[d] = end_len_r;
+
+      // a chunk goes to the pipe once the scheduler has settled its length
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
           done_r <= '0;
-        end else if (push && i_sgl_seg.last && !pop_last[d][1]) begin
+        end else if (xl_done[d] && !pop_last[d][1]) begin
           done_r <= done_r + 1'b1;
-        end else if (pop_last[d][1] && !(push && i_sgl_seg.last)) begin
+        end else if (pop_last[d][1] && !xl_done[d]) begin
           done_r <= done_r - 1'b1;
         end
       end
 
-      // a long sgl chunk streams once its segments nearly fill the queue
-      assign sseg_go[d] = done_r != '0 || count >= SEG_CNT_W'(SGL_STREAM);
-      assign xl_valid[d][1] = push && i_sgl_seg.last;
-      assign xl_id[d][1] = lid_t'(i_sgl_seg.id);
-      assign xl_err[d][1] = i_sgl_seg.err;
+      assign sseg_go[d] = done_r != '0;
     end
   end else begin : g_no_sgl
     assign sgl_in_ready = 1'b1;
@@ -477,18 +583,22 @@ module ocn_dma
       assign xl_valid[d][1] = 1'b0;
       assign xl_id[d][1] = '0;
       assign xl_err[d][1] = 1'b0;
+      assign xl_cut[d] = 1'b0;
+      assign xl_len[d] = '0;
     end
 
     // the sgl engine is not built, so its inputs are ignored
     /* verilator lint_off UNUSEDSIGNAL */
     logic sgl_unused;
-    assign sgl_unused = ^{i_sgl_chunk_ready, i_sgl_seg_valid, i_sgl_seg, sseg_ready, sseg_in_ready};
+    assign sgl_unused = ^{i_sgl_chunk_ready, i_sgl_seg_valid, i_sgl_seg, sseg_ready, sseg_in_ready,
+                          xl_done};
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
   // pipes
   ocn_dma_h2b #(
-      .FUNCS(FUNCS)
+      .FUNCS(FUNCS),
+      .PI_EN(PI_EN)
   ) u_h2b (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -507,6 +617,7 @@ module ocn_dma
       .o_ct_rd_en        (ct_rd_en[0]),
       .o_ct_rd_id        (ct_rd_id[0]),
       .i_ct_rd_data      (ct_rd_data[0]),
+      .i_pi_rd_data      (pi_rd_data[0]),
       .o_id_free_valid   (id_free_valid[0]),
       .o_id_free_id      (id_free_id[0]),
       .o_pop_last        (pop_last[0]),
@@ -531,7 +642,8 @@ module ocn_dma
   );
 
   ocn_dma_b2h #(
-      .FUNCS(FUNCS)
+      .FUNCS(FUNCS),
+      .PI_EN(PI_EN)
   ) u_b2h (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -550,6 +662,7 @@ module ocn_dma
       .o_ct_rd_en       (ct_rd_en[1]),
       .o_ct_rd_id       (ct_rd_id[1]),
       .i_ct_rd_data     (ct_rd_data[1]),
+      .i_pi_rd_data     (pi_rd_data[1]),
       .o_id_free_valid  (id_free_valid[1]),
       .o_id_free_id     (id_free_id[1]),
       .o_pop_last       (pop_last[1]),
@@ -676,9 +789,8 @@ module ocn_dma
   end
 
 `ifndef SYNTHESIS
-  // the PI stage is a register stage until the PI unit is in
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_xfer_valid |-> !i_xfer.pi_en)
-  else $error("ocn_dma: PI transfer reached the pass-through PI stage");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_xfer_valid |-> PI_EN || !i_xfer.pi_en)
+  else $error("ocn_dma: PI transfer in a build without the PI unit");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lk_done |-> (to_sgl ? sgl_in_ready : prp_in_ready))
   else $error("ocn_dma: engine queue overflow");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

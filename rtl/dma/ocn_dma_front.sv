@@ -88,7 +88,7 @@ module ocn_dma_front
   logic skip_now;
   logic burst_fire;
   logic seg_end;
-  logic [CHARGE_W-1:0] charge_r;
+  logic signed [CHARGE_W-1:0] charge_r;
 
   assign src_req[SRC_PRP]  = i_pseg_valid && i_pseg_done;
   assign src_req[SRC_SGL]  = i_sseg_valid && i_sseg_go;
@@ -106,10 +106,10 @@ module ocn_dma_front
       .o_index  (src_index)
   );
 
-  // the picker's index and the chunk's host length are not needed here
+  // the picker's index and the chunk's lengths are not needed here
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_bits;
-  assign unused_bits = ^{src_index, chunk_r.host_len, chunk_r.pi_en};
+  assign unused_bits = ^{src_index, chunk_r.host_len, chunk_r.pi_en, chunk_r.refund};
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign seg_in = sgl_r ? i_sseg : i_pseg;
@@ -237,12 +237,12 @@ module ocn_dma_front
     end
   end
 
-  // every host burst is charged at least 256 bytes
+  // every host burst is charged at least 256 bytes, and the bytes of a chunk
+  // that the sgl engine cut short go back, because its rest is charged again
   always_ff @(posedge i_clk) begin
     if (state_r == FR_INFO) begin
-      charge_r <= '0;
-    end else if (burst_fire && !skip_now && blen < bytes_t'(MIN_BURST_CHARGE) &&
-                 charge_r < CHARGE_W'(2 ** CHARGE_W - MIN_BURST_CHARGE)) begin
+      charge_r <= -CHARGE_W'(i_ct_rd_data.refund);
+    end else if (burst_fire && !skip_now && blen < bytes_t'(MIN_BURST_CHARGE)) begin
       charge_r <= charge_r + CHARGE_W'(bytes_t'(MIN_BURST_CHARGE) - blen);
     end
   end
@@ -270,6 +270,10 @@ module ocn_dma_front
   else $error("ocn_dma_front: segment of another chunk");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) seg_pop |-> seg_in.length != '0)
   else $error("ocn_dma_front: empty segment");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      burst_fire && !skip_now && blen < bytes_t'(MIN_BURST_CHARGE) |->
+      charge_r < CHARGE_W'(2 ** (CHARGE_W - 1) - MIN_BURST_CHARGE))
+  else $error("ocn_dma_front: burst charge overflow");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_burst_valid && !o_burst.marker |-> o_burst.bytes != '0 &&
       {1'b0, o_burst.addr[8:0]} + o_burst.bytes <= 10'd512)

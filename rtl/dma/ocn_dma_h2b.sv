@@ -1,8 +1,10 @@
 module ocn_dma_h2b
   import ocn_pkg::*;
   import ocn_dma_pkg::*;
+  import ocn_pi_pkg::*;
 #(
-    parameter int FUNCS = NUM_FUNC
+    parameter int FUNCS = NUM_FUNC,
+    parameter bit PI_EN = 1'b1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -26,6 +28,8 @@ module ocn_dma_h2b
     output logic    o_ct_rd_en,
     output lid_t    o_ct_rd_id,
     input  dchunk_t i_ct_rd_data,
+
+    input pi_chunk_t i_pi_rd_data,
 
     output logic       o_id_free_valid,
     output lid_t       o_id_free_id,
@@ -65,6 +69,12 @@ module ocn_dma_h2b
   logic job_valid;
   logic job_ready;
   bjob_t job;
+  logic job_in_ready;
+  logic pi_in_ready;
+  logic pi_push;
+  logic pi_chunk_valid;
+  logic pi_chunk_ready;
+  pi_chunk_t pi_chunk;
   logic burst_valid;
   logic burst_ready;
   burst_t burst;
@@ -194,6 +204,10 @@ module ocn_dma_h2b
   );
 
   // buffer jobs split into write bursts
+  // PI setups of data chunks, in the order their beats reach the PI stage
+  assign job_ready = job_in_ready && (job.marker || pi_in_ready);
+  assign pi_push   = job_valid && job_ready && !job.marker;
+
   ocn_fifo #(
       .WIDTH($bits(bjob_t)),
       .DEPTH(JOB_DEPTH)
@@ -201,7 +215,7 @@ module ocn_dma_h2b
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_in_valid (job_valid),
-      .o_in_ready (job_ready),
+      .o_in_ready (job_in_ready),
       .i_in_data  (job),
       .o_out_valid(bjob_valid),
       .i_out_ready(bjob_ready),
@@ -301,19 +315,60 @@ module ocn_dma_h2b
       .o_out       (pack_beat)
   );
 
-  // protection information stage position, a register stage until the PI unit sits here
-  ocn_skid #(
-      .WIDTH($bits(nbeat_t))
-  ) u_pi_stage (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_in_valid (pack_valid),
-      .o_in_ready (pack_ready),
-      .i_in_data  (pack_beat),
-      .o_out_valid(pi_valid),
-      .i_out_ready(pi_ready),
-      .o_out_data (pi_beat)
-  );
+  // protection information
+  if (PI_EN) begin : g_pi
+    ocn_fifo_ram #(
+        .WIDTH($bits(pi_chunk_t)),
+        .DEPTH(JOB_DEPTH)
+    ) u_pi_setup (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_in_valid (pi_push),
+        .o_in_ready (pi_in_ready),
+        .i_in_data  (i_pi_rd_data),
+        .o_out_valid(pi_chunk_valid),
+        .i_out_ready(pi_chunk_ready),
+        .o_out_data (pi_chunk),
+        .o_count    ()
+    );
+
+    ocn_pi u_pi (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_pi_chunk_valid(pi_chunk_valid),
+        .o_pi_chunk_ready(pi_chunk_ready),
+        .i_pi_chunk      (pi_chunk),
+        .i_in_valid      (pack_valid),
+        .o_in_ready      (pack_ready),
+        .i_in            (pack_beat),
+        .o_out_valid     (pi_valid),
+        .i_out_ready     (pi_ready),
+        .o_out           (pi_beat)
+    );
+  end else begin : g_no_pi
+    assign pi_in_ready = 1'b1;
+    assign pi_chunk_valid = 1'b0;
+    assign pi_chunk_ready = 1'b0;
+    assign pi_chunk = '0;
+
+    ocn_skid #(
+        .WIDTH($bits(nbeat_t))
+    ) u_pi_stage (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_in_valid (pack_valid),
+        .o_in_ready (pack_ready),
+        .i_in_data  (pack_beat),
+        .o_out_valid(pi_valid),
+        .i_out_ready(pi_ready),
+        .o_out_data (pi_beat)
+    );
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic pi_unused;
+    assign pi_unused = ^{pi_push, pi_chunk_valid, pi_chunk_ready, pi_chunk, i_pi_rd_data};
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
 
   ocn_dma_align u_align (
       .i_clk       (i_clk),

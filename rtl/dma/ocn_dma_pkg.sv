@@ -33,6 +33,8 @@ package ocn_dma_pkg;
     logic   pi_en;
     logic   pi_strip;
     logic   blk_4k;
+    clen_t  rest;
+    clen_t  pos;
   } desc_t;
 
   // chunk as the pipes see it
@@ -44,7 +46,14 @@ package ocn_dma_pkg;
     clen_t  buf_len;
     logic   xfer_last;
     logic   pi_en;
+    clen_t  refund;
   } dchunk_t;
+
+  // chunk as it was cut, kept until its translation ends
+  typedef struct packed {
+    desc_t desc;
+    clen_t length;
+  } snap_t;
 
   // chunk cut by a scheduler, before the context lookup
   typedef struct packed {
@@ -56,6 +65,7 @@ package ocn_dma_pkg;
     xlen_t end_offset;
     logic first;
     logic last;
+    logic resume;
   } cut_t;
 
   // end of a transfer without data, in order behind its chunks
@@ -128,9 +138,10 @@ package ocn_dma_pkg;
     cend_t info;
   } track_t;
 
+  // bytes charged after a chunk, negative when a cut chunk hands bytes back
   typedef struct packed {
     func_t func;
-    logic [CHARGE_W-1:0] amount;
+    logic signed [CHARGE_W-1:0] amount;
   } charge_t;
 
   typedef struct packed {

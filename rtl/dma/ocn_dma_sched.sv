@@ -19,9 +19,12 @@ module ocn_dma_sched
     input  logic i_cut_ready,
     output cut_t o_cut,
 
-    input logic [1:0] i_xl_valid,
-    input lid_t       i_xl_id   [2],
-    input logic [1:0] i_xl_err,
+    input  logic  [1:0] i_xl_valid,
+    input  lid_t        i_xl_id   [2],
+    input  logic  [1:0] i_xl_err,
+    input  logic        i_xl_cut,
+    input  clen_t       i_xl_len,
+    output logic        o_xl_done,
 
     input  logic    i_ct_rd_en,
     input  lid_t    i_ct_rd_id,
@@ -59,6 +62,7 @@ module ocn_dma_sched
     SC_ISSUE,
     SC_READ,
     SC_LEN,
+    SC_BLK,
     SC_CUT,
     SC_TERM
   } sc_state_e;
@@ -138,7 +142,44 @@ module ocn_dma_sched
   logic                              app_do;
   fidx_t                             app_f;
 
+  // chunks cut short by the sgl engine
+  logic                              snap_wr;
+  snap_t                             snap_wr_data;
+  logic        [  $bits(snap_t)-1:0] snap_rd_data;
+  snap_t                             snap;
+  logic                              t1_valid_r;
+  lid_t                              t1_id_r;
+  logic                              t1_err_r;
+  logic                              t1_cut_r;
+  clen_t                             t1_len_r;
+  logic                              t2_valid_r;
+  lid_t                              t2_id_r;
+  logic                              t2_err_r;
+  logic                              t2_cut_r;
+  clen_t                             t2_len_r;
+  desc_t                             t2_desc_r;
+  xlen_t                             t2_end_r;
+  xlen_t                             t2_remain_r;
+  clen_t                             t2_rest_r;
+  clen_t                             t2_sum_r;
+  logic                              t3_valid_r;
+  lid_t                              t3_id_r;
+  logic                              t3_err_r;
+  logic                              t3_cut_r;
+  clen_t                             t3_len_r;
+  desc_t                             t3_desc_r;
+  xlen_t                             t3_end_r;
+  xlen_t                             t3_remain_r;
+  clen_t                             t3_rest_r;
+  clen_t                             t3_pos_r;
+  clen_t                             t3_buf_len_r;
+  logic        [                9:0] eighths;
+  logic signed [                9:0] mod_520;
+  logic signed [                9:0] mod_4104;
+  logic                              cut_wr;
+
   // cut values
+  clen_t                             blk_sum_r;
   clen_t                             cut_max;
   desc_t                             rd_desc;
   clen_t                             buf_len;
@@ -154,10 +195,10 @@ module ocn_dma_sched
 
   assign cur_deficit = deficit_r[cur_r];
 
-  // the pickers' one-hot grants are not needed
+  // the pickers' one-hot grants and the place inside a block are not needed
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_bits;
-  assign unused_bits = ^{drain_grant, drr_grant};
+  assign unused_bits = ^{drain_grant, drr_grant, blk_sum_r[8:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // pickers over functions
@@ -197,12 +238,16 @@ module ocn_dma_sched
   assign rd_desc = desc_t'(desc_rd_data);
   assign cut_max = !rd_desc.pi_en || rd_desc.pi_strip ? clen_t'(MAX_CHUNK_BYTES) :
       (rd_desc.blk_4k ? clen_t'(4104) : clen_t'(3640));
-  // with PRACT the buffer holds 8 more bytes per block, a stage ahead of the address add
+  // with PRACT the buffer holds 8 more bytes for every block that ends in the
+  // chunk, a stage ahead of the address add
   always_ff @(posedge i_clk) begin
     if (state_r == SC_LEN) begin
+      blk_sum_r <= desc_r.pos + clen_r;
+    end
+    if (state_r == SC_BLK) begin
       buf_len <= (desc_r.pi_en && desc_r.pi_strip) ?
-          clen_r + (desc_r.blk_4k ? clen_t'({clen_r[CHUNK_LEN_W-1:12], 3'b000}) :
-                                    clen_t'({clen_r[CHUNK_LEN_W-1:9], 3'b000})) :
+          clen_r + (desc_r.blk_4k ? clen_t'({blk_sum_r[CHUNK_LEN_W-1:12], 3'b000}) :
+                                    clen_t'({blk_sum_r[CHUNK_LEN_W-1:9], 3'b000})) :
           clen_r;
     end
   end
@@ -224,7 +269,7 @@ module ocn_dma_sched
     assign id_tag_hit[i] = id_busy_r[i] && id_tag_r[i] == pop_tag_r;
   end
 
-  assign cut_fire = state_r == SC_CUT && id_any && cut_in_ready;
+  assign cut_fire = state_r == SC_CUT && id_any && cut_in_ready && !cut_wr;
   assign term_fire = o_term_valid && i_term_ready;
   assign o_term_valid = state_r == SC_TERM && id_tag_hit == '0;
   assign o_term.tag = pop_tag_r;
@@ -259,7 +304,8 @@ module ocn_dma_sched
             state_r <= SC_LEN;
           end
         end
-        SC_LEN:   state_r <= SC_CUT;
+        SC_LEN:   state_r <= SC_BLK;
+        SC_BLK:   state_r <= SC_CUT;
         SC_CUT:   if (cut_fire) state_r <= SC_IDLE;
         SC_TERM:  if (term_fire) state_r <= SC_IDLE;
         default:  state_r <= SC_IDLE;
@@ -289,15 +335,117 @@ module ocn_dma_sched
 
   always_ff @(posedge i_clk) begin
     if (state_r == SC_READ) begin
-      clen_r <= (rd_desc.remain < xlen_t'(cut_max)) ? clen_t'(rd_desc.remain) : cut_max;
+      if (rd_desc.rest != '0) begin
+        clen_r <= rd_desc.rest;
+      end else begin
+        clen_r <= (rd_desc.remain < xlen_t'(cut_max)) ? clen_t'(rd_desc.remain) : cut_max;
+      end
     end
   end
 
+  // chunks the sgl engine cut short: the snapshot of the cut gives the rest of
+  // the chunk, which is the transfer's next chunk
+  assign snap_wr = cut_fire;
+  assign snap_wr_data.desc = desc_r;
+  assign snap_wr_data.length = clen_r;
+
+  ocn_ram_1r1w #(
+      .WIDTH($bits(snap_t)),
+      .DEPTH(DIR_IDS)
+  ) u_snap (
+      .i_clk    (i_clk),
+      .i_wr_en  (snap_wr),
+      .i_wr_addr(id_free),
+      .i_wr_data(snap_wr_data),
+      .i_rd_en  (i_xl_valid[1]),
+      .i_rd_addr(i_xl_id[1]),
+      .o_rd_data(snap_rd_data)
+  );
+
+  assign snap = snap_t'(snap_rd_data);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      t1_valid_r <= 1'b0;
+      t2_valid_r <= 1'b0;
+      t3_valid_r <= 1'b0;
+    end else begin
+      t1_valid_r <= i_xl_valid[1];
+      t2_valid_r <= t1_valid_r;
+      t3_valid_r <= t2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    t1_id_r <= i_xl_id[1];
+    t1_err_r <= i_xl_err[1];
+    t1_cut_r <= i_xl_cut;
+    t1_len_r <= i_xl_len;
+
+    t2_id_r <= t1_id_r;
+    t2_err_r <= t1_err_r;
+    t2_cut_r <= t1_cut_r;
+    t2_len_r <= t1_len_r;
+    t2_desc_r <= snap.desc;
+    t2_end_r <= snap.desc.offset + xlen_t'(t1_len_r);
+    t2_remain_r <= snap.desc.remain - xlen_t'(t1_len_r);
+    t2_rest_r <= snap.length - t1_len_r;
+    t2_sum_r <= snap.desc.pos + t1_len_r;
+
+    t3_id_r <= t2_id_r;
+    t3_err_r <= t2_err_r;
+    t3_cut_r <= t2_cut_r;
+    t3_len_r <= t2_len_r;
+    t3_desc_r <= t2_desc_r;
+    t3_end_r <= t2_end_r;
+    t3_remain_r <= t2_remain_r;
+    t3_rest_r <= t2_rest_r;
+  end
+
+  // place in the block after the cut. Positions are whole qwords, and modulo
+  // 65 or 513 qwords a 64 or 512 qword step counts as minus one.
+  assign eighths  = t2_sum_r[CHUNK_LEN_W-1:3];
+  assign mod_520  = 10'($signed({1'b0, eighths[5:0]})) - 10'($signed({1'b0, eighths[9:6]}));
+  assign mod_4104 = 10'($signed({1'b0, eighths[8:0]})) - 10'($signed({1'b0, eighths[9]}));
+
+  always_ff @(posedge i_clk) begin
+    if (!t2_desc_r.pi_en) begin
+      t3_pos_r <= '0;
+    end else begin
+      unique case ({
+        t2_desc_r.pi_strip, t2_desc_r.blk_4k
+      })
+        2'b00:   t3_pos_r <= clen_t'({mod_520 < 0 ? mod_520 + 10'sd65 : mod_520, 3'b000});
+        2'b01:   t3_pos_r <= clen_t'({mod_4104 < 0 ? mod_4104 + 10'sd513 : mod_4104, 3'b000});
+        2'b10:   t3_pos_r <= clen_t'(t2_sum_r[8:0]);
+        default: t3_pos_r <= clen_t'(t2_sum_r[11:0]);
+      endcase
+    end
+    if (t2_desc_r.pi_en && t2_desc_r.pi_strip) begin
+      t3_buf_len_r <= t2_len_r + (t2_desc_r.blk_4k ?
+          clen_t'({t2_sum_r[CHUNK_LEN_W-1:12], 3'b000}) :
+          clen_t'({t2_sum_r[CHUNK_LEN_W-1:9], 3'b000}));
+    end else begin
+      t3_buf_len_r <= t2_len_r;
+    end
+  end
+
+  // the rest goes back as the transfer's descriptor, and the chunk table takes
+  // the length that was translated
+  assign cut_wr = t3_valid_r && t3_cut_r;
+  assign o_xl_done = t3_valid_r;
+
   // appends from translation and intake
   for (genvar e = 0; e < 2; e++) begin : g_xl
-    assign xl_entry[e].tag = id_tag_r[i_xl_id[e]];
-    assign xl_entry[e].func = id_func_r[i_xl_id[e]];
-    assign xl_push[e] = i_xl_valid[e] && !i_xl_err[e] && id_more_r[i_xl_id[e]];
+    lid_t id;
+    logic valid;
+    logic err;
+    assign id = (e == 1) ? t3_id_r : i_xl_id[e];
+    assign valid = (e == 1) ? t3_valid_r : i_xl_valid[e];
+    assign err = (e == 1) ? t3_err_r : i_xl_err[e];
+    assign xl_entry[e].tag = id_tag_r[id];
+    assign xl_entry[e].func = id_func_r[id];
+    assign xl_push[e] = valid && !err && (id_more_r[id] || (e == 1 && t3_cut_r));
 
     ocn_fifo #(
         .WIDTH($bits(append_t)),
@@ -339,7 +487,8 @@ module ocn_dma_sched
   assign xl_out_ready[0] = xl_out_valid[0] && !app_blocked;
   assign xl_out_ready[1] = !xl_out_valid[0] && xl_out_valid[1] && !app_blocked;
 
-  assign o_in_ready = !xl_out_valid[0] && !xl_out_valid[1] && !cut_fire && !i_err_mark_valid &&
+  assign o_in_ready = !xl_out_valid[0] && !xl_out_valid[1] && !cut_fire && !cut_wr &&
+      !i_err_mark_valid &&
       !(pop_lock && fidx_t'(i_in.func) == pop_f_r);
   assign intake = i_in_valid && o_in_ready;
 
@@ -389,20 +538,31 @@ module ocn_dma_sched
     end else if (cut_fire) begin
       deficit_r[pop_f_r] <= deficit_r[pop_f_r] - deficit_t'(clen_r);
     end else if (charge_take) begin
-      deficit_r[charge_f] <= deficit_r[charge_f] - deficit_t'(i_charge.amount);
+      deficit_r[charge_f] <= deficit_r[charge_f] - deficit_t'($signed(i_charge.amount));
     end
   end
 
   // descriptors
-  assign desc_wr = cut_fire ? more : intake;
-  assign desc_wr_addr = cut_fire ? pop_tag_r : i_in.tag;
+  assign desc_wr = cut_wr || (cut_fire ? more : intake);
+  assign desc_wr_addr = cut_wr ? id_tag_r[t3_id_r] : (cut_fire ? pop_tag_r : i_in.tag);
   always_comb begin
-    if (cut_fire) begin
+    desc_wr_data = '0;
+    if (cut_wr) begin
+      desc_wr_data = t3_desc_r;
+      desc_wr_data.offset = t3_end_r;
+      desc_wr_data.remain = t3_remain_r;
+      desc_wr_data.buf_addr = t3_desc_r.buf_addr + baddr_t'(t3_buf_len_r);
+      desc_wr_data.started = 1'b1;
+      desc_wr_data.rest = t3_rest_r;
+      desc_wr_data.pos = t3_pos_r;
+    end else if (cut_fire) begin
       desc_wr_data = desc_r;
       desc_wr_data.offset = desc_r.offset + xlen_t'(clen_r);
       desc_wr_data.remain = desc_r.remain - xlen_t'(clen_r);
       desc_wr_data.buf_addr = desc_r.buf_addr + baddr_t'(buf_len);
       desc_wr_data.started = 1'b1;
+      desc_wr_data.rest = '0;
+      desc_wr_data.pos = '0;
     end else begin
       desc_wr_data.offset = i_in.offset;
       desc_wr_data.remain = i_in.length;
@@ -412,6 +572,8 @@ module ocn_dma_sched
       desc_wr_data.pi_en = i_in.pi_en;
       desc_wr_data.pi_strip = i_in.pi_strip;
       desc_wr_data.blk_4k = i_in.blk_4k;
+      desc_wr_data.rest = '0;
+      desc_wr_data.pos = '0;
     end
   end
 
@@ -496,16 +658,27 @@ module ocn_dma_sched
     end
   end
 
-  assign ct_wr = cut_fire;
+  assign ct_wr = cut_fire || cut_wr;
   always_comb begin
     ct_wr_data = '0;
-    ct_wr_data.tag = pop_tag_r;
-    ct_wr_data.func = desc_r.func;
-    ct_wr_data.buf_addr = desc_r.buf_addr;
-    ct_wr_data.host_len = clen_r;
-    ct_wr_data.buf_len = buf_len;
-    ct_wr_data.xfer_last = !more;
-    ct_wr_data.pi_en = desc_r.pi_en;
+    if (cut_wr) begin
+      ct_wr_data.tag = id_tag_r[t3_id_r];
+      ct_wr_data.func = t3_desc_r.func;
+      ct_wr_data.buf_addr = t3_desc_r.buf_addr;
+      ct_wr_data.host_len = t3_len_r;
+      ct_wr_data.buf_len = t3_buf_len_r;
+      ct_wr_data.xfer_last = 1'b0;
+      ct_wr_data.pi_en = t3_desc_r.pi_en;
+      ct_wr_data.refund = t3_rest_r;
+    end else begin
+      ct_wr_data.tag = pop_tag_r;
+      ct_wr_data.func = desc_r.func;
+      ct_wr_data.buf_addr = desc_r.buf_addr;
+      ct_wr_data.host_len = clen_r;
+      ct_wr_data.buf_len = buf_len;
+      ct_wr_data.xfer_last = !more;
+      ct_wr_data.pi_en = desc_r.pi_en;
+    end
   end
 
   ocn_ram_1r1w #(
@@ -514,7 +687,7 @@ module ocn_dma_sched
   ) u_chunks (
       .i_clk    (i_clk),
       .i_wr_en  (ct_wr),
-      .i_wr_addr(id_free),
+      .i_wr_addr(cut_wr ? t3_id_r : id_free),
       .i_wr_data(ct_wr_data),
       .i_rd_en  (i_ct_rd_en),
       .i_rd_addr(i_ct_rd_id),
@@ -534,6 +707,7 @@ module ocn_dma_sched
     cut_entry.end_offset = desc_r.offset + desc_r.remain;
     cut_entry.first = !desc_r.started;
     cut_entry.last = !more;
+    cut_entry.resume = desc_r.pi_en && desc_r.pos != '0;
   end
 
   ocn_skid #(
@@ -559,6 +733,15 @@ module ocn_dma_sched
   else $error("ocn_dma_sched: free of an idle chunk id");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_xl_valid[0] |-> id_busy_r[i_xl_id[0]])
   else $error("ocn_dma_sched: translation of an idle chunk id");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_xl_valid[1] |-> id_busy_r[i_xl_id[1]])
+  else $error("ocn_dma_sched: translation of an idle chunk id");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      t2_valid_r && t2_cut_r |-> !t2_err_r && t2_len_r != '0 && t2_rest_r != '0 &&
+      t2_end_r < t2_desc_r.offset + t2_desc_r.remain)
+  else $error("ocn_dma_sched: chunk cut to nothing or past its end");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      t2_valid_r && t2_cut_r && t2_desc_r.pi_en |-> t2_sum_r[2:0] == 3'd0)
+  else $error("ocn_dma_sched: PI chunk cut off an 8-byte boundary");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_in_valid |-> i_in.length != '0 && i_in.dir == DIR)
   else $error("ocn_dma_sched: bad transfer at intake");

@@ -48,6 +48,7 @@ module ocn_sgl
   func_t                         func_r        [SGL_SLOTS];
   chunk_id_t                     cid_r         [SGL_SLOTS];
   nseg_t                         nseg_r        [SGL_SLOTS];
+  piece_t                        pieces_r      [SGL_SLOTS];
   rec_t                          rec_r         [SGL_SLOTS];
   logic        [  SGL_SLOTS-1:0] rst_slot;
 
@@ -355,12 +356,14 @@ module ocn_sgl
 
     always_ff @(posedge i_clk) begin
       if (alloc_here) begin
-        tag_r[s]  <= m_chunk_r.tag;
+        tag_r[s] <= m_chunk_r.tag;
         func_r[s] <= m_chunk_r.func;
-        cid_r[s]  <= m_chunk_r.id;
+        cid_r[s] <= m_chunk_r.id;
         nseg_r[s] <= '0;
+        pieces_r[s] <= '0;
       end else if (exit_here) begin
-        nseg_r[s] <= (walk_exit.kind == EX_PARTIAL) ? '0 : walk_exit.rec.nseg;
+        nseg_r[s]   <= (walk_exit.kind == EX_PARTIAL) ? '0 : walk_exit.rec.nseg;
+        pieces_r[s] <= walk_exit.pieces;
       end
       if (exit_here) begin
         rec_r[s] <= walk_exit.rec;
@@ -386,6 +389,7 @@ module ocn_sgl
       .i_view_abort   (abort_r[walk_view]),
       .i_view_rd_err  (rd_err_r[walk_view]),
       .i_view_nseg    (nseg_r[walk_view]),
+      .i_view_pieces  (pieces_r[walk_view]),
       .o_desc_rd_en   (desc_rd_en),
       .o_desc_rd_addr (desc_rd_addr),
       .i_desc_rd_data (desc_rd_data),
@@ -481,7 +485,7 @@ module ocn_sgl
   ) && alloc_onehot == (SGL_SLOTS'(1) << alloc_slot) && !busy_r[alloc_slot] && !pend_r[alloc_slot])
   else $error("ocn_sgl: busy slot reallocated");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      m_valid_r |-> m_chunk_r.length != '0 && m_chunk_r.length <= clen_t'(MAX_CHUNK_BYTES))
+      m_valid_r |-> m_chunk_r.length != '0 && m_chunk_r.length <= clen_t'(MAX_CHUNK_BYTES + 8))
   else $error("ocn_sgl: chunk length out of range");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (runnable_r & rdwait_r) == '0)
   else $error("ocn_sgl: slot both runnable and parked");

@@ -26,6 +26,12 @@ package ocn_sgl_pkg;
   localparam int TRACK_DEPTH = 16;
   localparam int BEAT_W = 4;
 
+  // host bursts of a chunk, and the count after which the chunk ends at the
+  // next 8-byte boundary of host data
+  localparam int CUT_BURSTS = 16;
+  localparam int CUT_OPEN = CUT_BURSTS - 7;
+  localparam int PIECE_W = $clog2(CUT_BURSTS + 1);
+
   // segment descriptors in a row without data before a walk fails
   localparam int LOOP_LIMIT = 16;
   localparam int LOOP_W = $clog2(LOOP_LIMIT);
@@ -43,6 +49,7 @@ package ocn_sgl_pkg;
   typedef logic [NSEG_W-1:0] nseg_t;
   typedef logic [LEFT_W-1:0] left_t;
   typedef logic [LOOP_W-1:0] loop_t;
+  typedef logic [PIECE_W-1:0] piece_t;
 
   // walk position of one slot
   typedef struct packed {
@@ -119,6 +126,7 @@ package ocn_sgl_pkg;
     slot_t slot;
     exit_kind_e kind;
     logic inval;
+    piece_t pieces;
     rec_t rec;
   } walk_exit_t;
 

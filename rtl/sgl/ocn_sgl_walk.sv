@@ -17,12 +17,13 @@ module ocn_sgl_walk
     output slot_t                           o_chunk_rd_slot,
     input  logic  [$bits(slot_chunk_t)-1:0] i_chunk_rd_data,
 
-    output slot_t o_view_slot,
-    input  logic  i_view_fresh,
-    input  logic  i_view_begun,
-    input  logic  i_view_abort,
-    input  logic  i_view_rd_err,
-    input  nseg_t i_view_nseg,
+    output slot_t  o_view_slot,
+    input  logic   i_view_fresh,
+    input  logic   i_view_begun,
+    input  logic   i_view_abort,
+    input  logic   i_view_rd_err,
+    input  nseg_t  i_view_nseg,
+    input  piece_t i_view_pieces,
 
     output logic [       BANKS-1:0] o_desc_rd_en,
     output logic [SLOT_W+ROW_W-1:0] o_desc_rd_addr,
@@ -54,6 +55,7 @@ module ocn_sgl_walk
     W_STEP0,
     W_STEP1,
     W_STEP2,
+    W_LIMIT,
     W_STEP3,
     W_DREAD,
     W_DLOAD,
@@ -100,11 +102,15 @@ module ocn_sgl_walk
   logic abort_r;
   logic rd_err_r;
   nseg_t nseg_r;
+  piece_t pieces_r;
+  logic cut_r;
 
   // step values
   logic emit_r;
   xlen_t bound_r;
   xlen_t take_r;
+  clen_t limit_r;
+  logic [8:0] lo_r;
 
   // descriptor in decode
   logic [127:0] desc_r;
@@ -154,6 +160,8 @@ module ocn_sgl_walk
   logic [8:0] bytes_b;
   logic read_ok;
   logic restart;
+  logic [8:0] lo;
+  logic cut_now;
 
   assign chunk_in = slot_chunk_t'(i_chunk_rd_data);
   assign cur_rd = cursor_t'(cur_rd_data);
@@ -171,6 +179,11 @@ module ocn_sgl_walk
       daddr[2:0] != '0 || loops_r == loop_t'(LOOP_LIMIT - 1);
 
   assign restart = !begun_r && (fresh_r || off_r > coff_r);
+
+  // host bursts: a data piece counts the 512-byte blocks it touches, and a
+  // bit bucket counts its length from address 0
+  assign lo = bucket_r ? 9'd0 : addr_r[8:0];
+  assign cut_now = pieces_r >= piece_t'(CUT_OPEN) && off_r[2:0] == 3'd0;
 
   assign bytes = {count_r, 4'b0000};
   assign bytes_b = bytes_r - bytes_a_r;
@@ -201,7 +214,7 @@ module ocn_sgl_walk
           end
         end
         W_STEP0: begin
-          if (off_r == cend_r) begin
+          if (off_r == cend_r || cut_now) begin
             state_r <= W_EXIT;
           end else if (rst_now) begin
             state_r <= W_ERR0;
@@ -216,7 +229,8 @@ module ocn_sgl_walk
           end
         end
         W_STEP1: state_r <= W_STEP2;
-        W_STEP2: state_r <= (emit_r && nseg_r == nseg_t'(RING)) ? W_EXIT : W_STEP3;
+        W_STEP2: state_r <= W_LIMIT;
+        W_LIMIT: state_r <= W_STEP3;
         W_STEP3: state_r <= W_STEP0;
         W_DREAD: state_r <= W_DLOAD;
         W_DLOAD: state_r <= W_DECODE;
@@ -274,6 +288,8 @@ module ocn_sgl_walk
         abort_r <= i_view_abort;
         rd_err_r <= i_view_rd_err;
         nseg_r <= i_view_nseg;
+        pieces_r <= i_view_pieces;
+        cut_r <= 1'b0;
         err_r <= 1'b0;
         sc_r <= SC_SUCCESS;
       end
@@ -303,8 +319,9 @@ module ocn_sgl_walk
       W_STEP0: begin
         addr_r[63:32] <= addr_r[63:32] + 32'(carry_r);
         carry_r <= 1'b0;
-        if (off_r == cend_r) begin
+        if (off_r == cend_r || cut_now) begin
           exit_kind_r <= EX_FINAL;
+          cut_r <= off_r != cend_r;
         end else if (rst_now) begin
           err_r <= 1'b1;
           sc_r  <= SC_DATA_XFER_ERROR;
@@ -315,15 +332,27 @@ module ocn_sgl_walk
         end
       end
 
-      // distance to the chunk start while skipping, else to its end
+      // distance to the chunk start while skipping, else to its end, and the
+      // bytes the burst count allows
       W_STEP1: begin
         emit_r  <= off_r >= coff_r;
         bound_r <= (off_r >= coff_r) ? cend_r - off_r : coff_r - off_r;
+        lo_r    <= lo;
+        if (pieces_r < piece_t'(CUT_OPEN)) begin
+          limit_r <= clen_t'({piece_t'(CUT_OPEN) - pieces_r, 9'd0}) - clen_t'(lo);
+        end else begin
+          limit_r <= clen_t'(13'd8 - clen_t'(off_r[2:0]));
+        end
       end
 
       W_STEP2: begin
         take_r <= (rem_r <= 32'(bound_r)) ? xlen_t'(rem_r) : bound_r;
-        exit_kind_r <= EX_PARTIAL;
+      end
+
+      W_LIMIT: begin
+        if (emit_r && xlen_t'(limit_r) < take_r) begin
+          take_r <= xlen_t'(limit_r);
+        end
       end
 
       W_STEP3: begin
@@ -331,7 +360,8 @@ module ocn_sgl_walk
         off_r <= off_r + take_r;
         {carry_r, addr_r[31:0]} <= {1'b0, addr_r[31:0]} + 33'(take_r);
         if (emit_r) begin
-          nseg_r <= nseg_r + nseg_t'(1);
+          nseg_r   <= nseg_r + nseg_t'(1);
+          pieces_r <= pieces_r + piece_t'((clen_t'(lo_r) + clen_t'(take_r) + clen_t'(511)) >> 9);
         end
       end
 
@@ -507,7 +537,8 @@ module ocn_sgl_walk
     o_exit = '0;
     o_exit.slot = slot_r;
     o_exit.kind = exit_kind_r;
-    o_exit.inval = exit_kind_r == EX_FINAL && (err_r || xlast_r);
+    o_exit.inval = exit_kind_r == EX_FINAL && (err_r || (xlast_r && !cut_r));
+    o_exit.pieces = pieces_r;
     o_exit.rec.final_rec = exit_kind_r == EX_FINAL;
     o_exit.rec.nseg = nseg_r;
     o_exit.rec.err = err_r;
@@ -527,7 +558,7 @@ module ocn_sgl_walk
       state_r == W_STEP3 |-> take_r != '0 && 32'(take_r) <= rem_r)
   else $error("ocn_sgl_walk: empty or oversized step");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_ring_wr_en |-> nseg_r < nseg_t'(RING) && take_r <= xlen_t'(MAX_CHUNK_BYTES))
+      o_ring_wr_en |-> nseg_r < nseg_t'(RING) && take_r <= xlen_t'(MAX_CHUNK_BYTES + 8))
   else $error("ocn_sgl_walk: ring overflow");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) off_r <= cend_r || state_r inside {
       W_IDLE, W_LOAD, W_CHECK, W_ERR0, W_ERR1, W_EXIT})
@@ -538,6 +569,11 @@ module ocn_sgl_walk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_req_valid |-> fcnt_now < LCNT_W'(LIST_RD_PER_FUNC))
   else $error("ocn_sgl_walk: list reads over the function limit");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == W_STEP3 && emit_r |->
+      pieces_r + piece_t'((clen_t'(lo_r) + clen_t'(take_r) + clen_t'(511)) >> 9) <=
+      piece_t'(CUT_BURSTS))
+  else $error("ocn_sgl_walk: chunk over its host burst limit");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == W_DREAD |-> win_head_r < win_count_r)
   else $error("ocn_sgl_walk: descriptor read past the window");

@@ -142,13 +142,6 @@ module ocn_top
 
   localparam int FUNCS = VIRT_EN ? NUM_FUNC : 1;
 
-  // the sgl engine and the pi unit are not built yet, so the parser refuses
-  // commands that need them in every build
-  localparam bit SGL_UNIT = 1'b0;
-  localparam bit PI_UNIT = 1'b0;
-  localparam bit SGL_ON = SGL_EN && SGL_UNIT;
-  localparam bit PI_ON = PI_EN && PI_UNIT;
-
   // input handshakes held off until the first cycle after reset
   logic active_r;
   logic port_bar_aw_valid;
@@ -314,6 +307,18 @@ module ocn_top
   logic prp_list_rdata_valid;
   logic prp_list_rdata_ready;
   rd_beat_t prp_list_rdata;
+  logic sgl_chunk_valid;
+  logic sgl_chunk_ready;
+  chunk_t sgl_chunk;
+  logic sgl_seg_valid;
+  logic sgl_seg_ready;
+  host_seg_t sgl_seg;
+  logic sgl_list_rd_valid;
+  logic sgl_list_rd_ready;
+  host_req_t sgl_list_rd;
+  logic sgl_list_rdata_valid;
+  logic sgl_list_rdata_ready;
+  rd_beat_t sgl_list_rdata;
   logic data_rd_valid;
   logic data_rd_ready;
   host_req_t data_rd;
@@ -719,8 +724,8 @@ module ocn_top
 
   ocn_cmd_parse #(
       .FUNCS (FUNCS),
-      .SGL_EN(SGL_ON),
-      .PI_EN (PI_ON)
+      .SGL_EN(SGL_EN),
+      .PI_EN (PI_EN)
   ) u_cmd_parse (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -815,8 +820,8 @@ module ocn_top
 
   ocn_dma #(
       .FUNCS (FUNCS),
-      .SGL_EN(SGL_ON),
-      .PI_EN (PI_ON)
+      .SGL_EN(SGL_EN),
+      .PI_EN (PI_EN)
   ) u_dma (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -841,12 +846,12 @@ module ocn_top
       .i_prp_seg_valid   (prp_seg_valid),
       .o_prp_seg_ready   (prp_seg_ready),
       .i_prp_seg         (prp_seg),
-      .o_sgl_chunk_valid (),
-      .i_sgl_chunk_ready (1'b0),
-      .o_sgl_chunk       (),
-      .i_sgl_seg_valid   (1'b0),
-      .o_sgl_seg_ready   (),
-      .i_sgl_seg         ('0),
+      .o_sgl_chunk_valid (sgl_chunk_valid),
+      .i_sgl_chunk_ready (sgl_chunk_ready),
+      .o_sgl_chunk       (sgl_chunk),
+      .i_sgl_seg_valid   (sgl_seg_valid),
+      .o_sgl_seg_ready   (sgl_seg_ready),
+      .i_sgl_seg         (sgl_seg),
       .o_data_rd_valid   (data_rd_valid),
       .i_data_rd_ready   (data_rd_ready),
       .o_data_rd         (data_rd),
@@ -901,6 +906,42 @@ module ocn_top
       .i_func_rst            (func_rst)
   );
 
+  if (SGL_EN) begin : g_sgl
+    ocn_sgl #(
+        .FUNCS(FUNCS)
+    ) u_sgl (
+        .i_clk                 (i_clk),
+        .i_rst_n               (i_rst_n),
+        .i_sgl_chunk_valid     (sgl_chunk_valid),
+        .o_sgl_chunk_ready     (sgl_chunk_ready),
+        .i_sgl_chunk           (sgl_chunk),
+        .o_sgl_seg_valid       (sgl_seg_valid),
+        .i_sgl_seg_ready       (sgl_seg_ready),
+        .o_sgl_seg             (sgl_seg),
+        .o_sgl_list_rd_valid   (sgl_list_rd_valid),
+        .i_sgl_list_rd_ready   (sgl_list_rd_ready),
+        .o_sgl_list_rd         (sgl_list_rd),
+        .i_sgl_list_rdata_valid(sgl_list_rdata_valid),
+        .o_sgl_list_rdata_ready(sgl_list_rdata_ready),
+        .i_sgl_list_rdata      (sgl_list_rdata),
+        .i_func_rst            (func_rst)
+    );
+  end else begin : g_no_sgl
+    // without SGL the data mover sends no chunk here and the list client stays idle
+    assign sgl_chunk_ready = 1'b0;
+    assign sgl_seg_valid = 1'b0;
+    assign sgl_seg = '0;
+    assign sgl_list_rd_valid = 1'b0;
+    assign sgl_list_rd = '0;
+    assign sgl_list_rdata_ready = 1'b1;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic sgl_unused;
+    assign sgl_unused = ^{sgl_chunk_valid, sgl_chunk, sgl_seg_ready, sgl_list_rd_ready,
+                          sgl_list_rdata_valid, sgl_list_rdata};
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
+
   ocn_host_rd #(
       .FUNCS(FUNCS)
   ) u_host_rd (
@@ -924,12 +965,12 @@ module ocn_top
       .o_prp_list_rdata_valid(prp_list_rdata_valid),
       .i_prp_list_rdata_ready(prp_list_rdata_ready),
       .o_prp_list_rdata      (prp_list_rdata),
-      .i_sgl_list_rd_valid   (1'b0),
-      .o_sgl_list_rd_ready   (),
-      .i_sgl_list_rd         ('0),
-      .o_sgl_list_rdata_valid(),
-      .i_sgl_list_rdata_ready(1'b1),
-      .o_sgl_list_rdata      (),
+      .i_sgl_list_rd_valid   (sgl_list_rd_valid),
+      .o_sgl_list_rd_ready   (sgl_list_rd_ready),
+      .i_sgl_list_rd         (sgl_list_rd),
+      .o_sgl_list_rdata_valid(sgl_list_rdata_valid),
+      .i_sgl_list_rdata_ready(sgl_list_rdata_ready),
+      .o_sgl_list_rdata      (sgl_list_rdata),
       .i_data_rd_valid       (data_rd_valid),
       .o_data_rd_ready       (data_rd_ready),
       .i_data_rd             (data_rd),

@@ -1023,6 +1023,7 @@ module tb_dma;
   chunk_t sq[$];
   host_seg_t sseg_q[$];
   int sgl_wait;
+  int sgl_cuts;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1040,13 +1041,19 @@ module tb_dma;
         cmd_c m;
         longint unsigned off;
         longint unsigned left;
+        int bursts;
         c = sq.pop_front();
         m = cmds[int'(c.tag)];
         off = c.offset;
         left = c.length;
+        bursts = 0;
+        // the engine ends a chunk at 16 host bursts: pieces stop the count at
+        // 9, and from there the chunk ends at the next 8-byte boundary
         while (left > 0) begin
           host_seg_t s;
           int i;
+          longint unsigned lo;
+          longint unsigned room;
           i = 0;
           while (!(off >= m.d_off[i] && off < m.d_off[i] + m.d_len[i])) i++;
           s = '0;
@@ -1054,11 +1061,18 @@ module tb_dma;
           s.addr = m.d_addr[i] + off - m.d_off[i];
           s.length = clen_t'((m.d_off[i] + m.d_len[i] - off < left) ? m.d_off[i] + m.d_len[i] - off : left);
           s.bucket = m.d_bucket[i];
+          lo = s.bucket ? 0 : s.addr % 512;
+          room = (bursts < 9) ? longint'(9 - bursts) * 512 - lo : 8 - off % 8;
+          if (longint'(s.length) > room) s.length = clen_t'(room);
+          bursts += int'((lo + longint'(s.length) + 511) / 512);
           off += longint'(s.length);
           left -= longint'(s.length);
+          if (bursts >= 9 && off % 8 == 0) left = 0;
           s.last = left == 0;
           sseg_q.push_back(s);
+          if (bursts > 16) fail($sformatf("model chunk of %0d bursts", bursts));
         end
+        if (off != c.offset + c.length) sgl_cuts++;
         sgl_wait = ($urandom_range(0, 7) == 0) ? $urandom_range(50, 400) : 0;
       end
       if (sgl_wait > 0) sgl_wait--;
@@ -1410,8 +1424,10 @@ module tb_dma;
     hw_reset_phase();
 
     repeat (20) @(negedge clk);
-    $display("ends: ok %0d, error %0d, abort %0d", ends_ok, ends_err, ends_abort);
+    $display("ends: ok %0d, error %0d, abort %0d, sgl chunks cut at 16 bursts %0d", ends_ok,
+             ends_err, ends_abort, sgl_cuts);
     if (ends_ok < 100 || ends_err < 5) fail("too few transfers checked");
+    if (sgl_cuts == 0) fail("no sgl chunk cut at 16 host bursts");
     if (fails == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", fails);
     $finish;

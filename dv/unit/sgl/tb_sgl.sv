@@ -253,6 +253,8 @@ module tb_sgl;
     bit err;
     int sc;
     longint unsigned err_at;
+    bit cut;
+    longint unsigned cut_at;
   endclass
 
   function automatic ref_c ref_walk(bit [127:0] sgl1, dir_e dir, longint unsigned off,
@@ -337,6 +339,41 @@ module tb_sgl;
     end
   endfunction
 
+  // a chunk holds at most 16 host bursts: pieces are shortened so the count
+  // stops at 9, and from there the chunk ends at the next 8-byte boundary
+  function automatic void ref_cut(ref_c r, longint unsigned off, longint unsigned len);
+    seg_t kept[$];
+    longint unsigned pos;
+    int bursts;
+    pos = off;
+    bursts = 0;
+    foreach (r.segs[i]) begin
+      seg_t rest;
+      rest = r.segs[i];
+      while (rest.len > 0) begin
+        longint unsigned lo;
+        longint unsigned take;
+        lo = rest.bucket ? 0 : rest.addr % 512;
+        take = (bursts < 9) ? longint'(9 - bursts) * 512 - lo : 8 - pos % 8;
+        if (take > rest.len) take = rest.len;
+        kept.push_back('{addr: rest.addr, len: take, bucket: rest.bucket});
+        bursts += int'((lo + take + 511) / 512);
+        pos += take;
+        if (!rest.bucket) rest.addr += take;
+        rest.len -= take;
+        if (bursts > 16) fail($sformatf("reference cut passed 16 bursts at %0d", pos));
+        if (bursts >= 9 && pos % 8 == 0 && pos != off + len) begin
+          r.segs = kept;
+          r.err = 0;
+          r.cut = 1;
+          r.cut_at = pos;
+          return;
+        end
+      end
+    end
+    r.segs = kept;
+  endfunction
+
   // commands and their transfers, cut into chunks as the data mover does
 
   class xfer_c;
@@ -390,7 +427,7 @@ module tb_sgl;
   int n_segs = 0;
   int n_bucket_segs = 0;
   int n_err_chunks = 0;
-  int n_big_chunks = 0;
+  int n_cut_chunks = 0;
   int sc_seen[int];
   longint last_err_cycle = 0;
 
@@ -478,6 +515,7 @@ module tb_sgl;
           e.len = clen;
           e.covered = 0;
           e.r = ref_walk(x.sgl.sgl1, x.dir, c.offset, clen);
+          ref_cut(e.r, c.offset, clen);
           e.next = 0;
           e.reset_ok = x.reset_ok || func_rst[x.func];
           e.sent_cycle = cycle;
@@ -503,7 +541,7 @@ module tb_sgl;
     e.valid = 0;
     id_busy[id/16][id%16] = 1'b0;
     x.busy = 0;
-    if (e.r.segs.size() > 16) n_big_chunks++;
+    if (e.r.cut) n_cut_chunks++;
     if (err) begin
       n_err_chunks++;
       x.failed = 1;
@@ -513,6 +551,8 @@ module tb_sgl;
       last_err_cycle = cycle;
       if (sc_seen.exists(sc)) sc_seen[sc]++;
       else sc_seen[sc] = 1;
+    end else if (e.r.cut) begin
+      x.sent = e.r.cut_at - x.xoff[x.part];
     end else if (x.sent == x.xlen[x.part]) begin
       x.part++;
       x.sent = 0;
@@ -1222,7 +1262,7 @@ module tb_sgl;
     lat_max = 40;
   endtask
 
-  // chunks of many small blocks need more than the sixteen segments a slot buffers
+  // chunks of many small blocks are cut at 16 host bursts
   task automatic t_frag();
     xfer_c x [$];
     list_c l [$];
@@ -1434,7 +1474,6 @@ module tb_sgl;
   int cov_evict = 0;
   int cov_split = 0;
   int cov_retry = 0;
-  int cov_partial = 0;
   int cov_hit = 0;
   int cov_miss = 0;
   int cov_abort = 0;
@@ -1445,7 +1484,6 @@ module tb_sgl;
       if (u_dut.alloc && !u_dut.matched && !u_dut.m_chunk_r.first) cov_miss++;
       if (u_dut.req_valid && u_dut.req.trk.qbase != 0) cov_split++;
       if (u_dut.exit_valid && u_dut.walk_exit.kind == ocn_sgl_pkg::EX_RETRY) cov_retry++;
-      if (u_dut.exit_valid && u_dut.walk_exit.kind == ocn_sgl_pkg::EX_PARTIAL) cov_partial++;
       if ((u_dut.rdwait_r & u_dut.rst_slot) != 0) cov_abort++;
     end
   end
@@ -1490,17 +1528,17 @@ module tb_sgl;
 
     // coverage of the cases the checks rely on
     if (n_bucket_segs == 0) fail("no bit bucket segment seen");
-    if (n_big_chunks == 0) fail("no chunk of more than 16 segments");
+    if (n_cut_chunks == 0) fail("no chunk cut at 16 host bursts");
     $display(
-        "evictions %0d, hits %0d, misses %0d, split reads %0d, retries %0d, partials %0d, aborts %0d",
-        cov_evict, cov_hit, cov_miss, cov_split, cov_retry, cov_partial, cov_abort);
+        "evictions %0d, hits %0d, misses %0d, split reads %0d, retries %0d, aborts %0d",
+        cov_evict, cov_hit, cov_miss, cov_split, cov_retry, cov_abort);
     if (cov_evict == 0 || cov_hit == 0 || cov_miss == 0 || cov_split == 0 || cov_retry == 0 ||
-        cov_partial == 0 || cov_abort == 0) begin
+        cov_abort == 0) begin
       fail("an internal case was not reached");
     end
     foreach (sc_seen[sc]) $display("status %02h: %0d chunks", sc, sc_seen[sc]);
-    $display("%0d chunks, %0d segments, %0d with errors, %0d over 16 segments, best hit %0d cycles",
-             n_chunks, n_segs, n_err_chunks, n_big_chunks, hit_best);
+    $display("%0d chunks, %0d segments, %0d with errors, %0d cut at 16 bursts, best hit %0d cycles",
+             n_chunks, n_segs, n_err_chunks, n_cut_chunks, hit_best);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %s (%0d errors)", first_error, errors);
     $finish;
