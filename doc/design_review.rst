@@ -40,11 +40,10 @@ exist yet.
      - PI chunks hold whole blocks, exactly one when a block exceeds 4 KB,
        and may span host pages as several host segments.
      - pi (chunks of one 4096 + 8 block and of up to eight 512 + 8 blocks, in
-       every mode and PI type). It covers the PI unit only. The PI chunk cut
-       of the data mover is not tested, and the PI unit is not wired at the
-       top level.
-
-       planned: top_pi_formats
+       every mode and PI type) and top_pi_formats (4096 + 8 and 512 + 8
+       blocks of every PI type, PRACT set and clear in both directions, at
+       PRP1 offset 104h so blocks cross a page, and through fragmented SGLs
+       whose 16-burst chunks end inside a block)
    * - 3
      - An SQ at the head of a ready list is deleted, re-created and rung. It
        is appended again while still linked, which cuts its neighbour out of
@@ -227,17 +226,20 @@ exist yet.
        top level.
      - sgl (loop: a segment pointing to itself, 15 and 16 segment descriptors
        without data, and a loop found in a later chunk, together with the
-       reset and limit cases). It covers the SGL engine only, and no loop made
-       of zero-length data blocks is run.
-
-       planned: top_sgl_loop
+       reset and limit cases), top_sgl (15 and 16 segment descriptors without
+       data, a segment linked to itself) and top_sgl_loop (a segment linked to
+       itself with zero-length data blocks, then an FLR of that function with
+       four such walks in flight while another function moves data)
    * - 20
      - Byte-based DRR lets a tenant with fragmented SGLs take nearly all
        data-path time, because tiny bursts cost a few bytes each.
      - major
      - A chunk holds at most 16 host bursts, and each burst is charged at
-       least 256 bytes. Only the 256-byte charge is built.
-     - planned: top_sgl_fairness
+       least 256 bytes.
+     - top_sgl_fairness (one-byte SGL data blocks against 64 KB PRP reads at
+       equal weight, the PRP function's host data bytes checked against the
+       share the specification gives, and a third function's CQE and MSI-X
+       writes against the light-function limit)
    * - 21
      - Two admin-only tags do not let an Abort be fetched. A burst of 8 admin
        SQEs needs 8 credits, and two AERs hold both tags.

@@ -15,6 +15,11 @@ class tb_be;
   baddr_t buf_at[int];
   // cycle of each completion message handshake, by tag
   longint cpl_cycle[int];
+  // a command's data moved in equal parts by CID, each part's buffer range
+  // part_stride bytes after the previous, and each sent after the last done
+  int parts[int];
+  int part_stride[int];
+  xfer_msg_t later[int][$];
 
   be_cmd_t cmd_log[$];
   longint cmd_first_valid[$];
@@ -37,6 +42,7 @@ class tb_be;
   function void reset();
     xfer_q.delete();
     wait_cpl.delete();
+    later.delete();
     valid_seen = 1'b0;
   endfunction
 
@@ -84,6 +90,18 @@ class tb_be;
       if (x.dir == DIR_B2H && !placed)
         for (int i = 0; i < length; i++)
         bufmem.sw_write(longint'(addr) + longint'(i), 8'((i * 29) ^ (i >> 8) ^ int'(c.tag)));
+      if (parts.exists(int'(cid))) begin
+        int count = parts[int'(cid)];
+        x.length = xlen_t'(length / count);
+        for (int k = 1; k < count; k++) begin
+          xfer_msg_t part = x;
+          part.offset = xlen_t'(k * length / count);
+          part.buf_addr = addr + baddr_t'(k * part_stride[int'(cid)]);
+          later[int'(c.tag)].push_back(part);
+        end
+        parts.delete(int'(cid));
+        part_stride.delete(int'(cid));
+      end
       xfer_q.push_back(x);
       if (cpl_behind) xfer_q.push_back(cpl);
       else wait_cpl[int'(c.tag)] = cpl;
@@ -119,7 +137,9 @@ class tb_be;
       xfer_done_t d = vif.done;
       ocn_model_xfer_done(cycle, SRC_BE, d);
       done_log.push_back(d);
-      if (wait_cpl.exists(int'(d.tag))) begin
+      if (later.exists(int'(d.tag)) && later[int'(d.tag)].size() > 0) begin
+        xfer_q.push_back(later[int'(d.tag)].pop_front());
+      end else if (wait_cpl.exists(int'(d.tag))) begin
         xfer_q.push_back(wait_cpl[int'(d.tag)]);
         wait_cpl.delete(int'(d.tag));
       end

@@ -227,7 +227,7 @@ class tb_ocn_tests_sgl_pi extends tb_ocn_tests;
 
   // a read or write of 512-byte blocks whose host data the SGL pieces describe
   function void sgl_issue(bit write, desc_t pieces[$], int per_segment[$], int blocks,
-                          status_t want, string what, int func = 0);
+                          status_t want, string what, int func = 0, int parts = 1);
     bytes_t stream;
     desc_t sgl1 = chain(pieces, per_segment);
     logic [511:0] s = io_sqe(write ? 8'h01 : 8'h02, 1, sgl1, 1, blocks);
@@ -235,7 +235,15 @@ class tb_ocn_tests_sgl_pi extends tb_ocn_tests;
       random_bytes(512 * blocks, stream);
       place_pieces(pieces, stream);
     end
+    split(s, parts, 512 * blocks / parts);
     issue(func, 1, s, want, what);
+  endfunction
+
+  // the back end moves the command's data in equal parts, one transfer after another
+  function void split(logic [511:0] s, int parts, int stride);
+    if (parts < 2) return;
+    env.be.parts[int'(s[31:16])] = parts;
+    env.be.part_stride[int'(s[31:16])] = stride;
   endfunction
 
   function void sgl_data(bit write, int lengths[$], int per_segment[$], string what);
@@ -306,6 +314,12 @@ class tb_ocn_tests_sgl_pi extends tb_ocn_tests;
     end
     settle();
 
+    // the data of one command moved by several transfers, each walking on from SGL1
+    pieces_of('{1, 100, 3, 517, 255, 77, 583, 1024, 1536}, pieces);
+    sgl_issue(1'b0, pieces, '{3, 2, 4}, 8, STATUS_OK, "three segments in four transfers", 0, 4);
+    pieces_of('{1, 100, 3, 517, 255, 77, 583, 1024, 1536}, pieces);
+    sgl_issue(1'b1, pieces, '{4, 5}, 8, STATUS_OK, "two segments in two transfers", 0, 2);
+
     // bit buckets on a read, one of them one byte long
     pieces_of('{100, 512, 1023}, pieces);
     pieces.insert(1, desc(0, 412, D_BUCKET));
@@ -314,6 +328,10 @@ class tb_ocn_tests_sgl_pi extends tb_ocn_tests;
     pieces_of('{512}, pieces);
     pieces.push_front(desc(0, 1536, D_BUCKET));
     sgl_issue(1'b0, pieces, '{1, 1}, 4, STATUS_OK, "bit bucket at the start");
+    pieces_of('{100, 512, 1023}, pieces);
+    pieces.insert(1, desc(0, 412, D_BUCKET));
+    pieces.insert(3, desc(0, 1, D_BUCKET));
+    sgl_issue(1'b0, pieces, '{2, 3}, 4, STATUS_OK, "bit buckets in two transfers", 0, 2);
 
     // an SGL longer than the data: descriptors past the host data length are not used
     pieces_of('{1024, 512}, pieces);
@@ -670,7 +688,7 @@ class tb_ocn_tests_sgl_pi extends tb_ocn_tests;
   // the buffer contents of a read
   function void pi_issue(bit write, int nsid, int size, int blocks, int unsigned cdw12,
                          int unsigned ilbrt, int unsigned cdw15, int layout, bytes_t stream,
-                         status_t want, string what);
+                         status_t want, string what, int parts = 1);
     bit pract = cdw12[29];
     int host_len = blocks * (size + (pract ? 0 : 8));
     desc_t dptr;
@@ -701,19 +719,21 @@ class tb_ocn_tests_sgl_pi extends tb_ocn_tests;
     end
     s = io_sqe(write ? 8'h01 : 8'h02, nsid, dptr, psdt, blocks, cdw12, ilbrt, cdw15);
     if (!write) env.be.buf_at[int'(s[31:16])] = place_buffer(stream);
+    // the buffer holds every block with its 8 bytes in every mode
+    split(s, parts, blocks / parts * (size + 8));
     issue(0, 1, s, want, what);
   endfunction
 
   // a command whose data carries correct protection information, with one field of one block spoiled when field >= 0
   function void pi_case(bit write, int nsid, int size, int pi_type, int blocks, int unsigned cdw12,
                         int layout, status_t want, string what, int field = -1, int block = 0,
-                        int unsigned cdw15 = 32'hFFFF_5A5A);
+                        int unsigned cdw15 = 32'hFFFF_5A5A, int parts = 1);
     bytes_t stream;
     int unsigned ilbrt = $urandom;
     bit tuple = !(write && cdw12[29]);
     pi_stream(blocks, size, tuple, pi_type, ilbrt, cdw15[15:0], stream);
     if (field >= 0) spoil(stream, size, block, field);
-    pi_issue(write, nsid, size, blocks, cdw12, ilbrt, cdw15, layout, stream, want, what);
+    pi_issue(write, nsid, size, blocks, cdw12, ilbrt, cdw15, layout, stream, want, what, parts);
   endfunction
 
   task automatic pi_format(int nsidx, bit blk4k, int pi_type);
@@ -766,6 +786,19 @@ class tb_ocn_tests_sgl_pi extends tb_ocn_tests;
               blocks - 1);
       pi_case(1'b1, n + 2, size, 1, blocks, PRCHK_ALL, L_SGL, reftag_err, "SGL reference tag error", F_REFTAG, 1);
     end
+    settle();
+
+    // several transfers per command: the block index counts from the start of the command
+    pi_case(1'b0, 2, 512, 1, 8, PRACT | PRCHK_ALL, L_PRP, STATUS_OK, "strip in four transfers", -1, 0,
+            32'hFFFF_5A5A, 4);
+    pi_case(1'b1, 6, 4096, 2, 4, PRACT, L_PRP_SPAN, STATUS_OK, "insert in two transfers", -1, 0, 32'hFFFF_5A5A,
+            2);
+    pi_case(1'b0, 2, 512, 1, 6, PRCHK_ALL, L_SGL_FRAG, STATUS_OK, "fragmented read in three transfers", -1, 0,
+            32'hFFFF_5A5A, 3);
+    pi_case(1'b1, 2, 512, 1, 6, PRCHK_ALL, L_PRP, reftag_err, "reference tag error in the third transfer",
+            F_REFTAG, 4, 32'hFFFF_5A5A, 3);
+    pi_case(1'b0, 3, 512, 2, 4, PRACT | PRCHK_ALL, L_SGL, guard_err, "guard error in the first of two transfers",
+            F_GUARD, 1, 32'hFFFF_5A5A, 2);
     settle();
 
     // each PRCHK bit alone, against each spoiled field, on B2H with PRACT set
