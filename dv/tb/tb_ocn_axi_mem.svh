@@ -81,6 +81,13 @@ class tb_axi_mem;
   longint watch_aw[int];
   longint unsigned watch_addr[int];
   longint watch_b[int];
+  // reads outstanding within [list_lo, list_hi) per function, and their peaks
+  longint unsigned list_lo;
+  longint unsigned list_hi;
+  int list_out[int];
+  int list_peak[int];
+  int list_total;
+  int list_total_peak;
 
   function new(virtual tb_ocn_axi_if vif, bit host, int latency, int jitter_pct);
     this.vif = vif;
@@ -99,6 +106,10 @@ class tb_axi_mem;
     this.count_lo = 0;
     this.count_hi = 0;
     this.watch_func = -1;
+    this.list_lo = 0;
+    this.list_hi = 0;
+    this.list_total = 0;
+    this.list_total_peak = 0;
     reset();
   endfunction
 
@@ -201,6 +212,12 @@ class tb_axi_mem;
       r.err = in_error(r.addr, longint'(r.beats) * 32, 1'b0);
       rd_wait.push_back(r);
       reads++;
+      if (r.addr >= list_lo && r.addr < list_hi) begin
+        list_out[r.func]++;
+        list_total++;
+        if (list_out[r.func] > list_peak[r.func]) list_peak[r.func] = list_out[r.func];
+        if (list_total > list_total_peak) list_total_peak = list_total;
+      end
       if (trace)
         $display(
             "%0s: %0d AR id %0d addr 0x%0h beats %0d func %0d%0s",
@@ -219,7 +236,13 @@ class tb_axi_mem;
       if (rd_beat == 0) last_read_latency = cycle - rd_cur.ar_cycle;
       rd_beat++;
       read_beats++;
-      if (rd_beat == rd_cur.beats) rd_active = 1'b0;
+      if (rd_beat == rd_cur.beats) begin
+        rd_active = 1'b0;
+        if (rd_cur.addr >= list_lo && rd_cur.addr < list_hi) begin
+          list_out[rd_cur.func]--;
+          list_total--;
+        end
+      end
     end
     if (!rd_active && rd_wait.size() > 0 && !chance(gap_pct)) begin
       int pick = -1;

@@ -449,6 +449,8 @@ class tb_ocn_tests_sgl_pi extends tb_ocn_tests;
     split_functions(2);
     bring_up(0);
     bring_up(1);
+    env.host.list_lo = SEG_BASE;
+    env.host.list_hi = FRAG_BASE;
 
     // the walk gives up after sixteen segments without data, in both directions
     issue(1, 1, io_sqe(8'h02, 1, loop_sgl(), 1, 1), generic(SC_SGL_SEGMENT_INVALID), "looping read");
@@ -492,6 +494,8 @@ class tb_ocn_tests_sgl_pi extends tb_ocn_tests;
     sgl_data(1'b0, '{1000, 24}, '{2}, "segment on function 0 after the reset");
     settle();
     rw_and_wait(0, 1, 1, 1'b1, 0, 8);
+    check(env.host.list_peak[1] <= 4, $sformatf("%0d SGL segment reads outstanding for function 1, limit 4",
+                                                env.host.list_peak[1]));
     finish();
   endtask
 
@@ -540,6 +544,8 @@ class tb_ocn_tests_sgl_pi extends tb_ocn_tests;
     env.host.count_lo = DATA_BASE;
     env.host.count_hi = FRAG_END;
     env.host.watch_func = 2;
+    env.host.list_lo = SEG_BASE;
+    env.host.list_hi = FRAG_BASE;
 
     light_cid = -1;
     light_next = 0;
@@ -636,6 +642,11 @@ class tb_ocn_tests_sgl_pi extends tb_ocn_tests;
     end
     $display("measure: light_completion samples=%0d cqe_cycles=%0d msix_cycles=%0d limit=%0d",
              light_cpl.size(), worst_cqe, worst_msix, limit);
+    // list read limits of the host port
+    $display("measure: sgl_list_reads peak_function=%0d peak_total=%0d", env.host.list_peak[1],
+             env.host.list_total_peak);
+    check(env.host.list_peak[1] <= 4, $sformatf("%0d SGL segment reads outstanding for one function, limit 4",
+                                                env.host.list_peak[1]));
     check(light_cpl.size() >= 10, $sformatf("only %0d light commands completed", light_cpl.size()));
     check(worst_cqe <= limit, $sformatf("light CQE AW %0d cycles after its completion, limit %0d",
                                         worst_cqe, limit));
