@@ -1751,9 +1751,29 @@ with ``XD_ABORT``.
 
 Data moves in chunks of at most 4 KB of host data. A chunk of a PI transfer
 holds whole blocks, and exactly one block when a block with its PI exceeds 4
-KB. Each direction shares the data path among functions by deficit round robin
+KB. A chunk of an SGL transfer is also ended by the SGL engine once it holds
+16 host bursts, and the rest of it follows as the transfer's next chunk. The
+engine counts bursts as it walks the pieces of the chunk, a piece being the
+part of one data block or bit bucket that falls in the chunk. A data block
+piece counts one burst for every 512-byte block of host address it touches.
+A bit bucket piece moves no host data but counts as one burst for every 512
+bytes of its length or part of them. Until the count reaches 9, a piece is
+shortened where it would take the count past 9. From then on, the chunk ends
+at the next multiple of 8 bytes of the command's host data, which takes at
+most 7 more bursts. A chunk cut this way therefore holds at most 16 bursts
+and ends on an 8-byte boundary of the host data, so a PI block that it splits
+is split between qwords.
+
+Each direction shares the data path among functions by deficit round robin
 in bytes, with each function's quantum set by ``CTL_DMA_WEIGHT``. A chunk is
 charged its bytes, and every host burst in it is charged at least 256 bytes.
+Bit bucket bytes are charged as bytes only. Over time every
+backlogged function of equal weight is charged the same, whatever its chunks
+look like. For example, a function whose SGL has one-byte data blocks at
+scattered addresses moves 16 bytes in a chunk charged 4,096 bytes, which is
+what a function moving whole 4 KB PRP chunks is charged for 4,096 bytes. At
+equal weights the PRP function therefore moves 256 bytes for every byte of the
+fragmented one, and takes at least 99% of the host data bytes of the two.
 
 When a transfer's data has been written (host B responses for B2H, buffer B
 responses for H2B), the done is sent. After an error, the remaining chunks of
@@ -2278,11 +2298,4 @@ cycles plus or minus 25%, and the back end answering at once.
 Known issues
 ------------
 
-These differ from the specification above in the current build.
-
-* The SGL engine and the PI unit are not yet instantiated in ``ocn_top``.
-  Every build behaves as with ``SGL_EN`` = 0 and ``PI_EN`` = 0, so a command
-  with PSDT 01b completes with Invalid Field in Command and a namespace
-  format with a nonzero PI type is refused.
-* A chunk is not limited to 16 host bursts. Only the charge of at least 256
-  bytes for every host burst is built.
+No difference from the specification above is known in the current build.

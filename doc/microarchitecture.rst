@@ -32,11 +32,10 @@ Module             Role
 ``ocn_be_if``      back-end queues
 =================  ===========================================================
 
-The SGL engine and the PI unit are built and have unit tests, but they are
-not yet instantiated in ``ocn_top``. Until they are, the top level builds the
-parser and the data mover with SGL and PI support off, whatever ``SGL_EN`` and
-``PI_EN`` are set to. A command with PSDT 01b therefore completes with Invalid
-Field in Command, and a namespace format with PI is refused.
+With ``SGL_EN`` = 0 the SGL engine is not instantiated, the data mover has no
+SGL queues and the parser refuses PSDT 01b. With ``PI_EN`` = 0 the PI unit
+and the PI setup queues are not instantiated, each pipe has a register stage
+in place of the PI unit, and the parser refuses namespace formats with PI.
 
 A flop in ``ocn_top`` sets at the first edge that samples ``i_rst_n`` high.
 Until it is set, the valid of each input handshake below is masked and its
@@ -261,6 +260,91 @@ Stage  Work
 Parked completions replay through a chain queue of 16 entries, at one
 completion every 3 cycles for each CQ. A global count of active chains
 stalls head doorbells and flush operations while 16 chains are active.
+
+Data mover
+~~~~~~~~~~
+
+``ocn_dma`` has one scheduler (``ocn_dma_sched``) and one pipe per direction.
+A scheduler keeps a descriptor (offset, bytes left, buffer address, PI flags)
+for every tag in RAM, links the transfers of each function into a list, and
+runs the byte DRR over the lists. It pops the head transfer of the function
+in turn, cuts one chunk from it, charges the chunk's bytes and gives the
+chunk one of its 16 chunk ids. The transfer goes back to the tail of its
+list only when the chunk's translation has ended, so a transfer has at most
+one chunk in translation and its chunks reach the pipe in order.
+
+Chunks of both directions share one command context lookup. The PSDT of the
+context sends a chunk to the PRP or the SGL queue (4 entries each), and the
+PI setup of the chunk is written to a table by chunk id. The block index of
+the setup is the chunk offset divided by the host block size. For 520 and
+4104 byte blocks the offset is a whole number of blocks, so the divide is a
+multiply by the inverse of 65 or 513 modulo 2^16, which is two or one adds.
+
+Segments come back into a queue of 64 entries per engine and direction. A
+PRP chunk is ready for the pipe when its last segment is queued. An SGL chunk
+is ready once the scheduler has settled its length, three cycles after its
+last segment, because the SGL engine may have ended it at 16 host bursts.
+The data mover sums the segment lengths of every SGL chunk. A sum below the
+chunk length marks a cut chunk, for which the scheduler reads the chunk as it
+was cut and builds, over three stages:
+
+* the transfer's descriptor for the rest of the chunk, with the offset and
+  buffer address after the cut and the place of the cut inside its block,
+  so that the next pop cuts exactly the rest, and
+* the chunk table entry of the cut chunk, with the bytes translated, the
+  buffer bytes (with PRACT, 8 more for every block that ends in the chunk)
+  and the bytes to refund.
+
+These writes take the descriptor and chunk table write ports ahead of a new
+cut or an intake, which wait one cycle.
+
+The pipe front takes one ready chunk at a time, PRP, SGL and terminators in
+turn. It reads the chunk table, issues the chunk's buffer job, and splits the
+segments into host bursts within 512-byte blocks. When the chunk is done it
+charges the function the shortfall of every burst under 256 bytes, less the
+refund of a cut chunk, and frees the chunk id.
+
+==============  ==========================================================
+Pipe            Stages after the front
+==============  ==========================================================
+H2B             host reads, normalize to lane 0, PI unit, align to the
+                buffer address, buffer writes
+B2H             buffer reads, normalize to lane 0, PI unit, align to the
+                host address, host writes
+==============  ==========================================================
+
+Each pipe queues the PI setup of every data chunk (32 entries) as its buffer
+job is issued, so setups reach the PI unit in the order of the chunks'
+beats. A chunk that does not carry PI gets a pass setup. A PI setup carries
+the tag and a resume flag, set when the chunk starts inside a block after a
+cut, and the PI unit then continues the block from the state it kept under
+that tag.
+
+SGL engine
+~~~~~~~~~~
+
+``ocn_sgl`` keeps 32 cursor slots. A chunk takes the slot of its tag when one
+is valid and idle, else a free slot, else an idle victim. A chunk that does
+not continue where its slot stopped, or that finds no slot, walks again from
+SGL1. Each slot holds its cursor (offset, place in the current data block,
+current list address and descriptors left), a window of up to 16 descriptors
+read ahead, and a ring of 16 segments.
+
+One walker serves the runnable slots in turn. A segment takes it five cycles,
+and a descriptor taken from the window three more. When the window is empty
+and the list has descriptors left, the walker issues a list read of up to 16
+descriptors (split where it crosses 512 bytes, at most 4 reads out per
+function) and parks the slot, so a slot waiting on host memory holds back no
+other.
+Reads return through ``ocn_host_rd`` in issue order for the list client. The
+emitter sends the ring of a finished walk as the chunk's segments, back to
+back, and an error as one final segment.
+
+The walker counts the host bursts of the chunk as it takes each segment and
+ends the chunk as the specification gives it. Every cut falls on an 8-byte
+boundary of host data. The count never passes 16, so a chunk never has more
+segments than its ring holds. The slot keeps its cursor at the cut, so the
+rest of the chunk, which the data mover sends next, resumes there.
 
 Protection information
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -17,7 +17,3 @@ lint_off -rule PINCONNECTEMPTY
 // other functions at the top-level ports are left unread
 lint_off -rule UNUSEDSIGNAL -file "*/ocn_top.sv" -match "*'i_msix_en'*"
 lint_off -rule UNUSEDSIGNAL -file "*/ocn_top.sv" -match "*'i_func_mask'*"
-
-// the PI unit keys its saved block state by the tag and resume fields of the
-// chunk setup, which the data mover already sends
-lint_off -rule UNUSEDSIGNAL -file "*/ocn_pi.sv" -match "*'cfg'[100:88]*"

@@ -136,7 +136,7 @@ module ocn_dma_done
   assign end_push = d1_valid_r && d1_info_r.xfer_last;
   assign o_err_mark_valid = d1_valid_r && !d1_info_r.xfer_last && d1_err_r && recorded == EK_NONE;
   assign o_err_mark_tag = d1_info_r.tag;
-  assign o_err_mark_kind = err_kind(d1_status_r.sc);
+  assign o_err_mark_kind = err_kind(d1_status_r.sct, d1_status_r.sc);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

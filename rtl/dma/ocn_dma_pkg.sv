@@ -17,10 +17,13 @@ package ocn_dma_pkg;
   typedef logic [QUANTUM_W-1:0] quantum_t;
 
   // hardware error recorded for a transfer
-  typedef enum logic [1:0] {
-    EK_NONE = 2'd0,
-    EK_XFER = 2'd1,
-    EK_INTERNAL = 2'd2
+  typedef enum logic [2:0] {
+    EK_NONE = 3'd0,
+    EK_XFER = 3'd1,
+    EK_INTERNAL = 3'd2,
+    EK_GUARD = 3'd3,
+    EK_APPTAG = 3'd4,
+    EK_REFTAG = 3'd5
   } err_kind_e;
 
   // queued transfer
@@ -158,11 +161,24 @@ package ocn_dma_pkg;
   } bjob_t;
 
   function automatic status_t err_status(err_kind_e kind);
-    return (kind == EK_INTERNAL) ? mk_status(SCT_GENERIC, SC_INTERNAL_ERROR) :
-        mk_status(SCT_GENERIC, SC_DATA_XFER_ERROR);
+    unique case (kind)
+      EK_INTERNAL: return mk_status(SCT_GENERIC, SC_INTERNAL_ERROR);
+      EK_GUARD: return mk_status(SCT_MEDIA, SC_GUARD_CHECK);
+      EK_APPTAG: return mk_status(SCT_MEDIA, SC_APPTAG_CHECK);
+      EK_REFTAG: return mk_status(SCT_MEDIA, SC_REFTAG_CHECK);
+      default: return mk_status(SCT_GENERIC, SC_DATA_XFER_ERROR);
+    endcase
   endfunction
 
-  function automatic err_kind_e err_kind(logic [7:0] sc);
+  // PI check failures keep their status when later chunks of the transfer are skipped
+  function automatic err_kind_e err_kind(sct_e sct, logic [7:0] sc);
+    if (sct == SCT_MEDIA) begin
+      unique case (sc)
+        SC_GUARD_CHECK: return EK_GUARD;
+        SC_APPTAG_CHECK: return EK_APPTAG;
+        default: return EK_REFTAG;
+      endcase
+    end
     return (sc == SC_INTERNAL_ERROR) ? EK_INTERNAL : EK_XFER;
   endfunction
 

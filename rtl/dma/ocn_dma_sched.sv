@@ -73,125 +73,125 @@ module ocn_dma_sched
   } append_t;
 
   // lists and deficits
-  tag_t                              head_r        [  FUNCS];
-  tag_t                              tail_r        [  FUNCS];
-  logic        [          FUNCS-1:0] nonempty_r;
-  deficit_t                          deficit_r     [  FUNCS];
-  fidx_t                             cur_r;
-  logic                              cur_valid_r;
+  tag_t                                head_r        [  FUNCS];
+  tag_t                                tail_r        [  FUNCS];
+  logic        [            FUNCS-1:0] nonempty_r;
+  deficit_t                            deficit_r     [  FUNCS];
+  fidx_t                               cur_r;
+  logic                                cur_valid_r;
 
   // pop
-  sc_state_e                         state_r;
-  fidx_t                             pop_f_r;
-  logic                              drain_r;
-  tag_t                              pop_tag_r;
-  desc_t                             desc_r;
-  clen_t                             clen_r;
-  xdone_code_e                       term_code_r;
-  logic                              pop_lock;
+  sc_state_e                           state_r;
+  fidx_t                               pop_f_r;
+  logic                                drain_r;
+  tag_t                                pop_tag_r;
+  desc_t                               desc_r;
+  clen_t                               clen_r;
+  xdone_code_e                         term_code_r;
+  logic                                pop_lock;
 
   // chunk ids
-  logic        [        DIR_IDS-1:0] id_busy_r;
-  tag_t                              id_tag_r      [DIR_IDS];
-  func_t                             id_func_r     [DIR_IDS];
-  logic        [        DIR_IDS-1:0] id_more_r;
-  logic                              id_any;
-  lid_t                              id_free;
-  logic        [        DIR_IDS-1:0] id_tag_hit;
+  logic        [          DIR_IDS-1:0] id_busy_r;
+  tag_t                                id_tag_r      [DIR_IDS];
+  func_t                               id_func_r     [DIR_IDS];
+  logic        [          DIR_IDS-1:0] id_more_r;
+  logic                                id_any;
+  lid_t                                id_free;
+  logic        [          DIR_IDS-1:0] id_tag_hit;
 
   // pickers
-  logic        [          FUNCS-1:0] drain_req;
-  logic                              drain_valid;
-  logic        [          FUNCS-1:0] drain_grant;
-  fidx_t                             drain_index;
-  logic        [          FUNCS-1:0] drr_req;
-  logic                              drr_valid;
-  logic        [          FUNCS-1:0] drr_grant;
-  fidx_t                             drr_index;
-  logic                              cur_go;
-  logic                              start_turn;
+  logic        [            FUNCS-1:0] drain_req;
+  logic                                drain_valid;
+  logic        [            FUNCS-1:0] drain_grant;
+  fidx_t                               drain_index;
+  logic        [            FUNCS-1:0] drr_req;
+  logic                                drr_valid;
+  logic        [            FUNCS-1:0] drr_grant;
+  fidx_t                               drr_index;
+  logic                                cur_go;
+  logic                                start_turn;
 
   // rams
-  logic                              desc_wr;
-  tag_t                              desc_wr_addr;
-  desc_t                             desc_wr_data;
-  logic        [         DESC_W-1:0] desc_rd_data;
-  logic                              link_wr;
-  tag_t                              link_wr_addr;
-  tag_t                              link_wr_data;
-  tag_t                              link_rd_data;
-  logic                              err_wr;
-  tag_t                              err_wr_addr;
-  err_kind_e                         err_wr_data;
-  logic        [                1:0] err_s_rd_data;
-  logic        [                1:0] err_q_rd_data;
-  logic                              ct_wr;
-  dchunk_t                           ct_wr_data;
-  logic        [$bits(dchunk_t)-1:0] ct_rd_data;
+  logic                                desc_wr;
+  tag_t                                desc_wr_addr;
+  desc_t                               desc_wr_data;
+  logic        [           DESC_W-1:0] desc_rd_data;
+  logic                                link_wr;
+  tag_t                                link_wr_addr;
+  tag_t                                link_wr_data;
+  tag_t                                link_rd_data;
+  logic                                err_wr;
+  tag_t                                err_wr_addr;
+  err_kind_e                           err_wr_data;
+  logic        [$bits(err_kind_e)-1:0] err_s_rd_data;
+  logic        [$bits(err_kind_e)-1:0] err_q_rd_data;
+  logic                                ct_wr;
+  dchunk_t                             ct_wr_data;
+  logic        [  $bits(dchunk_t)-1:0] ct_rd_data;
 
   // appends
-  logic        [                1:0] xl_push;
-  append_t                           xl_entry      [      2];
-  logic        [                1:0] xl_in_ready;
-  logic        [                1:0] xl_out_valid;
-  logic        [                1:0] xl_out_ready;
-  append_t                           xl_out        [      2];
-  logic                              app_valid;
-  append_t                           app;
-  logic                              app_blocked;
-  logic                              app_do;
-  fidx_t                             app_f;
+  logic        [                  1:0] xl_push;
+  append_t                             xl_entry      [      2];
+  logic        [                  1:0] xl_in_ready;
+  logic        [                  1:0] xl_out_valid;
+  logic        [                  1:0] xl_out_ready;
+  append_t                             xl_out        [      2];
+  logic                                app_valid;
+  append_t                             app;
+  logic                                app_blocked;
+  logic                                app_do;
+  fidx_t                               app_f;
 
   // chunks cut short by the sgl engine
-  logic                              snap_wr;
-  snap_t                             snap_wr_data;
-  logic        [  $bits(snap_t)-1:0] snap_rd_data;
-  snap_t                             snap;
-  logic                              t1_valid_r;
-  lid_t                              t1_id_r;
-  logic                              t1_err_r;
-  logic                              t1_cut_r;
-  clen_t                             t1_len_r;
-  logic                              t2_valid_r;
-  lid_t                              t2_id_r;
-  logic                              t2_err_r;
-  logic                              t2_cut_r;
-  clen_t                             t2_len_r;
-  desc_t                             t2_desc_r;
-  xlen_t                             t2_end_r;
-  xlen_t                             t2_remain_r;
-  clen_t                             t2_rest_r;
-  clen_t                             t2_sum_r;
-  logic                              t3_valid_r;
-  lid_t                              t3_id_r;
-  logic                              t3_err_r;
-  logic                              t3_cut_r;
-  clen_t                             t3_len_r;
-  desc_t                             t3_desc_r;
-  xlen_t                             t3_end_r;
-  xlen_t                             t3_remain_r;
-  clen_t                             t3_rest_r;
-  clen_t                             t3_pos_r;
-  clen_t                             t3_buf_len_r;
-  logic        [                9:0] eighths;
-  logic signed [                9:0] mod_520;
-  logic signed [                9:0] mod_4104;
-  logic                              cut_wr;
+  logic                                snap_wr;
+  snap_t                               snap_wr_data;
+  logic        [    $bits(snap_t)-1:0] snap_rd_data;
+  snap_t                               snap;
+  logic                                t1_valid_r;
+  lid_t                                t1_id_r;
+  logic                                t1_err_r;
+  logic                                t1_cut_r;
+  clen_t                               t1_len_r;
+  logic                                t2_valid_r;
+  lid_t                                t2_id_r;
+  logic                                t2_err_r;
+  logic                                t2_cut_r;
+  clen_t                               t2_len_r;
+  desc_t                               t2_desc_r;
+  xlen_t                               t2_end_r;
+  xlen_t                               t2_remain_r;
+  clen_t                               t2_rest_r;
+  clen_t                               t2_sum_r;
+  logic                                t3_valid_r;
+  lid_t                                t3_id_r;
+  logic                                t3_err_r;
+  logic                                t3_cut_r;
+  clen_t                               t3_len_r;
+  desc_t                               t3_desc_r;
+  xlen_t                               t3_end_r;
+  xlen_t                               t3_remain_r;
+  clen_t                               t3_rest_r;
+  clen_t                               t3_pos_r;
+  clen_t                               t3_buf_len_r;
+  logic        [                  9:0] eighths;
+  logic signed [                  9:0] mod_520;
+  logic signed [                 10:0] mod_4104;
+  logic                                cut_wr;
 
   // cut values
-  clen_t                             blk_sum_r;
-  clen_t                             cut_max;
-  desc_t                             rd_desc;
-  clen_t                             buf_len;
-  logic                              more;
-  logic                              cut_fire;
-  logic                              term_fire;
-  logic                              cut_in_ready;
-  cut_t                              cut_entry;
-  logic                              intake;
-  logic                              charge_take;
-  fidx_t                             charge_f;
-  deficit_t                          cur_deficit;
+  clen_t                               blk_sum_r;
+  clen_t                               cut_max;
+  desc_t                               rd_desc;
+  clen_t                               buf_len;
+  logic                                more;
+  logic                                cut_fire;
+  logic                                term_fire;
+  logic                                cut_in_ready;
+  cut_t                                cut_entry;
+  logic                                intake;
+  logic                                charge_take;
+  fidx_t                               charge_f;
+  deficit_t                            cur_deficit;
 
   assign cur_deficit = deficit_r[cur_r];
 
@@ -406,7 +406,7 @@ module ocn_dma_sched
   // 65 or 513 qwords a 64 or 512 qword step counts as minus one.
   assign eighths  = t2_sum_r[CHUNK_LEN_W-1:3];
   assign mod_520  = 10'($signed({1'b0, eighths[5:0]})) - 10'($signed({1'b0, eighths[9:6]}));
-  assign mod_4104 = 10'($signed({1'b0, eighths[8:0]})) - 10'($signed({1'b0, eighths[9]}));
+  assign mod_4104 = 11'($signed({1'b0, eighths[8:0]})) - 11'($signed({1'b0, eighths[9]}));
 
   always_ff @(posedge i_clk) begin
     if (!t2_desc_r.pi_en) begin
@@ -416,7 +416,7 @@ module ocn_dma_sched
         t2_desc_r.pi_strip, t2_desc_r.blk_4k
       })
         2'b00:   t3_pos_r <= clen_t'({mod_520 < 0 ? mod_520 + 10'sd65 : mod_520, 3'b000});
-        2'b01:   t3_pos_r <= clen_t'({mod_4104 < 0 ? mod_4104 + 10'sd513 : mod_4104, 3'b000});
+        2'b01:   t3_pos_r <= clen_t'({mod_4104 < 0 ? mod_4104 + 11'sd513 : mod_4104, 3'b000});
         2'b10:   t3_pos_r <= clen_t'(t2_sum_r[8:0]);
         default: t3_pos_r <= clen_t'(t2_sum_r[11:0]);
       endcase
@@ -609,7 +609,7 @@ module ocn_dma_sched
   assign err_wr_data = i_err_mark_valid ? i_err_mark_kind : EK_NONE;
 
   ocn_ram_1r1w #(
-      .WIDTH(2),
+      .WIDTH($bits(err_kind_e)),
       .DEPTH(NUM_TAG)
   ) u_err_pop (
       .i_clk    (i_clk),
@@ -622,7 +622,7 @@ module ocn_dma_sched
   );
 
   ocn_ram_1r1w #(
-      .WIDTH(2),
+      .WIDTH($bits(err_kind_e)),
       .DEPTH(NUM_TAG)
   ) u_err_done (
       .i_clk    (i_clk),

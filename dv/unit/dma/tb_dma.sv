@@ -90,7 +90,7 @@ module tb_dma;
   ocn_dma #(
       .FUNCS (FUNCS),
       .SGL_EN(SGL),
-      .PI_EN (1'b0)
+      .PI_EN (1'b1)
   ) u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
@@ -191,6 +191,11 @@ module tb_dma;
     longint unsigned d_len[$];
     bit d_bucket[$];
     dir_e dir;
+    bit pi;
+    bit pract;
+    bit blk_4k;
+    bit [31:0] ilbrt;
+    bit [15:0] lbat;
 
     // host address of command byte off, or -1 in a bit bucket
     function longint host_addr(longint unsigned off);
@@ -217,6 +222,7 @@ module tb_dma;
     longint unsigned length;
     longint unsigned buf_addr;
     int err_kind;
+    int pi_bad;
     longint unsigned err_addr;
     xdone_code_e exp_code;
     status_t exp_status;
@@ -376,7 +382,8 @@ module tb_dma;
   endfunction
 
   // sgl command: byte-aligned data blocks, some tiny, buckets only for B2H
-  function automatic cmd_c make_sgl(int func, longint unsigned host_len, dir_e dir);
+  function automatic cmd_c make_sgl(int func, longint unsigned host_len, dir_e dir,
+                                    int tiny_mode = -1);
     cmd_c c;
     longint unsigned off;
     bit tiny;
@@ -388,7 +395,7 @@ module tb_dma;
     c.host_len = host_len;
     off = 0;
     // some lists are all tiny blocks, so a chunk has more segments than its queue holds
-    tiny = $urandom_range(0, 7) == 0;
+    tiny = (tiny_mode < 0) ? $urandom_range(0, 7) == 0 : tiny_mode != 0;
     while (off < host_len) begin
       longint unsigned len;
       longint unsigned region;
@@ -412,6 +419,88 @@ module tb_dma;
 
   function automatic status_t st(logic [7:0] sc);
     return mk_status(SCT_GENERIC, sc);
+  endfunction
+
+  // protection information: T10 CRC-16 guard, application tag LBAT, type 1
+  // reference tag ILBRT plus the block index
+  function automatic bit [15:0] crc16(byte unsigned data[$]);
+    bit [15:0] crc;
+    crc = '0;
+    foreach (data[i]) begin
+      crc = crc ^ {data[i], 8'h00};
+      for (int b = 0; b < 8; b++) crc = crc[15] ? ((crc << 1) ^ 16'h8BB7) : (crc << 1);
+    end
+    return crc;
+  endfunction
+
+  function automatic int data_blk(cmd_c c);
+    return c.blk_4k ? 4096 : 512;
+  endfunction
+
+  function automatic int host_blk(cmd_c c);
+    return data_blk(c) + (c.pract ? 0 : 8);
+  endfunction
+
+  function automatic byte pi_byte(cmd_c c, longint unsigned k, byte unsigned data[$], int i);
+    bit [63:0] tuple;
+    tuple = {crc16(data), c.lbat, c.ilbrt + 32'(k)};
+    return byte'(tuple[63-8*i-:8]);
+  endfunction
+
+  // expectations of a PI transfer, with the PI of the source made valid except
+  // in the block chosen to fail its guard
+  function automatic void arm_pi(xfer_c x);
+    cmd_c c;
+    longint unsigned bsize;
+    longint unsigned hsize;
+    longint unsigned blocks;
+    c = x.cmd;
+    bsize = longint'(data_blk(c));
+    hsize = longint'(host_blk(c));
+    blocks = x.length / hsize;
+    x.expect_bytes = 0;
+    for (longint unsigned kb = 0; kb < blocks; kb++) begin
+      byte unsigned data[$];
+      longint unsigned k;
+      longint unsigned bbase;
+      longint unsigned hbase;
+      k = x.offset / hsize + kb;
+      bbase = x.buf_addr + kb * (bsize + 8);
+      hbase = x.offset + kb * hsize;
+      data.delete();
+      for (longint unsigned r = 0; r < bsize; r++) begin
+        longint h;
+        h = c.host_addr(hbase + r);
+        if (x.dir == DIR_H2B) data.push_back(host_byte(longint'(h)));
+        else data.push_back(buf_byte(bbase + r));
+      end
+      for (int i = 0; i < 8; i++) begin
+        byte value;
+        value = pi_byte(c, k, data, i);
+        if (i == 0 && longint'(kb) == longint'(x.pi_bad)) value = value ^ 8'h01;
+        if (x.dir == DIR_H2B && !c.pract) hmem[c.host_addr(hbase+bsize+longint'(i))] = value;
+        if (x.dir == DIR_B2H) bmem[bbase+bsize+longint'(i)] = value;
+      end
+      for (longint unsigned j = 0; j < bsize + 8; j++) begin
+        expect_t e;
+        longint h;
+        e.tag = x.tag;
+        if (x.dir == DIR_H2B) begin
+          if (j < bsize) e.value = data[j];
+          else if (c.pract) e.value = pi_byte(c, k, data, int'(j - bsize));
+          else e.value = host_byte(longint'(c.host_addr(hbase + j)));
+          exp_buf[bbase+j] = e;
+          x.expect_bytes++;
+        end else if (j < bsize || !c.pract) begin
+          h = c.host_addr(hbase + j);
+          if (h >= 0) begin
+            e.value = buf_byte(bbase + j);
+            exp_host[longint'(h)] = e;
+            x.expect_bytes++;
+          end
+        end
+      end
+    end
   endfunction
 
   // set up what a transfer must produce
@@ -474,6 +563,10 @@ module tb_dma;
 
   // expectations go in when the transfer is handed to the block
   function automatic void arm(xfer_c x);
+    if (x.cmd.pi) begin
+      arm_pi(x);
+      return;
+    end
     x.expect_bytes = 0;
     for (longint unsigned j = 0; j < x.length; j++) begin
       longint  h;
@@ -494,6 +587,12 @@ module tb_dma;
   endfunction
 
   function automatic void disarm(xfer_c x);
+    if (x.cmd.pi && x.dir == DIR_H2B) begin
+      longint unsigned bufs;
+      bufs = x.length / longint'(host_blk(x.cmd)) * longint'(data_blk(x.cmd) + 8);
+      for (longint unsigned j = 0; j < bufs; j++) exp_buf.delete(x.buf_addr + j);
+      return;
+    end
     for (longint unsigned j = 0; j < x.length; j++) begin
       longint h;
       if (x.dir == DIR_H2B) begin
@@ -544,9 +643,9 @@ module tb_dma;
     xfer.offset <= xlen_t'(x.offset);
     xfer.length <= xlen_t'(x.length);
     xfer.buf_addr <= baddr_t'(x.buf_addr);
-    xfer.pi_en <= 1'b0;
-    xfer.pi_strip <= 1'b0;
-    xfer.blk_4k <= 1'b0;
+    xfer.pi_en <= x.cmd.pi;
+    xfer.pi_strip <= x.cmd.pract;
+    xfer.blk_4k <= x.cmd.blk_4k;
   endfunction
 
   always @(posedge clk) begin
@@ -591,6 +690,16 @@ module tb_dma;
         ctx_rd_data.psdt <= c.sgl ? 2'b01 : 2'b00;
         ctx_rd_data.dptr <= {c.prp2, c.prp1};
         ctx_rd_data.mps <= 4'(c.mps);
+        ctx_rd_data.pi <= '{
+            en: c.pi,
+            pi_type: 2'd1,
+            pract: c.pract,
+            prchk: 3'b111,
+            blk_4k: c.blk_4k,
+            ilbrt: c.ilbrt,
+            lbat: c.lbat,
+            lbatm: 16'hFFFF
+        };
       end
     end
   end
@@ -1185,6 +1294,72 @@ module tb_dma;
     xfer_taken <= xfer_valid && xfer_ready;
   end
 
+  // PI transfers of both block sizes and both PRACT settings, on fragmented
+  // SGLs whose chunks are cut inside blocks, on other SGLs and on PRPs, with
+  // a guard error in some of those that check
+  int pi_resumes;
+  always @(posedge clk) begin
+    if (rst_n && u_dut.lk_done && u_dut.lk_pi.resume && u_dut.lk_pi.mode != ocn_pi_pkg::PM_PASS)
+      pi_resumes++;
+  end
+
+  task automatic pi_phase(int count);
+    int first_resumes;
+    first_resumes = pi_resumes;
+    for (int i = 0; i < count; i++) begin
+      cmd_c c;
+      xfer_c x;
+      dir_e dir;
+      int func;
+      int tag;
+      int hsize;
+      int cmd_blocks;
+      int k0;
+      int nblk;
+      int layout;
+      bit pract;
+      bit blk_4k;
+      dir = dir_e'($urandom_range(0, 1));
+      func = $urandom_range(0, FUNCS - 1);
+      pract = 1'($urandom_range(0, 1));
+      blk_4k = $urandom_range(0, 3) == 0;
+      hsize = (blk_4k ? 4096 : 512) + (pract ? 0 : 8);
+      cmd_blocks = blk_4k ? $urandom_range(1, 3) : $urandom_range(1, 12);
+      layout = $urandom_range(0, 3);
+      if (layout == 0 || !SGL) begin
+        int o1;
+        o1 = 4 * $urandom_range(0, 1023);
+        c = make_prp(func, 0, longint'(cmd_blocks * hsize), o1, 0, -1);
+      end else begin
+        c = make_sgl(func, longint'(cmd_blocks * hsize), dir, layout == 1 ? 0 : 1);
+      end
+      tag = free_tag();
+      c.tag = tag;
+      c.dir = dir;
+      c.pi = 1'b1;
+      c.pract = pract;
+      c.blk_4k = blk_4k;
+      c.ilbrt = $urandom();
+      c.lbat = 16'($urandom_range(0, 16'hFFFE));
+      cmds[tag] = c;
+      k0 = $urandom_range(0, cmd_blocks - 1);
+      nblk = $urandom_range(1, cmd_blocks - k0);
+      x = make_xfer(c, dir, longint'(k0 * hsize), longint'(nblk * hsize), $urandom_range(0, 31),
+                    X_NONE);
+      x.pi_bad = -1;
+      if ((dir == DIR_B2H || !pract) && $urandom_range(0, 3) == 0) begin
+        x.pi_bad = $urandom_range(0, nblk - 1);
+        x.exp_code = XD_ERROR;
+        x.exp_status = mk_status(SCT_MEDIA, SC_GUARD_CHECK);
+      end
+      send_q.push_back(x);
+    end
+    wait_idle(400000);
+    $display("[%0d] pi: %0d transfers, %0d chunks resumed inside a block", cycle, count,
+             pi_resumes - first_resumes);
+    if (pi_resumes == first_resumes) fail("no PI chunk started inside a block");
+  endtask
+
   // random traffic
   task automatic random_phase(int count, int max_len, int err_pct);
     for (int i = 0; i < count; i++) begin
@@ -1403,6 +1578,15 @@ module tb_dma;
     send_q.push_back(new_xfer(2, DIR_B2H, 70001, X_NONE));
     wait_idle(100000);
     $display("[%0d] directed: ok %0d, errors %0d", cycle, ends_ok, fails);
+
+    begin
+      byte unsigned check[$];
+      string text;
+      text = "123456789";
+      for (int i = 0; i < text.len(); i++) check.push_back(text[i]);
+      if (crc16(check) != 16'hD0DB) fail($sformatf("guard model gives %h", crc16(check)));
+    end
+    pi_phase(120);
 
     random_phase(300, 40000, 12);
     $display("[%0d] random: ok %0d, error ends %0d, abort %0d", cycle, ends_ok, ends_err,
