@@ -117,7 +117,6 @@ module ocn_sgl
   ring_seg_t                     ring_rd_data;
   logic                          fin_valid;
   slot_t                         fin_slot;
-  logic                          fin_final;
 
   ocn_skid #(
       .WIDTH($bits(chunk_t))
@@ -296,7 +295,7 @@ module ocn_sgl
         rec_valid_r[s] <= 1'b0;
       end else begin
         runnable_r[s] <= (runnable_r[s] && !take) || alloc_here || wake ||
-            (exit_here && walk_exit.kind == EX_RETRY) || (fin_here && !fin_final);
+            (exit_here && walk_exit.kind == EX_RETRY);
 
         if (alloc_here) begin
           rdwait_r[s] <= 1'b0;
@@ -342,11 +341,11 @@ module ocn_sgl
 
         if (alloc_here) begin
           busy_r[s] <= 1'b1;
-        end else if (fin_here && fin_final) begin
+        end else if (fin_here) begin
           busy_r[s] <= 1'b0;
         end
 
-        if (exit_here && walk_exit.kind inside {EX_FINAL, EX_PARTIAL}) begin
+        if (exit_here && walk_exit.kind == EX_FINAL) begin
           rec_valid_r[s] <= 1'b1;
         end else if (fin_here) begin
           rec_valid_r[s] <= 1'b0;
@@ -362,7 +361,7 @@ module ocn_sgl
         nseg_r[s] <= '0;
         pieces_r[s] <= '0;
       end else if (exit_here) begin
-        nseg_r[s]   <= (walk_exit.kind == EX_PARTIAL) ? '0 : walk_exit.rec.nseg;
+        nseg_r[s]   <= walk_exit.rec.nseg;
         pieces_r[s] <= walk_exit.pieces;
       end
       if (exit_here) begin
@@ -465,7 +464,6 @@ module ocn_sgl
       .i_ring_rd_data (ring_rd_data),
       .o_fin_valid    (fin_valid),
       .o_fin_slot     (fin_slot),
-      .o_fin_final    (fin_final),
       .o_sgl_seg_valid(o_sgl_seg_valid),
       .i_sgl_seg_ready(i_sgl_seg_ready),
       .o_sgl_seg      (o_sgl_seg)
@@ -493,7 +491,7 @@ module ocn_sgl
       ((runnable_r | rdwait_r | rec_valid_r) & ~busy_r) == '0)
   else $error("ocn_sgl: idle slot in work");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      exit_valid && walk_exit.kind inside {EX_FINAL, EX_PARTIAL} |-> !rec_valid_r[walk_exit.slot])
+      exit_valid && walk_exit.kind == EX_FINAL |-> !rec_valid_r[walk_exit.slot])
   else $error("ocn_sgl: record overwritten");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fin_valid |-> rec_valid_r[fin_slot] && busy_r[fin_slot])

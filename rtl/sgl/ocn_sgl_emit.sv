@@ -17,7 +17,6 @@ module ocn_sgl_emit
 
     output logic  o_fin_valid,
     output slot_t o_fin_slot,
-    output logic  o_fin_final,
 
     output logic      o_sgl_seg_valid,
     input  logic      i_sgl_seg_ready,
@@ -41,10 +40,6 @@ module ocn_sgl_emit
   nseg_t index_r;
   logic err_sent_r;
 
-  // a slot that emitted part of its chunk keeps the output until its last segment
-  logic lock_r;
-  slot_t lock_slot_r;
-
   logic [SGL_SLOTS-1:0] pick_req;
   logic pick_valid;
   logic [SGL_SLOTS-1:0] pick_grant;
@@ -61,7 +56,7 @@ module ocn_sgl_emit
   logic pipe_last_r;
   host_seg_t seg;
 
-  assign pick_req = lock_r ? (i_rec_valid & (SGL_SLOTS'(1) << lock_slot_r)) : i_rec_valid;
+  assign pick_req = i_rec_valid;
 
   ocn_rr_pick #(
       .N(SGL_SLOTS)
@@ -77,26 +72,21 @@ module ocn_sgl_emit
 
   assign credit = OUT_CNT_W'(out_count + OUT_CNT_W'(pipe_valid_r)) < OUT_CNT_W'(OUT_DEPTH);
   assign issue_ring = state_r == E_RUN && index_r != rec_r.nseg && credit;
-  assign issue_err = state_r == E_RUN && index_r == rec_r.nseg && rec_r.final_rec && rec_r.err &&
-      !err_sent_r && credit;
+  assign issue_err = state_r == E_RUN && index_r == rec_r.nseg && rec_r.err && !err_sent_r && credit;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= E_IDLE;
-      lock_r  <= 1'b0;
     end else begin
       unique case (state_r)
         E_IDLE:  if (pick_valid) state_r <= E_LOAD;
         E_LOAD:  state_r <= E_RUN;
         E_RUN: begin
-          if (index_r == rec_r.nseg && !(rec_r.final_rec && rec_r.err && !err_sent_r)) begin
+          if (index_r == rec_r.nseg && !(rec_r.err && !err_sent_r)) begin
             state_r <= E_FIN;
           end
         end
-        E_FIN: begin
-          state_r <= E_IDLE;
-          lock_r  <= !rec_r.final_rec;
-        end
+        E_FIN:   state_r <= E_IDLE;
         default: state_r <= E_IDLE;
       endcase
     end
@@ -119,7 +109,6 @@ module ocn_sgl_emit
           err_sent_r <= 1'b1;
         end
       end
-      E_FIN:   lock_slot_r <= slot_r;
       default: ;
     endcase
   end
@@ -130,7 +119,6 @@ module ocn_sgl_emit
 
   assign o_fin_valid = state_r == E_FIN;
   assign o_fin_slot = slot_r;
-  assign o_fin_final = rec_r.final_rec;
 
   // ring data arrives one cycle after the read
   always_ff @(posedge i_clk) begin
@@ -144,8 +132,7 @@ module ocn_sgl_emit
   always_ff @(posedge i_clk) begin
     if (issue_ring || issue_err) begin
       pipe_synth_r <= issue_err;
-      pipe_last_r  <= issue_err ||
-          (rec_r.final_rec && !rec_r.err && index_r + nseg_t'(1) == rec_r.nseg);
+      pipe_last_r  <= issue_err || (!rec_r.err && index_r + nseg_t'(1) == rec_r.nseg);
     end
   end
 
@@ -200,9 +187,6 @@ module ocn_sgl_emit
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == E_RUN |-> rec_r.nseg <= nseg_t'(RING) && (rec_r.nseg != '0 || rec_r.err))
   else $error("ocn_sgl_emit: record without segments");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == E_RUN && !rec_r.final_rec |-> rec_r.nseg == nseg_t'(RING))
-  else $error("ocn_sgl_emit: partial record not full");
 `endif
 
 endmodule

@@ -107,15 +107,13 @@ package ocn_sgl_pkg;
 
   // how a walk leaves the walker
   typedef enum logic [1:0] {
-    EX_READ = 2'd0,
+    EX_READ  = 2'd0,
     EX_RETRY = 2'd1,
-    EX_FINAL = 2'd2,
-    EX_PARTIAL = 2'd3
+    EX_FINAL = 2'd2
   } exit_kind_e;
 
   // segments ready for the emitter
   typedef struct packed {
-    logic final_rec;
     nseg_t nseg;
     logic err;
     logic [7:0] sc;

@@ -539,7 +539,6 @@ module ocn_sgl_walk
     o_exit.kind = exit_kind_r;
     o_exit.inval = exit_kind_r == EX_FINAL && (err_r || (xlast_r && !cut_r));
     o_exit.pieces = pieces_r;
-    o_exit.rec.final_rec = exit_kind_r == EX_FINAL;
     o_exit.rec.nseg = nseg_r;
     o_exit.rec.err = err_r;
     o_exit.rec.sc = sc_r;

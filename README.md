@@ -53,11 +53,11 @@ register header for software is in sw/include/ocn_regs.h.
 
 ## Status
 
-The default build instantiates every unit below except the SGL engine and
-the protection-information unit, which exist as modules with their own unit
-tests but are not yet placed in the top level. Until they are, the top level
-refuses SGL commands (PSDT 01b) with Invalid Field in Command and refuses
-namespace formats with protection information, in every build.
+The default build instantiates every unit below, with the SGL engine and
+the protection-information unit in the data path. The build with SGL, PI and
+virtualization left out (rtl/ocn_lean.f) serves one function and
+instantiates neither unit. It completes a command with PSDT 01b with Invalid
+Field in Command and refuses namespace formats with protection information.
 
 Shown end to end by the top-level tests against the C reference model (every
 CQE, every byte in host memory and in the buffer, and interrupt counts are
@@ -86,7 +86,9 @@ exercised end to end: arbitration across functions (deficit round robin)
 and within a function (round robin, weighted round robin with urgent),
 credits and admin-only tags, SQ and CQ deletion with commands outstanding,
 abort, controller reset and FLR drains, interrupt coalescing, CQ park lists
-and their flush, the SGL engine and the PI unit.
+and their flush. The data mover unit test (dv/unit/dma) runs SGL chunks cut at
+16 host bursts and PI transfers of both block sizes and both PRACT settings
+through the PI unit, including blocks split between chunks.
 
 ## Measured results
 
@@ -132,10 +134,6 @@ Debian. Coverage, formal proofs and the layout flow are not set up yet.
 Each line is a failing test, a feature not yet built, or a target not yet
 met or measured.
 
-- The SGL engine and the PI unit are not placed in the top level, so SGL
-  commands and PI formats are refused. The data mover does not cap an SGL
-  chunk at 16 host bursts, so fragmented SGLs are not yet limited in their
-  use of write and read slots.
 - EVT_FATAL carries local QID 0 for SQE fetch and CQE write errors.
 - Rules 1, 4, 5 and 10 of doc/protocol_models.rst (the drain waiting for
   in-flight doorbells and delete markers, notifications ignored for SQs of a
