@@ -1760,8 +1760,9 @@ table apply to Last Segment descriptors as well. The count of 16 includes
 SGL1 when it is a Segment or Last Segment descriptor. The SGL ends after the
 last descriptor of a last segment, after the last descriptor of any segment
 when that is not a Segment or Last Segment descriptor, and after SGL1 when it
-is a Data Block or Bit Bucket. A host read error on a list read fails the walk
-when it reaches a descriptor held in a failing beat.
+is a Data Block or Bit Bucket. A host read error in any beat of a list read
+fails the walk when it comes to the first descriptor of that read, also when
+the failing beat holds only descriptors that the walk would not have used.
 
 Data moves in chunks of at most 4 KB of host data. A chunk of a PI transfer
 holds whole blocks, and exactly one block when a block with its PI exceeds 4
@@ -1781,13 +1782,11 @@ is split between qwords.
 Each direction shares the data path among functions by deficit round robin
 in bytes, with each function's quantum set by ``CTL_DMA_WEIGHT``. A chunk is
 charged its bytes, and every host burst in it is charged at least 256 bytes.
-Bit bucket bytes are charged as bytes only. Over time every
-backlogged function of equal weight is charged the same, whatever its chunks
-look like. For example, a function whose SGL has one-byte data blocks at
-scattered addresses moves 16 bytes in a chunk charged 4,096 bytes, which is
-what a function moving whole 4 KB PRP chunks is charged for 4,096 bytes. At
-equal weights the PRP function therefore moves 256 bytes for every byte of the
-fragmented one, and takes at least 99% of the host data bytes of the two.
+Bit bucket bytes are charged as bytes only. A chunk's bytes are charged when
+it is cut, and the part for bursts under 256 bytes when it has been split into
+bursts after its translation. A function's charge can therefore trail its
+chunks by up to 4,080 bytes for every chunk it has in translation, which is
+at most one for each of its transfers and 16 for each direction.
 
 With a chunk also ending after 16 host bursts, the shares of functions with
 very different layouts follow from the charge. A function whose SGL has
@@ -1796,12 +1795,14 @@ bursts, charged 4,096 bytes for 16 bytes of host data. A function reading
 whole 4 KB pages through PRPs gets chunks of 4,096 bytes in 8 bursts, also
 charged 4,096 bytes. At equal weight, while both have chunks waiting, the
 PRP function therefore moves 256 times the host data of the SGL function and
-8 of every 9 host data beats. The charges of two such functions differ by at
-most one quantum and one chunk (8,192 bytes at the default weight), and a
-function with no chunk waiting, such as the SGL function while its
-descriptor reads are outstanding, gives up its turn. Over any window in
-which the PRP function has chunks waiting, it moves at least 256 times the
-host data bytes of the SGL function, less 8,192 bytes.
+8 of every 9 host data beats. Apart from the trail above, the charges of two
+such functions differ by at most one quantum and one chunk (8,192 bytes at
+the default weight), and a function with no chunk waiting, such as the SGL
+function while its descriptor reads are outstanding, gives up its turn. Over
+any window in which the PRP function has chunks waiting, it moves at least
+256 times the host data bytes of the SGL function, less 8,192 bytes and less
+4,080 bytes for every chunk that the SGL function has in translation at the
+end of the window.
 
 When a transfer's data has been written (host B responses for B2H, buffer B
 responses for H2B), the done is sent. After an error, the remaining chunks of
