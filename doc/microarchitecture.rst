@@ -282,7 +282,7 @@ multiply by the inverse of 65 or 513 modulo 2^16, which is two or one adds.
 
 Segments come back into a queue of 64 entries per engine and direction. A
 PRP chunk is ready for the pipe when its last segment is queued. An SGL chunk
-is ready once the scheduler has settled its length, three cycles after its
+is ready once the scheduler has settled its length, five cycles after its
 last segment, because the SGL engine may have ended it at 16 host bursts.
 The data mover sums the segment lengths of every SGL chunk. A sum below the
 chunk length marks a cut chunk, for which the scheduler reads the chunk as it

@@ -61,7 +61,7 @@ Field in Command and refuses namespace formats with protection information.
 
 Shown end to end by the top-level tests against the C reference model (every
 CQE, every byte in host memory and in the buffer, and interrupt counts are
-compared), for one function:
+compared), for one function unless the row says otherwise:
 
 | Feature | Test |
 |---|---|
@@ -80,6 +80,12 @@ compared), for one function:
 | Hardware reset in mid-traffic, access in the first cycle after | top_hw_reset |
 | Host read error on data, reported as Data Transfer Error | top_host_error |
 | Unloaded doorbell-to-dispatch latency | top_latency |
+| SGL data blocks of odd address and length, segments ending in a last segment, bit buckets on reads, every SGL error status, commands moved in several transfers | top_sgl |
+| SGL segment linked to itself failing with its status, and an FLR of that function with walks in flight while a second function runs | top_sgl_loop |
+| One-byte SGL data blocks against 64 KB PRP reads at equal weight, and the CQE and MSI-X writes of a third, light function | top_sgl_fairness |
+| PI types 1 to 3, 512 and 4096-byte blocks, PRACT 0 and 1 in both directions, each PRCHK bit, blocks spanning pages and split between SGL chunks, injected guard, application tag and reference tag errors | top_pi_formats |
+| SGL commands and PI formats taken or refused as SGL_EN and PI_EN give, in the default and the lean build | top_sgl_pi_switches, lean/top_sgl_pi_switches |
+| Lean build: enable, PRP read and write | lean/top_enable, lean/top_prp_page |
 
 Built at full size and tested at unit level only (dv/unit/), not yet
 exercised end to end: arbitration across functions (deficit round robin)
@@ -95,6 +101,7 @@ through the PI unit, including blocks split between chunks.
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Unloaded doorbell-to-dispatch latency, host latency 533 cycles | at most 581 cycles | 568 cycles | make test (top_latency) |
+| Host data bytes of a PRP function against a one-byte-SGL function at equal weight, 30,000 cycles | the share in doc/interface.rst (Transfers) | 454,752 against 1,662 bytes (99.6%) | make test (top_sgl_fairness) |
 
 The throughput, fairness, light-function latency and weighted round robin
 targets have not been measured at the top level yet.
