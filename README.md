@@ -53,15 +53,15 @@ register header for software is in sw/include/ocn_regs.h.
 
 ## Status
 
-The default build instantiates every unit below except the SGL engine and
-the protection-information unit, which exist as modules with their own unit
-tests but are not yet placed in the top level. Until they are, the top level
-refuses SGL commands (PSDT 01b) with Invalid Field in Command and refuses
-namespace formats with protection information, in every build.
+The default build instantiates every unit below, with the SGL engine and
+the protection-information unit in the data path. The build with SGL, PI and
+virtualization left out (rtl/ocn_lean.f) serves one function and
+instantiates neither unit. It completes a command with PSDT 01b with Invalid
+Field in Command and refuses namespace formats with protection information.
 
 Shown end to end by the top-level tests against the C reference model (every
 CQE, every byte in host memory and in the buffer, and interrupt counts are
-compared), for one function:
+compared), for one function unless the row says otherwise:
 
 | Feature | Test |
 |---|---|
@@ -80,19 +80,28 @@ compared), for one function:
 | Hardware reset in mid-traffic, access in the first cycle after | top_hw_reset |
 | Host read error on data, reported as Data Transfer Error | top_host_error |
 | Unloaded doorbell-to-dispatch latency | top_latency |
+| SGL data blocks of odd address and length, segments ending in a last segment, bit buckets on reads, every SGL error status, commands moved in several transfers | top_sgl |
+| SGL segment linked to itself failing with its status, and an FLR of that function with walks in flight while a second function runs | top_sgl_loop |
+| One-byte SGL data blocks against 64 KB PRP reads at equal weight, and the CQE and MSI-X writes of a third, light function | top_sgl_fairness |
+| PI types 1 to 3, 512 and 4096-byte blocks, PRACT 0 and 1 in both directions, each PRCHK bit, blocks spanning pages and split between SGL chunks, injected guard, application tag and reference tag errors | top_pi_formats |
+| SGL commands and PI formats taken or refused as SGL_EN and PI_EN give, in the default and the lean build | top_sgl_pi_switches, lean/top_sgl_pi_switches |
+| Lean build: enable, PRP read and write | lean/top_enable, lean/top_prp_page |
 
 Built at full size and tested at unit level only (dv/unit/), not yet
 exercised end to end: arbitration across functions (deficit round robin)
 and within a function (round robin, weighted round robin with urgent),
 credits and admin-only tags, SQ and CQ deletion with commands outstanding,
 abort, controller reset and FLR drains, interrupt coalescing, CQ park lists
-and their flush, the SGL engine and the PI unit.
+and their flush. The data mover unit test (dv/unit/dma) runs SGL chunks cut at
+16 host bursts and PI transfers of both block sizes and both PRACT settings
+through the PI unit, including blocks split between chunks.
 
 ## Measured results
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Unloaded doorbell-to-dispatch latency, host latency 533 cycles | at most 581 cycles | 568 cycles | make test (top_latency) |
+| Host data bytes of a PRP function against a one-byte-SGL function at equal weight, 30,000 cycles | the share in doc/interface.rst (Transfers) | 454,752 against 1,662 bytes (99.6%) | make test (top_sgl_fairness) |
 
 The throughput, fairness, light-function latency and weighted round robin
 targets have not been measured at the top level yet.
@@ -133,10 +142,6 @@ Debian. Coverage, formal proofs and the layout flow are not set up yet.
 Each line is a failing test, a feature not yet built, or a target not yet
 met or measured.
 
-- The SGL engine and the PI unit are not placed in the top level, so SGL
-  commands and PI formats are refused. The data mover does not cap an SGL
-  chunk at 16 host bursts, so fragmented SGLs are not yet limited in their
-  use of write and read slots.
 - EVT_FATAL carries local QID 0 for SQE fetch and CQE write errors.
 - Rules 1, 4, 5 and 10 of doc/protocol_models.rst (the drain waiting for
   in-flight doorbells and delete markers, notifications ignored for SQs of a
