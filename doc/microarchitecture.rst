@@ -240,6 +240,16 @@ function. An I/O grant is sized to the credits available. The arbiter picks
 at most every other cycle, and one function at most once every 4 cycles. For
 DRR a function with fetch reads outstanding counts as backlogged.
 
+Under weighted round robin each class of a function keeps a signed credit in
+SQEs. A grant is charged its full count at the pick, and the SQEs it did not
+fetch are refunded when its grant done returns. Classes with an SQ queued and
+credit left are served high first. When no queued class has credit left,
+every class gets its weight (HPW + 1, MPW + 1 or LPW + 1) added in one step,
+and a class with no SQ queued is capped at twice its weight. A class that
+overdraws by part of a burst sits out refills until the debt is paid, so the
+class shares hold in SQEs fetched whatever the burst and however short the
+SQs run.
+
 The SQE fetch engine keeps no consumed-head RAM. The head sent on
 ``sq_head`` is computed from the queue position of each SQE as the SQE is
 passed on.

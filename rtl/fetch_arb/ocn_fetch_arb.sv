@@ -38,8 +38,9 @@ module ocn_fetch_arb
     input logic      i_oq_ret,
 
     // function state
-    input func_cfg_t [FUNCS-1:0] i_func_cfg,
-    input logic      [FUNCS-1:0] i_func_rst,
+    input  func_cfg_t [FUNCS-1:0] i_func_cfg,
+    input  logic      [FUNCS-1:0] i_func_rst,
+    output logic      [FUNCS-1:0] o_func_idle,
 
     // control requests
     input  logic     i_ctl_valid,
@@ -80,6 +81,7 @@ module ocn_fetch_arb
   logic                                     pop_pending;
   logic                                     ret_valid;
   credit_ret_t                              ret;
+  list_t                                    ret_list;
   logic        [      FUNCS-1:0][LISTS-1:0] list_nonempty;
   logic                                     grant_in_ready;
   logic        [GRANT_CNT_W-1:0]            grant_count;
@@ -179,6 +181,7 @@ module ocn_fetch_arb
       .i_be_oq_used   (be_oq_used),
       .i_refund_valid (ret_valid),
       .i_refund_func  (ret.func),
+      .i_refund_list  (ret_list),
       .i_refund_count (ret.count),
       .i_hold         (hold),
       .o_pick_valid   (pick_valid),
@@ -208,9 +211,11 @@ module ocn_fetch_arb
       .o_pop_pending  (pop_pending),
       .o_ret_valid    (ret_valid),
       .o_ret          (ret),
+      .o_ret_list     (ret_list),
       .o_sq_idle_valid(o_sq_idle_valid),
       .o_sq_idle      (o_sq_idle),
-      .o_list_nonempty(list_nonempty)
+      .o_list_nonempty(list_nonempty),
+      .o_func_idle    (o_func_idle)
   );
 
   ocn_fetch_arb_credit #(

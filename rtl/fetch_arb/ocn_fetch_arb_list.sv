@@ -33,112 +33,116 @@ module ocn_fetch_arb_list
     output logic                               o_pop_pending,
     output logic                               o_ret_valid,
     output credit_ret_t                        o_ret,
+    output list_t                              o_ret_list,
     output logic                               o_sq_idle_valid,
     output qidx_t                              o_sq_idle,
-    output logic        [FUNCS-1:0][LISTS-1:0] o_list_nonempty
+    output logic        [FUNCS-1:0][LISTS-1:0] o_list_nonempty,
+    output logic        [FUNCS-1:0]            o_func_idle
 );
 
   localparam int SLOTS = NUM_IOQ + FUNCS;
   localparam int FIDX_W = (FUNCS > 1) ? $clog2(FUNCS) : 1;
   localparam int META_W = $bits(sq_meta_t);
+  localparam int SLOTS_W = $clog2(SLOTS + 1);
 
   typedef logic [FIDX_W-1:0] fidx_t;
 
   // per-SQ state
-  ready_state_e                         state_r          [SLOTS];
-  logic         [ SLOTS-1:0]            valid_r;
-  logic         [ SLOTS-1:0]            deleting_r;
+  ready_state_e                          state_r          [SLOTS];
+  logic         [  SLOTS-1:0]            valid_r;
+  logic         [  SLOTS-1:0]            deleting_r;
 
   // list ends, qualified by the non-empty flags
-  qidx_t                                head_r           [FUNCS] [LISTS];
-  qidx_t                                tail_r           [FUNCS] [LISTS];
-  logic         [ FUNCS-1:0][LISTS-1:0] nonempty_r;
+  qidx_t                                 head_r           [FUNCS] [LISTS];
+  qidx_t                                 tail_r           [FUNCS] [LISTS];
+  logic         [  FUNCS-1:0][LISTS-1:0] nonempty_r;
 
   // operation select
-  logic         [       1:0]            source_req;
-  logic         [       1:0]            source_grant;
-  logic                                 source_any;
-  logic                                 source_valid;
-  logic                                 r_valid;
-  list_op_e                             r_kind;
-  qidx_t                                r_addr;
-  fidx_t                                pop_func;
+  logic         [        1:0]            source_req;
+  logic         [        1:0]            source_grant;
+  logic                                  source_any;
+  logic                                  source_valid;
+  logic                                  r_valid;
+  list_op_e                              r_kind;
+  qidx_t                                 r_addr;
+  fidx_t                                 pop_func;
 
   // write stage registers
-  logic                                 w_valid_r;
-  list_op_e                             w_kind_r;
-  qidx_t                                w_addr_r;
-  grant_done_t                          w_done_r;
-  sq_meta_t                             w_meta_new_r;
-  pick_t                                w_pop_r;
+  logic                                  w_valid_r;
+  list_op_e                              w_kind_r;
+  qidx_t                                 w_addr_r;
+  grant_done_t                           w_done_r;
+  sq_meta_t                              w_meta_new_r;
+  pick_t                                 w_pop_r;
 
   // link rams and their last writes
-  qidx_t                                next_rd_data;
-  qidx_t                                prev_rd_data;
-  list_t                                list_rd_data;
-  logic         [META_W-1:0]            meta_rd_data;
-  logic                                 next_wr_en;
-  qidx_t                                next_wr_addr;
-  qidx_t                                next_wr_data;
-  logic                                 prev_wr_en;
-  qidx_t                                prev_wr_addr;
-  qidx_t                                prev_wr_data;
-  logic                                 list_wr_en;
-  list_t                                list_wr_data;
-  logic                                 meta_wr_en;
-  logic                                 next_last_en_r;
-  qidx_t                                next_last_addr_r;
-  qidx_t                                next_last_data_r;
-  logic                                 prev_last_en_r;
-  qidx_t                                prev_last_addr_r;
-  qidx_t                                prev_last_data_r;
-  logic                                 list_last_en_r;
-  qidx_t                                list_last_addr_r;
-  list_t                                list_last_data_r;
-  logic                                 meta_last_en_r;
-  qidx_t                                meta_last_addr_r;
-  sq_meta_t                             meta_last_data_r;
+  qidx_t                                 next_rd_data;
+  qidx_t                                 prev_rd_data;
+  list_t                                 list_rd_data;
+  logic         [ META_W-1:0]            meta_rd_data;
+  logic                                  next_wr_en;
+  qidx_t                                 next_wr_addr;
+  qidx_t                                 next_wr_data;
+  logic                                  prev_wr_en;
+  qidx_t                                 prev_wr_addr;
+  qidx_t                                 prev_wr_data;
+  logic                                  list_wr_en;
+  list_t                                 list_wr_data;
+  logic                                  meta_wr_en;
+  logic                                  next_last_en_r;
+  qidx_t                                 next_last_addr_r;
+  qidx_t                                 next_last_data_r;
+  logic                                  prev_last_en_r;
+  qidx_t                                 prev_last_addr_r;
+  qidx_t                                 prev_last_data_r;
+  logic                                  list_last_en_r;
+  qidx_t                                 list_last_addr_r;
+  list_t                                 list_last_data_r;
+  logic                                  meta_last_en_r;
+  qidx_t                                 meta_last_addr_r;
+  sq_meta_t                              meta_last_data_r;
 
   // write stage view
-  sq_meta_t                             meta;
-  list_t                                link_list;
-  qidx_t                                link_next;
-  qidx_t                                link_prev;
-  ready_state_e                         state;
-  logic                                 sq_valid;
-  logic                                 sq_deleting;
-  logic                                 is_pop;
-  logic                                 unlink_sel;
+  sq_meta_t                              meta;
+  list_t                                 link_list;
+  qidx_t                                 link_next;
+  qidx_t                                 link_prev;
+  ready_state_e                          state;
+  logic                                  sq_valid;
+  logic                                  sq_deleting;
+  logic                                  is_pop;
+  logic                                  unlink_sel;
   /* verilator lint_off UNUSEDSIGNAL */
   // a build with one function indexes by the low bit only
-  func_t                                act_func;
+  func_t                                 act_func;
   /* verilator lint_on UNUSEDSIGNAL */
-  fidx_t                                act_fidx;
-  list_t                                act_list;
-  list_t                                append_list;
-  logic                                 act_nonempty;
-  qidx_t                                act_head;
-  qidx_t                                act_tail;
-  logic                                 func_in_rst;
-  logic                                 sq_live;
+  fidx_t                                 act_fidx;
+  list_t                                 act_list;
+  list_t                                 append_list;
+  logic                                  act_nonempty;
+  qidx_t                                 act_head;
+  qidx_t                                 act_tail;
+  logic                                  func_in_rst;
+  logic                                  sq_live;
 
   // write stage actions
-  ready_state_e                         state_nxt;
-  logic                                 valid_nxt;
-  logic                                 deleting_nxt;
-  logic                                 do_append;
-  logic                                 do_unlink;
-  logic                                 pop_hit;
-  logic                                 idle_pulse;
-  logic                                 ret_valid;
-  logic                                 head_we;
-  qidx_t                                head_nxt;
-  logic                                 tail_we;
-  qidx_t                                tail_nxt;
-  logic                                 nonempty_we;
-  logic                                 nonempty_nxt;
-  logic                                 sq_idle_valid_r;
-  qidx_t                                sq_idle_r;
+  ready_state_e                          state_nxt;
+  logic                                  valid_nxt;
+  logic                                  deleting_nxt;
+  logic                                  do_append;
+  logic                                  do_unlink;
+  logic                                  pop_hit;
+  logic                                  idle_pulse;
+  logic                                  ret_valid;
+  logic                                  head_we;
+  qidx_t                                 head_nxt;
+  logic                                  tail_we;
+  qidx_t                                 tail_nxt;
+  logic                                  nonempty_we;
+  logic                                  nonempty_nxt;
+  logic                                  sq_idle_valid_r;
+  qidx_t                                 sq_idle_r;
+  logic         [SLOTS_W-1:0]            service_count_r  [FUNCS];
 
   // Operation select. A pop from the pick stage always wins the slot. Queue
   // broadcasts come next, so a notify never overtakes the create before it,
@@ -487,6 +491,31 @@ module ocn_fetch_arb_list
     end
   end
 
+  // SQs of each function in service, so a reset drain can wait for them
+  for (genvar f = 0; f < FUNCS; f++) begin : g_service
+    logic up;
+    logic down;
+
+    assign up = w_valid_r && pop_hit && act_fidx == fidx_t'(f);
+    assign down = w_valid_r && w_kind_r == LOP_DONE && act_fidx == fidx_t'(f)
+        && (state == RS_SERVICE || state == RS_REARM);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        service_count_r[f] <= '0;
+      end else if (up != down) begin
+        service_count_r[f] <= up ? service_count_r[f] + 1'b1 : service_count_r[f] - 1'b1;
+      end
+    end
+
+    assign o_func_idle[f] = service_count_r[f] == '0;
+
+`ifndef SYNTHESIS
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) down |-> service_count_r[f] != '0)
+    else $error("ocn_fetch_arb_list: service count underflow");
+`endif
+  end
+
   // idle report for a deleting SQ
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -511,6 +540,7 @@ module ocn_fetch_arb_list
   assign o_pop_pending = w_valid_r && is_pop;
 
   assign o_ret_valid = w_valid_r && ret_valid;
+  assign o_ret_list = is_pop ? w_pop_r.list : append_list;
 
   always_comb begin
     if (is_pop) begin
@@ -545,6 +575,9 @@ module ocn_fetch_arb_list
   else $error("ocn_fetch_arb_list: list head not queued");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_valid_r && do_unlink |-> act_nonempty)
   else $error("ocn_fetch_arb_list: queued SQ on an empty list");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      w_valid_r && w_kind_r == LOP_DONE |-> state == RS_SERVICE || state == RS_REARM)
+  else $error("ocn_fetch_arb_list: grant done for an SQ not in service");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_valid_r && do_append |-> state != RS_QUEUED)
   else $error("ocn_fetch_arb_list: SQ linked twice");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_valid_r && do_unlink |-> link_list < LIST_W'(LISTS))

@@ -28,6 +28,7 @@ module ocn_fetch_arb_sel
     // deficit refunds of SQEs not fetched
     input logic  i_refund_valid,
     input func_t i_refund_func,
+    input list_t i_refund_list,
     input fcnt_t i_refund_count,
 
     // no pick while the grant queue may fill or settings settle
@@ -38,61 +39,46 @@ module ocn_fetch_arb_sel
 );
 
   localparam int FIDX_W = (FUNCS > 1) ? $clog2(FUNCS) : 1;
+  localparam int WCLASSES = 3;
   localparam int WEIGHT_W = 9;
+  localparam int CLASS_CREDIT_W = 12;
 
-  typedef logic [1:0] wclass_t;
   typedef logic [WEIGHT_W-1:0] weight_t;
-
-  localparam wclass_t WC_HIGH = 2'd0;
-  localparam wclass_t WC_MEDIUM = 2'd1;
-  localparam wclass_t WC_LOW = 2'd2;
+  typedef logic signed [CLASS_CREDIT_W-1:0] class_credit_t;
 
   // candidate stage
-  logic        [  FUNCS-1:0] elig_r;
-  logic        [  FUNCS-1:0] backlog_r;
-  pick_t                     cand_r       [FUNCS];
+  logic          [   FUNCS-1:0]               elig_r;
+  logic          [   FUNCS-1:0]               backlog_r;
+  pick_t                                      cand_r        [FUNCS];
 
   // pick stage
-  logic        [  FUNCS-1:0] lock;
-  logic        [  FUNCS-1:0] positive;
-  logic        [  FUNCS-1:0] pick_req;
-  logic        [ FIDX_W-1:0] pick_index;
-  logic                      pick_any;
-  logic                      pick_slot;
-  logic                      pick_go;
-  logic                      refill_go;
-  logic                      pick_valid_r;
-  pick_t                     pick_r;
-  logic                      refill_r;
+  logic          [   FUNCS-1:0]               lock;
+  logic          [   FUNCS-1:0]               positive;
+  logic          [   FUNCS-1:0]               pick_req;
+  logic          [  FIDX_W-1:0]               pick_index;
+  logic                                       pick_any;
+  logic                                       pick_slot;
+  logic                                       pick_go;
+  logic                                       refill_go;
+  logic                                       pick_valid_r;
+  pick_t                                      pick_r;
+  logic                                       refill_r;
 
   // per-function arbitration state
-  logic        [        1:0] lock_r       [FUNCS];
-  deficit_t                  deficit_r    [FUNCS];
-  wclass_t                   wclass_r     [FUNCS];
-  weight_t                   wleft_r      [FUNCS];
+  logic          [         1:0]               lock_r        [FUNCS];
+  deficit_t                                   deficit_r     [FUNCS];
+  class_credit_t [WCLASSES-1:0]               class_credit_r[FUNCS];
+  logic          [   FUNCS-1:0][WCLASSES-1:0] class_ready;
 
   // credits left after the pick still being applied
-  logic        [        3:0] take_io;
-  logic                      take_adm;
-  logic signed [        7:0] be_free;
-  logic        [        3:0] be_room;
-  logic                      adm_oq_room;
-  logic                      slots_room;
-  logic signed [TAG_LIM_W:0] ovf_free;
-  logic        [        3:0] ovf_room;
-
-  function automatic weight_t class_weight(logic [7:0] hpw, logic [7:0] mpw, logic [7:0] lpw,
-                                           wclass_t wclass);
-    case (wclass)
-      WC_HIGH:   return weight_t'(hpw) + 1'b1;
-      WC_MEDIUM: return weight_t'(mpw) + 1'b1;
-      default:   return weight_t'(lpw) + 1'b1;
-    endcase
-  endfunction
-
-  function automatic wclass_t class_after(wclass_t wclass);
-    return (wclass == WC_LOW) ? WC_HIGH : wclass + 1'b1;
-  endfunction
+  logic          [         3:0]               take_io;
+  logic                                       take_adm;
+  logic signed   [         7:0]               be_free;
+  logic          [         3:0]               be_room;
+  logic                                       adm_oq_room;
+  logic                                       slots_room;
+  logic signed   [ TAG_LIM_W:0]               ovf_free;
+  logic          [         3:0]               ovf_room;
 
   function automatic logic [3:0] min4(logic [3:0] a, logic [3:0] b);
     return (a < b) ? a : b;
@@ -117,6 +103,7 @@ module ocn_fetch_arb_sel
     logic [3:0] io_count;
     logic io_ok;
     logic adm_ok;
+    logic [WCLASSES-1:0] wrr_ready;
     logic wrr_any;
     list_t wrr_list;
     logic [LISTS-1:0] nonempty;
@@ -134,19 +121,14 @@ module ocn_fetch_arb_sel
     assign io_ok = io_count != '0 && i_slot_room[f] && slots_room;
     assign adm_ok = i_adm_room[f] && adm_oq_room && i_slot_room[f] && slots_room;
 
-    // weighted round robin among high, medium and low, from the current class
-    assign wrr_any = nonempty[LIST_HIGH] || nonempty[LIST_MEDIUM] || nonempty[LIST_LOW];
-
-    always_comb begin
-      case (wclass_r[f])
-        WC_HIGH:
-        wrr_list = nonempty[LIST_HIGH] ? LIST_HIGH : (nonempty[LIST_MEDIUM] ? LIST_MEDIUM : LIST_LOW);
-        WC_MEDIUM:
-        wrr_list = nonempty[LIST_MEDIUM] ? LIST_MEDIUM : (nonempty[LIST_LOW] ? LIST_LOW : LIST_HIGH);
-        default:
-        wrr_list = nonempty[LIST_LOW] ? LIST_LOW : (nonempty[LIST_HIGH] ? LIST_HIGH : LIST_MEDIUM);
-      endcase
+    // weighted classes with credit left, high first
+    for (genvar c = 0; c < WCLASSES; c++) begin : g_wrr_ready
+      assign wrr_ready[c] = nonempty[int'(LIST_HIGH)+c] && class_credit_r[f][c] > 0;
     end
+
+    assign class_ready[f] = wrr_ready;
+    assign wrr_any = |wrr_ready;
+    assign wrr_list = wrr_ready[0] ? LIST_HIGH : (wrr_ready[1] ? LIST_MEDIUM : LIST_LOW);
 
     // admin first, then urgent (every I/O SQ under round robin), then the classes
     always_comb begin
@@ -238,9 +220,6 @@ module ocn_fetch_arb_sel
     logic [3:0] take;
     logic [3:0] refund;
     deficit_t quantum;
-    wclass_t pick_class;
-    weight_t pick_weight;
-    weight_t next_weight;
 
     assign hit = pick_valid_r && pick_r.func == func_t'(f);
     assign take = hit ? 4'(pick_r.count) : 4'd0;
@@ -263,26 +242,71 @@ module ocn_fetch_arb_sel
       end
     end
 
-    assign pick_class = wclass_t'(pick_r.list - LIST_HIGH);
-    assign pick_weight = class_weight(i_cfg[f].hpw, i_cfg[f].mpw, i_cfg[f].lpw, pick_class);
-    assign next_weight = class_weight(
-        i_cfg[f].hpw, i_cfg[f].mpw, i_cfg[f].lpw, class_after(pick_class)
-    );
+    // Class credit is charged the granted count at the pick and refunded the
+    // unfetched SQEs at the grant done, so a class pays for what it fetched.
+    // An empty class is capped at two weights at a refill, which keeps refunds
+    // that arrive while its SQs are all in service but stops an idle class
+    // from saving up a long burst.
+    logic [WCLASSES-1:0] class_nonempty;
+    logic class_refill_r;
 
-    // a class that was empty when its turn came loses the turn
+    assign class_nonempty = i_list_nonempty[f][LIST_LOW:LIST_HIGH];
+
+    // class refill, blocked for the cycle in which the last one lands
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        wclass_r[f] <= WC_HIGH;
-        wleft_r[f]  <= weight_t'(1);
-      end else if (hit && pick_r.list >= LIST_HIGH) begin
-        if (pick_class == wclass_r[f] ? wleft_r[f] <= weight_t'(1) : pick_weight == weight_t'(1)) begin
-          wclass_r[f] <= class_after(pick_class);
-          wleft_r[f]  <= next_weight;
-        end else begin
-          wclass_r[f] <= pick_class;
-          wleft_r[f]  <= (pick_class == wclass_r[f] ? wleft_r[f] : pick_weight) - 1'b1;
+        class_refill_r <= 1'b0;
+      end else begin
+        class_refill_r <= |class_nonempty && !(|class_ready[f]) && !class_refill_r && !i_func_rst[f];
+      end
+    end
+
+    for (genvar c = 0; c < WCLASSES; c++) begin : g_class
+      weight_t weight;
+      class_credit_t charge;
+      class_credit_t credit_back;
+      class_credit_t refilled;
+
+      if (c == 0) begin : g_high
+        assign weight = weight_t'(i_cfg[f].hpw) + 1'b1;
+      end else if (c == 1) begin : g_medium
+        assign weight = weight_t'(i_cfg[f].mpw) + 1'b1;
+      end else begin : g_low
+        assign weight = weight_t'(i_cfg[f].lpw) + 1'b1;
+      end
+      assign charge = (hit && pick_r.list == list_t'(int'(LIST_HIGH) + c)) ?
+          class_credit_t'(pick_r.count) : '0;
+      assign credit_back = (i_refund_valid && i_refund_func == func_t'(f) &&
+                            i_refund_list == list_t'(int'(LIST_HIGH) + c)) ?
+          class_credit_t'(i_refund_count) : '0;
+
+      always_comb begin
+        refilled = class_credit_r[f][c];
+        if (class_refill_r) begin
+          if (!class_nonempty[c] && class_credit_r[f][c] > class_credit_t'(weight)) begin
+            refilled = class_credit_t'({weight, 1'b0});
+          end else begin
+            refilled = class_credit_r[f][c] + class_credit_t'(weight);
+          end
         end
       end
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          class_credit_r[f][c] <= '0;
+        end else if (i_func_rst[f]) begin
+          class_credit_r[f][c] <= '0;
+        end else begin
+          class_credit_r[f][c] <= refilled - charge + credit_back;
+        end
+      end
+
+`ifndef SYNTHESIS
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          class_credit_r[f][c] > -class_credit_t'(MAX_FETCH_SQES) &&
+          class_credit_r[f][c] < class_credit_t'(1 << (CLASS_CREDIT_W - 2)))
+      else $error("ocn_fetch_arb_sel: class credit out of range");
+`endif
     end
   end
 

@@ -59,6 +59,7 @@ module tb_fetch_arb;
   logic oq_ret;
   func_cfg_t [FUNCS-1:0] func_cfg;
   logic [FUNCS-1:0] func_rst = '0;
+  logic [FUNCS-1:0] func_idle;
   logic ctl_valid, ctl_ready;
   ctl_req_t ctl;
   logic rsp_valid, rsp_ready;
@@ -93,6 +94,7 @@ module tb_fetch_arb;
       .i_oq_ret               (oq_ret),
       .i_func_cfg             (func_cfg),
       .i_func_rst             (func_rst),
+      .o_func_idle            (func_idle),
       .i_ctl_valid            (ctl_valid),
       .o_ctl_ready            (ctl_ready),
       .i_ctl                  (ctl),
@@ -157,6 +159,8 @@ module tb_fetch_arb;
   int be_oq_max = 0;
   int adm_oq_max = 0;
   qidx_t grant_log[$];
+  int idle_quiet[FUNCS];
+  int grants_out_f[FUNCS];
 
   // behaviour of the fetch engine, tag pool and command queues around the dut
   typedef struct {
@@ -442,6 +446,13 @@ module tb_fetch_arb;
       end
     end
 
+    // a function whose grants all have their done reads idle soon after
+    for (int f = 0; f < FUNCS; f++) begin
+      if (grants_out_f[f] == 0) idle_quiet[f]++;
+      else idle_quiet[f] = 0;
+      if (idle_quiet[f] > 20 && !func_idle[f] && !grant_valid)
+        fail($sformatf("function %0d not idle with no grant out", f));
+    end
     if (done_valid && done_ready) check_done();
     if (grant_valid && grant_ready) check_grant();
 
@@ -511,6 +522,7 @@ module tb_fetch_arb;
     end
     st[q] = M_SERVICE;
     grants_out[q]++;
+    grants_out_f[f]++;
     maybe_rearm[q] = notified_queued[q];
     notified_queued[q] = 1'b0;
 
@@ -583,6 +595,7 @@ module tb_fetch_arb;
     bit may_live = valid_m[q] && !deleting[q] && (!func_rst[f] || rst_race);
     if (grants_out[q] == 0) fail($sformatf("testbench sent a grant done for %0d without grant", q));
     grants_out[q]--;
+    grants_out_f[f]--;
     if (done.admin_pool) adm_used[f] -= int'(done.unused);
     else io_used[f] -= int'(done.unused);
     if (is_admin_qidx(q)) adm_oq -= int'(done.unused);
@@ -850,6 +863,55 @@ module tb_fetch_arb;
     send_ctl(CTL_FETCH_LIMIT, f, 64'd6);
   endtask
 
+  // Notifies that meet a reset or a delete. A notify taken just after the
+  // reset flag rises leaves the SQ idle, so nothing is granted for it once
+  // the reset ends. A notify still in flight when the delete starts is
+  // ignored, so it cannot link the re-created SQ, and the neighbours are all
+  // fetched.
+  task automatic test_notify_races();
+    func_t f = 9;
+    qidx_t a = ioq(f, 1);
+    qidx_t b = ioq(f, 2);
+    qidx_t c = ioq(f, 3);
+    int granted;
+    phase = "notify races";
+    set_cfg(f, 0);
+    create(a, f);
+    for (int i = 0; i < 8; i++) begin
+      @(negedge clk);
+      func_rst[f] = 1'b1;
+      notify_drv.push_back('{m: a, at: cycle + longint'(i % 3)});
+      tick(40);
+      granted = grants_q[a];
+      func_rst[f] = 1'b0;
+      tick(200);
+      if (grants_q[a] != granted) fail("SQ granted after a notify taken in its reset");
+    end
+    bcast(QB_SQ_INVALIDATE, a);
+
+    create(a, f);
+    create(b, f);
+    create(c, f);
+    for (int i = 0; i < 8; i++) begin
+      ring(a, 2, cycle + longint'(i % 2));
+      qb_drv.push_back('{
+          m: '{kind: QB_SQ_DELETE_START, qidx: a, func: f, qclass: CLASS_MEDIUM, cqidx: '0,
+               size_m1: '0},
+          at: cycle + longint'(i % 3)});
+      while (!idle_seen[a]) tick();
+      tick(20);
+      bcast(QB_SQ_INVALIDATE, a);
+      tick(5);
+      create(a, f);
+      ring(b, 3);
+      ring(c, 3);
+      drain();
+      if (depth[b] != 0 || depth[c] != 0) fail("neighbours of a deleted SQ not fetched");
+      ring(a, 1);
+      drain();
+    end
+  endtask
+
   // unloaded, a notify is granted within the 8 cycles the plan allows
   task automatic test_latency();
     func_t f = 8;
@@ -1005,49 +1067,69 @@ module tb_fetch_arb;
     slot_max = 20;
   endtask
 
-  // weighted round robin classes within one function
-  task automatic test_wrr(int fetches);
+  // Weighted round robin classes within one function, counted in SQEs
+  // fetched. The SQs of a class in short hold one to three entries, topped up
+  // as they run low, so its grants come back with SQEs unused while the other
+  // classes fetch whole bursts.
+  bit wrr_topup = 1'b0;
+  qidx_t wrr_short_sqs[$];
+
+  always @(negedge clk) begin
+    if (wrr_topup) begin
+      foreach (wrr_short_sqs[i]) begin
+        if (depth[wrr_short_sqs[i]] < 2 && $urandom_range(3) == 0)
+          ring(wrr_short_sqs[i], $urandom_range(3, 1));
+      end
+    end
+  end
+
+  task automatic test_wrr(int fetches, int ab, bit [2:0] short, int hpw, int mpw, int lpw);
+    localparam int PER_CLASS = 5;
     func_t f = 14;
-    int hpw = 5;
-    int mpw = 2;
-    int lpw = 0;
     qclass_e classes[3] = '{CLASS_HIGH, CLASS_MEDIUM, CLASS_LOW};
+    int weights[3] = '{hpw + 1, mpw + 1, lpw + 1};
     int per[3];
     int base[3];
     int total = 0;
-    phase = "wrr";
+    phase = $sformatf("wrr burst code %0d short %3b", ab, short);
     slot_min = 2;
     slot_max = 8;
     set_cfg(f, 1);
-    send_ctl(CTL_ARB, f, 64'({8'(hpw), 8'(mpw), 8'(lpw), 8'd1}));
+    send_ctl(CTL_ARB, f, 64'({8'(hpw), 8'(mpw), 8'(lpw), 8'(ab)}));
+    wrr_short_sqs.delete();
     for (int c = 0; c < 3; c++) begin
-      for (int s = 0; s < 3; s++) begin
-        qidx_t q = ioq(f, 1 + 3 * c + s);
-        create(q, f, classes[c]);
-        ring(q, 100000);
+      for (int s = 0; s < PER_CLASS; s++) begin
+        qidx_t q = ioq(f, 1 + PER_CLASS * c + s);
+        if (!valid_m[q]) create(q, f, classes[c]);
+        if (short[c]) wrr_short_sqs.push_back(q);
+        else ring(q, 100000);
       end
     end
+    wrr_topup = 1'b1;
     wait_grants(100);
     for (int c = 0; c < 3; c++) begin
       base[c] = 0;
-      for (int s = 0; s < 3; s++) base[c] += fetched_q[ioq(f, 1+3*c+s)];
+      for (int s = 0; s < PER_CLASS; s++) base[c] += fetched_q[ioq(f, 1+PER_CLASS*c+s)];
     end
-    wait_grants(fetches / 2, 400000);
-    for (int c = 0; c < 3; c++) begin
-      per[c] = -base[c];
-      for (int s = 0; s < 3; s++) per[c] += fetched_q[ioq(f, 1+3*c+s)];
-      total += per[c];
+    while (total < fetches) begin
+      wait_grants(50, 400000);
+      total = 0;
+      for (int c = 0; c < 3; c++) begin
+        per[c] = -base[c];
+        for (int s = 0; s < PER_CLASS; s++) per[c] += fetched_q[ioq(f, 1+PER_CLASS*c+s)];
+        total += per[c];
+      end
     end
     for (int c = 0; c < 3; c++) begin
-      int  w = (c == 0) ? hpw + 1 : (c == 1) ? mpw + 1 : lpw + 1;
       real share = real'(per[c]) / real'(total);
-      real want = real'(w) / real'(hpw + mpw + lpw + 3);
-      $display("wrr: class %s share %0.4f of %0d, expected %0.4f", classes[c].name(), share, total,
-               want);
+      real want = real'(weights[c]) / real'(weights[0] + weights[1] + weights[2]);
+      $display("wrr: burst code %0d short %3b class %s share %0.4f of %0d SQEs, expected %0.4f",
+               ab, short, classes[c].name(), share, total, want);
       if (share < want * 0.98 || share > want * 1.02)
         fail($sformatf("class %s got %0.4f, weights give %0.4f", classes[c].name(), share, want));
     end
-    for (int c = 0; c < 3; c++) for (int s = 0; s < 3; s++) depth[ioq(f, 1+3*c+s)] = 0;
+    wrr_topup = 1'b0;
+    for (int c = 0; c < 3; c++) for (int s = 0; s < PER_CLASS; s++) depth[ioq(f, 1+PER_CLASS*c+s)] = 0;
     drain();
     slot_min = 4;
     slot_max = 20;
@@ -1312,6 +1394,8 @@ module tb_fetch_arb;
       };
       io_used[f] = 0;
       adm_used[f] = 0;
+      grants_out_f[f] = 0;
+      idle_quiet[f] = 0;
       slots_f[f] = 0;
       rst_at[f] = NEVER;
       rst_closed[f] = 1'b0;
@@ -1401,11 +1485,16 @@ module tb_fetch_arb;
     test_ctl();
     test_latency();
     test_relink();
+    test_notify_races();
     test_rearm();
     test_priority();
     test_drr(0, 1, 8000);
     test_drr(3, 8, 3000);
-    test_wrr(20000);
+    test_wrr(20000, 1, 3'b000, 5, 2, 0);
+    test_wrr(20000, 0, 3'b000, 3, 1, 0);
+    test_wrr(20000, 3, 3'b001, 7, 3, 1);
+    test_wrr(20000, 2, 3'b100, 5, 2, 0);
+    test_wrr(20000, 3, 3'b010, 2, 5, 0);
     test_credits();
     test_limits();
     test_func_reset();
