@@ -67,6 +67,7 @@ module ocn_cpl
     output func_t o_cpl_flush_done,
     output logic  o_cpl_fatal_valid,
     output func_t o_cpl_fatal,
+    output qid_t  o_cpl_fatal_qid,
 
     // levels
     input logic      [FUNCS-1:0] i_func_rst,
@@ -695,6 +696,7 @@ module ocn_cpl
   };
   assign pend.tag = s3_tag_r;
   assign pend.func = s3_func_r;
+  assign pend.qid = qid_t'(s3_qid_r);
   assign pend.vector = s3_vector_r;
   assign pend.ien = s3_ien_r;
   assign pend.admin = is_admin_qidx(s3_cq_r);
@@ -730,7 +732,8 @@ module ocn_cpl
       .i_intr_evt_ready   (i_intr_evt_ready),
       .o_intr_evt         (o_intr_evt),
       .o_cpl_fatal_valid  (o_cpl_fatal_valid),
-      .o_cpl_fatal        (o_cpl_fatal)
+      .o_cpl_fatal        (o_cpl_fatal),
+      .o_cpl_fatal_qid    (o_cpl_fatal_qid)
   );
 
   // rejected head doorbells

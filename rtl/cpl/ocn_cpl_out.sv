@@ -38,7 +38,8 @@ module ocn_cpl_out
     input  logic         i_intr_evt_ready,
     output intr_evt_t    o_intr_evt,
     output logic         o_cpl_fatal_valid,
-    output func_t        o_cpl_fatal
+    output func_t        o_cpl_fatal,
+    output qid_t         o_cpl_fatal_qid
 );
 
   localparam int PTR_W = $clog2(CQE_DEPTH);
@@ -69,6 +70,7 @@ module ocn_cpl_out
   intr_evt_t              intr_in;
   logic                   fatal_valid_r;
   func_t                  fatal_func_r;
+  qid_t                   fatal_qid_r;
 
   // releases without a CQE
   logic                   rel_s_ready;
@@ -191,10 +193,12 @@ module ocn_cpl_out
 
   always_ff @(posedge i_clk) begin
     fatal_func_r <= pend_head.func;
+    fatal_qid_r  <= pend_head.qid;
   end
 
   assign o_cpl_fatal_valid = fatal_valid_r;
   assign o_cpl_fatal = fatal_func_r;
+  assign o_cpl_fatal_qid = fatal_qid_r;
 
   // releases: after the response, or at once without a CQE
   assign rel_s_in.tag = i_rel_tag;

@@ -49,6 +49,7 @@ package ocn_cpl_pkg;
   typedef struct packed {
     tag_t  tag;
     func_t func;
+    qid_t  qid;
     vec_t  vector;
     logic  ien;
     logic  admin;

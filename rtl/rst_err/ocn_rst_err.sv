@@ -37,6 +37,7 @@ module ocn_rst_err
     input  logic          [FUNCS-1:0] i_rd_idle,
     input  logic          [FUNCS-1:0] i_wr_idle,
     input  logic          [FUNCS-1:0] i_dma_idle,
+    input  logic          [FUNCS-1:0] i_fetch_idle,
     output logic                      o_q_inval_valid,
     input  logic                      i_q_inval_ready,
     output func_t                     o_q_inval,
@@ -53,6 +54,11 @@ module ocn_rst_err
     input func_t i_fetch_fatal,
     input logic  i_cpl_fatal_valid,
     input func_t i_cpl_fatal,
+    // a local QID is below 4096, so the event carries its low 12 bits only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input qid_t  i_fetch_fatal_qid,
+    input qid_t  i_cpl_fatal_qid,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // events
     output logic o_evt_valid,
@@ -68,6 +74,9 @@ module ocn_rst_err
   localparam int FIDX_W = (FUNCS > 1) ? $clog2(FUNCS) : 1;
   localparam logic [3:0] CAUSE_FETCH = 4'd1;
   localparam logic [3:0] CAUSE_CQE = 4'd2;
+  localparam int EVT_QID_W = 12;
+
+  typedef logic [EVT_QID_W-1:0] evt_qid_t;
 
   typedef enum logic [3:0] {
     RS_IDLE = 4'd0,
@@ -92,6 +101,8 @@ module ocn_rst_err
   logic          [ FUNCS-1:0] done_evt_pend_r;
   logic          [ FUNCS-1:0] fetch_evt_pend_r;
   logic          [ FUNCS-1:0] cpl_evt_pend_r;
+  evt_qid_t                   fetch_evt_qid_r  [FUNCS];
+  evt_qid_t                   cpl_evt_qid_r    [FUNCS];
   logic          [ FUNCS-1:0] flr_rsp_pend_r;
 
   // request decode
@@ -249,7 +260,8 @@ module ocn_rst_err
     assign start_here = flr_start && ctl_fidx == FIDX_W'(f);
     assign over_here = flr_over && ctl_fidx == FIDX_W'(f);
     assign later_here = flr_later && ctl_fidx == FIDX_W'(f);
-    assign drained = i_tags_zero[f] && i_rd_idle[f] && i_wr_idle[f] && i_dma_idle[f];
+    assign drained = i_tags_zero[f] && i_rd_idle[f] && i_wr_idle[f] && i_dma_idle[f]
+        && i_fetch_idle[f];
     assign finish = done_pick_valid && done_pick_grant[f];
 
     assign fmark_req[f] = state_r[f] == RS_FMARK;
@@ -352,28 +364,44 @@ module ocn_rst_err
     end
 
     // fatal status, cleared when a reset of the function ends
+    logic fetch_fatal_here;
+    logic cpl_fatal_here;
+
+    assign fetch_fatal_here = i_fetch_fatal_valid && i_fetch_fatal == func_t'(f);
+    assign cpl_fatal_here   = i_cpl_fatal_valid && i_cpl_fatal == func_t'(f);
+
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         cfs_r[f]            <= 1'b0;
         fetch_evt_pend_r[f] <= 1'b0;
         cpl_evt_pend_r[f]   <= 1'b0;
       end else begin
-        if ((i_fetch_fatal_valid && i_fetch_fatal == func_t'(f))
-            || (i_cpl_fatal_valid && i_cpl_fatal == func_t'(f))) begin
+        if (fetch_fatal_here || cpl_fatal_here) begin
           cfs_r[f] <= 1'b1;
         end else if (finish) begin
           cfs_r[f] <= 1'b0;
         end
-        if (i_fetch_fatal_valid && i_fetch_fatal == func_t'(f)) begin
+        if (fetch_fatal_here) begin
           fetch_evt_pend_r[f] <= 1'b1;
         end else if (evt_load && src_grant[1] && fetch_evt_grant[f]) begin
           fetch_evt_pend_r[f] <= 1'b0;
         end
-        if (i_cpl_fatal_valid && i_cpl_fatal == func_t'(f)) begin
+        if (cpl_fatal_here) begin
           cpl_evt_pend_r[f] <= 1'b1;
         end else if (evt_load && src_grant[2] && cpl_evt_grant[f]) begin
           cpl_evt_pend_r[f] <= 1'b0;
         end
+      end
+    end
+
+    // A pending event keeps the queue of the first error behind it. An error
+    // in the cycle its event is loaded starts the next event.
+    always_ff @(posedge i_clk) begin
+      if (fetch_fatal_here && (!fetch_evt_pend_r[f] || (evt_load && src_grant[1] && fetch_evt_grant[f]))) begin
+        fetch_evt_qid_r[f] <= evt_qid_t'(i_fetch_fatal_qid);
+      end
+      if (cpl_fatal_here && (!cpl_evt_pend_r[f] || (evt_load && src_grant[2] && cpl_evt_grant[f]))) begin
+        cpl_evt_qid_r[f] <= evt_qid_t'(i_cpl_fatal_qid);
       end
     end
 
@@ -676,9 +704,17 @@ module ocn_rst_err
     unique case (src_index)
       2'd0: evt_next = '{etype: EVT_RESET_DONE, func: func_t'(done_evt_index), info: '0};
       2'd1:
-      evt_next = '{etype: EVT_FATAL, func: func_t'(fetch_evt_index), info: 32'(CAUSE_FETCH)};
+      evt_next = '{
+          etype: EVT_FATAL,
+          func: func_t'(fetch_evt_index),
+          info: {4'd0, fetch_evt_qid_r[fetch_evt_index], 12'd0, CAUSE_FETCH}
+      };
       default:
-      evt_next = '{etype: EVT_FATAL, func: func_t'(cpl_evt_index), info: 32'(CAUSE_CQE)};
+      evt_next = '{
+          etype: EVT_FATAL,
+          func: func_t'(cpl_evt_index),
+          info: {4'd0, cpl_evt_qid_r[cpl_evt_index], 12'd0, CAUSE_CQE}
+      };
     endcase
   end
 

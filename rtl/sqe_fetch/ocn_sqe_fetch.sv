@@ -47,6 +47,7 @@ module ocn_sqe_fetch
     output sq_head_t o_sq_head,
     output logic     o_fetch_fatal_valid,
     output func_t    o_fetch_fatal,
+    output qid_t     o_fetch_fatal_qid,
 
     // queue create and delete
     input  logic    i_qbcast_valid,
@@ -223,11 +224,13 @@ module ocn_sqe_fetch
   // read ends
   logic                           read_done_valid;
   func_t                          read_done_func;
+  qid_t                           read_done_sqid;
   logic                           read_err;
   logic                           slot_free_valid_r;
   func_t                          slot_free_r;
   logic                           fatal_valid_r;
   func_t                          fatal_func_r;
+  qid_t                           fatal_qid_r;
 
   // input buffers
   ocn_skid #(
@@ -728,6 +731,7 @@ module ocn_sqe_fetch
       .o_sq_head          (o_sq_head),
       .o_read_done_valid  (read_done_valid),
       .o_read_done_func   (read_done_func),
+      .o_read_done_sqid   (read_done_sqid),
       .o_read_err         (read_err)
   );
 
@@ -747,6 +751,7 @@ module ocn_sqe_fetch
   always_ff @(posedge i_clk) begin
     slot_free_r  <= read_done_valid ? read_done_func : zero_func;
     fatal_func_r <= read_done_func;
+    fatal_qid_r  <= read_done_sqid;
   end
 
   // no further fetch for a function after a read error, until its reset
@@ -768,6 +773,7 @@ module ocn_sqe_fetch
   assign o_fetch_slot_free = slot_free_r;
   assign o_fetch_fatal_valid = fatal_valid_r;
   assign o_fetch_fatal = fatal_func_r;
+  assign o_fetch_fatal_qid = fatal_qid_r;
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_push |-> rd_in_ready)

@@ -26,6 +26,7 @@ module ocn_sqe_fetch_emit
     // end of each read
     output logic  o_read_done_valid,
     output func_t o_read_done_func,
+    output qid_t  o_read_done_sqid,
     output logic  o_read_err
 );
 
@@ -49,6 +50,7 @@ module ocn_sqe_fetch_emit
   logic     head_room;
   logic     done_valid_r;
   func_t    done_func_r;
+  qid_t     done_sqid_r;
   logic     done_err_r;
 
   logic     is_read;
@@ -192,12 +194,14 @@ module ocn_sqe_fetch_emit
   always_ff @(posedge i_clk) begin
     if (read_end) begin
       done_func_r <= i_entry.func;
+      done_sqid_r <= i_entry.sqid;
       done_err_r  <= read_err_r || sqe_err;
     end
   end
 
   assign o_read_done_valid = done_valid_r;
   assign o_read_done_func = done_func_r;
+  assign o_read_done_sqid = done_sqid_r;
   assign o_read_err = done_err_r;
 
 `ifndef SYNTHESIS

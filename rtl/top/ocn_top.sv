@@ -183,6 +183,7 @@ module ocn_top
   logic      [    FUNCS-1:0] rd_idle;
   logic      [    FUNCS-1:0] wr_idle;
   logic      [    FUNCS-1:0] dma_idle;
+  logic      [    FUNCS-1:0] fetch_idle;
 
   // doorbells
   logic sq_db_valid;
@@ -245,6 +246,7 @@ module ocn_top
   func_t fetch_slot_free;
   logic fetch_fatal_valid;
   func_t fetch_fatal;
+  qid_t fetch_fatal_qid;
   logic fetch_rd_valid;
   logic fetch_rd_ready;
   host_req_t fetch_rd;
@@ -402,6 +404,7 @@ module ocn_top
   func_t intr_clear_done;
   logic cpl_fatal_valid;
   func_t cpl_fatal;
+  qid_t cpl_fatal_qid;
 
   // control requests
   logic qctx_ctl_valid;
@@ -660,6 +663,7 @@ module ocn_top
       .i_oq_ret               (oq_ret),
       .i_func_cfg             (func_cfg),
       .i_func_rst             (func_rst),
+      .o_func_idle            (fetch_idle),
       .i_ctl_valid            (fetch_arb_ctl_valid),
       .o_ctl_ready            (fetch_arb_ctl_ready),
       .i_ctl                  (fetch_arb_ctl),
@@ -704,6 +708,7 @@ module ocn_top
       .o_sq_head              (sq_head),
       .o_fetch_fatal_valid    (fetch_fatal_valid),
       .o_fetch_fatal          (fetch_fatal),
+      .o_fetch_fatal_qid      (fetch_fatal_qid),
       .i_qbcast_valid         (qbcast_valid && qbcast_ready),
       .o_qbcast_ready         (qbcast_ready_fetch),
       .i_qbcast               (qbcast),
@@ -1099,6 +1104,7 @@ module ocn_top
       .o_cpl_flush_done      (cpl_flush_done),
       .o_cpl_fatal_valid     (cpl_fatal_valid),
       .o_cpl_fatal           (cpl_fatal),
+      .o_cpl_fatal_qid       (cpl_fatal_qid),
       .i_func_res            (func_res),
       .i_func_rst            (func_rst)
   );
@@ -1172,6 +1178,7 @@ module ocn_top
       .i_rd_idle              (rd_idle),
       .i_wr_idle              (wr_idle),
       .i_dma_idle             (dma_idle),
+      .i_fetch_idle           (fetch_idle),
       .o_q_inval_valid        (q_inval_valid),
       .i_q_inval_ready        (q_inval_ready),
       .o_q_inval              (q_inval),
@@ -1184,8 +1191,10 @@ module ocn_top
       .i_intr_clear_done      (intr_clear_done),
       .i_fetch_fatal_valid    (fetch_fatal_valid),
       .i_fetch_fatal          (fetch_fatal),
+      .i_fetch_fatal_qid      (fetch_fatal_qid),
       .i_cpl_fatal_valid      (cpl_fatal_valid),
       .i_cpl_fatal            (cpl_fatal),
+      .i_cpl_fatal_qid        (cpl_fatal_qid),
       .o_evt_valid            (rst_err_evt_valid),
       .i_evt_ready            (rst_err_evt_ready),
       .o_evt                  (rst_err_evt),

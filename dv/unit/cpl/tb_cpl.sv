@@ -51,6 +51,7 @@ module tb_cpl;
   func_t flush_func, flush_done;
   logic fatal_valid;
   func_t fatal;
+  qid_t fatal_qid;
   logic [FUNCS-1:0] func_rst;
   func_res_t [FUNCS-1:0] func_res;
 
@@ -99,6 +100,7 @@ module tb_cpl;
       .o_cpl_flush_done      (flush_done),
       .o_cpl_fatal_valid     (fatal_valid),
       .o_cpl_fatal           (fatal),
+      .o_cpl_fatal_qid       (fatal_qid),
       .i_func_rst            (func_rst),
       .i_func_res            (func_res)
   );
@@ -169,6 +171,7 @@ module tb_cpl;
   int sqhd_last[int];
   int exp_intr[int];
   int exp_fatal[FUNCS];
+  int exp_fatal_qid[FUNCS][$];
   bit f_rst[FUNCS];
   longint f_rst_at[FUNCS];
 
@@ -223,6 +226,7 @@ module tb_cpl;
     end
     for (int f = 0; f < FUNCS; f++) begin
       exp_fatal[f] = 0;
+      exp_fatal_qid[f].delete();
       f_rst[f] = 1'b0;
     end
     exp_intr.delete();
@@ -460,6 +464,7 @@ module tb_cpl;
         tag_err[t] = b.err;
         if (b.err) begin
           exp_fatal[int'(tag_req[t].ctx.func)]++;
+          exp_fatal_qid[int'(tag_req[t].ctx.func)].push_back(cq_cfg[int'(tag_req[t].ctx.cqidx)].qid);
           n_err++;
         end else if (cq_cfg[int'(tag_req[t].ctx.cqidx)].ien) begin
           int v;
@@ -520,7 +525,14 @@ module tb_cpl;
         checks++;
       end
       if (fatal_valid) begin
-        if (exp_fatal[int'(fatal)] == 0) fail("fatal pulse without a write error");
+        if (exp_fatal[int'(fatal)] == 0) begin
+          fail("fatal pulse without a write error");
+        end else begin
+          int want;
+          want = exp_fatal_qid[int'(fatal)].pop_front();
+          if (int'(fatal_qid) != want)
+            fail($sformatf("fatal pulse names CQ %0d, the CQE was for CQ %0d", fatal_qid, want));
+        end
         exp_fatal[int'(fatal)]--;
         checks++;
       end

@@ -31,6 +31,7 @@ module tb_rst_err;
   logic [FUNCS-1:0] i_rd_idle;
   logic [FUNCS-1:0] i_wr_idle;
   logic [FUNCS-1:0] i_dma_idle;
+  logic [FUNCS-1:0] i_fetch_idle;
   logic o_q_inval_valid;
   logic i_q_inval_ready;
   func_t o_q_inval;
@@ -43,8 +44,10 @@ module tb_rst_err;
   func_t i_intr_clear_done;
   logic i_fetch_fatal_valid;
   func_t i_fetch_fatal;
+  qid_t i_fetch_fatal_qid;
   logic i_cpl_fatal_valid;
   func_t i_cpl_fatal;
+  qid_t i_cpl_fatal_qid;
   logic o_evt_valid;
   logic i_evt_ready;
   evt_t o_evt;
@@ -80,6 +83,7 @@ module tb_rst_err;
       .i_rd_idle              (i_rd_idle),
       .i_wr_idle              (i_wr_idle),
       .i_dma_idle             (i_dma_idle),
+      .i_fetch_idle           (i_fetch_idle),
       .o_q_inval_valid        (o_q_inval_valid),
       .i_q_inval_ready        (i_q_inval_ready),
       .o_q_inval              (o_q_inval),
@@ -92,8 +96,10 @@ module tb_rst_err;
       .i_intr_clear_done      (i_intr_clear_done),
       .i_fetch_fatal_valid    (i_fetch_fatal_valid),
       .i_fetch_fatal          (i_fetch_fatal),
+      .i_fetch_fatal_qid      (i_fetch_fatal_qid),
       .i_cpl_fatal_valid      (i_cpl_fatal_valid),
       .i_cpl_fatal            (i_cpl_fatal),
+      .i_cpl_fatal_qid        (i_cpl_fatal_qid),
       .o_evt_valid            (o_evt_valid),
       .i_evt_ready            (i_evt_ready),
       .o_evt                  (o_evt),
@@ -143,14 +149,24 @@ module tb_rst_err;
   int d_lvl[FUNCS];
   int d_inval[FUNCS];
   int d_clear[FUNCS];
+  // Fatal pulses per function and cause, oldest first. Pulses taken before
+  // the previous event was sent may have merged into it; a later one must be
+  // reported by the next event, with its queue.
+  typedef struct {
+    int qid;
+    longint at;
+  } pulse_t;
   bit fatal_owed[FUNCS][3];
-  int fatal_allowed[FUNCS][3];
+  pulse_t fatal_pulses[FUNCS][3][$];
+  longint fatal_sent[FUNCS][3];
+  int fatal_qid_next = 1;
   bit cfs_m[FUNCS];
   int last_fatal[FUNCS];
   int rsp_owed[FUNCS];
   int rsp_index[FUNCS][$];
   bit evt_owed[FUNCS];
   bit manual_ctl = 0;
+  bit evt_hold = 0;
   int done_order[$];
   ctl_rsp_t imm_exp[$];
 
@@ -162,7 +178,10 @@ module tb_rst_err;
       d_inval[f] = 5;
       d_clear[f] = 5;
       fatal_owed[f] = '{0, 0, 0};
-      fatal_allowed[f] = '{0, 0, 0};
+      for (int c = 0; c < 3; c++) begin
+        fatal_pulses[f][c].delete();
+        fatal_sent[f][c] = -1;
+      end
       cfs_m[f] = 0;
       last_fatal[f] = -10;
       rsp_owed[f] = 0;
@@ -243,7 +262,7 @@ module tb_rst_err;
       i_q_inval_ready = !gaps || $urandom_range(2) != 0;
       i_intr_clear_ready = !gaps || $urandom_range(2) != 0;
       i_ctl_rsp_ready = !gaps || $urandom_range(2) != 0;
-      i_evt_ready = !gaps || $urandom_range(2) != 0;
+      i_evt_ready = !evt_hold && (!gaps || $urandom_range(2) != 0);
     end
   end
 
@@ -290,7 +309,7 @@ module tb_rst_err;
       if (o_q_inval_valid) begin
         int f;
         f = int'(o_q_inval);
-        if (!(i_tags_zero[f] && i_rd_idle[f] && i_wr_idle[f] && i_dma_idle[f]))
+        if (!(i_tags_zero[f] && i_rd_idle[f] && i_wr_idle[f] && i_dma_idle[f] && i_fetch_idle[f]))
           fail($sformatf("q_inval for %0d before the drain", f));
       end
       if (o_rst_done_valid) begin
@@ -339,10 +358,12 @@ module tb_rst_err;
       if (i_fetch_fatal_valid) begin
         cfs_m[i_fetch_fatal] = 1;
         last_fatal[i_fetch_fatal] = cycle;
+        fatal_pulses[i_fetch_fatal][1].push_back('{qid: int'(i_fetch_fatal_qid), at: cycle});
       end
       if (i_cpl_fatal_valid) begin
         cfs_m[i_cpl_fatal] = 1;
         last_fatal[i_cpl_fatal] = cycle;
+        fatal_pulses[i_cpl_fatal][2].push_back('{qid: int'(i_cpl_fatal_qid), at: cycle});
       end
 
       // requests, after the drain state of this edge and before the responses of it
@@ -404,13 +425,27 @@ module tb_rst_err;
         evt_owed[f] = 0;
       end else if (o_evt.etype == EVT_FATAL) begin
         int cause;
+        int qid;
+        int k;
         cause = int'(o_evt.info[3:0]);
-        // pulses of one cause may merge into one event, but no event comes without a pulse
-        if (cause < 1 || cause > 2 || fatal_allowed[f][cause] == 0 || o_evt.info[31:4] != 0)
+        qid = int'(o_evt.info[27:16]);
+        k = -1;
+        if (cause >= 1 && cause <= 2) begin
+          foreach (fatal_pulses[f][cause][i]) begin
+            if (k < 0 && fatal_pulses[f][cause][i].qid == qid) k = i;
+          end
+        end
+        if (k < 0 || o_evt.info[15:4] != 0 || o_evt.info[31:28] != 0) begin
           fail($sformatf("EVT_FATAL for %0d info %h", f, o_evt.info));
-        else begin
+        end else begin
+          for (int i = 0; i < k; i++) begin
+            if (fatal_pulses[f][cause][i].at >= fatal_sent[f][cause])
+              fail($sformatf("EVT_FATAL for %0d cause %0d reports queue %0d, expected %0d", f,
+                             cause, qid, fatal_pulses[f][cause][i].qid));
+          end
+          repeat (k + 1) void'(fatal_pulses[f][cause].pop_front());
+          fatal_sent[f][cause] = cycle;
           fatal_owed[f][cause] = 0;
-          fatal_allowed[f][cause]--;
         end
       end else begin
         fail($sformatf("unexpected event type %0d", o_evt.etype));
@@ -459,6 +494,7 @@ module tb_rst_err;
           i_rd_idle[f]   = cycle >= dr[f].lvl_due - 3;
           i_wr_idle[f]   = cycle >= dr[f].lvl_due - 1;
           i_dma_idle[f]  = cycle >= dr[f].lvl_due - 2;
+          i_fetch_idle[f] = cycle >= dr[f].lvl_due + (f % 3) * 3;
         end
       end
     end
@@ -470,12 +506,14 @@ module tb_rst_err;
     if (cpl) begin
       i_cpl_fatal_valid = 1;
       i_cpl_fatal = func_t'(f);
+      i_cpl_fatal_qid = qid_t'(fatal_qid_next);
     end else begin
       i_fetch_fatal_valid = 1;
       i_fetch_fatal = func_t'(f);
+      i_fetch_fatal_qid = qid_t'(fatal_qid_next);
     end
+    fatal_qid_next = (fatal_qid_next % 4095) + 1;
     fatal_owed[f][cpl?2 : 1] = 1;
-    fatal_allowed[f][cpl?2 : 1]++;
     @(negedge clk);
     i_cpl_fatal_valid   = 0;
     i_fetch_fatal_valid = 0;
@@ -607,6 +645,28 @@ module tb_rst_err;
     fatal(7, 0);
     wait_all();
     if (o_func_cfs[6] || o_func_cfs[7]) fail("func_cfs not cleared by the reset");
+
+    // runs of errors while events wait, so some merge and some land in the
+    // cycle their event is loaded
+    for (int i = 0; i < 600; i++) begin
+      if ($urandom_range(3) == 0) evt_hold = !evt_hold;
+      fatal(12 + $urandom_range(1), 1'($urandom));
+      repeat ($urandom_range(0, 2)) @(posedge clk);
+    end
+    evt_hold = 0;
+    wait_all();
+
+    // an error taken in the cycle its pending event is loaded starts the next one
+    gaps = 0;
+    evt_hold = 1;
+    fatal(12, 0);
+    repeat (4) @(posedge clk);
+    fatal(12, 0);
+    repeat (2) @(posedge clk);
+    evt_hold = 0;
+    fatal(12, 0);
+    wait_all();
+    gaps = 1;
   endtask
 
   task automatic t_random(int n);
@@ -640,12 +700,15 @@ module tb_rst_err;
   initial begin
     i_fetch_fatal_valid = 0;
     i_fetch_fatal = '0;
+    i_fetch_fatal_qid = '0;
     i_cpl_fatal_valid = 0;
     i_cpl_fatal = '0;
+    i_cpl_fatal_qid = '0;
     i_tags_zero = '1;
     i_rd_idle = '1;
     i_wr_idle = '1;
     i_dma_idle = '1;
+    i_fetch_idle = '1;
     model_reset();
     repeat (20) @(posedge clk);
     @(negedge clk);

@@ -57,6 +57,7 @@ module tb_sqe_fetch;
   sq_head_t head;
   logic fatal_valid;
   func_t fatal;
+  qid_t fatal_qid;
   logic qb_valid, qb_ready;
   qbcast_t qb;
   logic mark_valid, mark_ready;
@@ -102,6 +103,7 @@ module tb_sqe_fetch;
       .o_sq_head              (head),
       .o_fetch_fatal_valid    (fatal_valid),
       .o_fetch_fatal          (fatal),
+      .o_fetch_fatal_qid      (fatal_qid),
       .i_qbcast_valid         (qb_valid),
       .o_qbcast_ready         (qb_ready),
       .i_qbcast               (qb),
@@ -180,6 +182,7 @@ module tb_sqe_fetch;
   int frees_func[FUNCS];
   bit fatal_m[FUNCS];
   int fatal_pulses[FUNCS];
+  qid_t fatal_qid_last[FUNCS];
   int read_seq_grant = 0;
   logic [15:0] read_err_mask[int];
   qidx_t arm_mark_q;
@@ -458,6 +461,7 @@ module tb_sqe_fetch;
     if (fatal_valid) begin
       fatal_m[fatal] = 1'b1;
       fatal_pulses[fatal]++;
+      fatal_qid_last[fatal] = fatal_qid;
     end
 
     if (mark_valid && mark_ready) begin
@@ -1070,6 +1074,9 @@ module tb_sqe_fetch;
     settle();
     if (fatal_pulses[3] != 1)
       fail($sformatf("%0d fatal pulses for function 3, expected 1", fatal_pulses[3]));
+    if (fatal_qid_last[3] != sqid_of(q))
+      fail($sformatf("fatal pulse names SQ %0d, the read was from SQ %0d", fatal_qid_last[3],
+                     sqid_of(q)));
     give(q, 8, 0, 0, 1);
     give(other, 8, 0, 8, 1);
     settle();
@@ -1096,6 +1103,9 @@ module tb_sqe_fetch;
     settle();
     if (fatal_pulses[3] != 2)
       fail($sformatf("%0d fatal pulses for function 3, expected 2", fatal_pulses[3]));
+    if (fatal_qid_last[3] != sqid_of(q))
+      fail($sformatf("fatal pulse names SQ %0d, the read was from SQ %0d", fatal_qid_last[3],
+                     sqid_of(q)));
     func_rst[3] = 1'b1;
     tick(4);
     func_rst[3] = 1'b0;
