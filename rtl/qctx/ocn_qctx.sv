@@ -80,6 +80,12 @@ module ocn_qctx
     logic [BOUND_W-1:0] bound;
   } cq_meta_t;
 
+  // a delete that finished while its function was in reset
+  typedef struct packed {
+    func_t       func;
+    logic [15:0] index;
+  } held_rsp_t;
+
   typedef enum logic [1:0] {
     JOB_CTL = 2'd0,
     JOB_ADM = 2'd1,
@@ -154,6 +160,7 @@ module ocn_qctx
   ctl_rc_e                   rc_r;
 
   logic                      take_fin;
+  logic                      take_held;
   logic                      take_walk;
   logic                      take_adm;
   logic                      take_ctl;
@@ -199,6 +206,12 @@ module ocn_qctx
   // sq delete queues
   logic                      fin_valid;
   qidx_t                     fin_qidx;
+  logic                      held_push;
+  logic                      held_in_ready;
+  logic                      held_valid;
+  held_rsp_t                 held_in;
+  held_rsp_t                 held;
+  logic                      held_ready;
 
   // function reset walk
   logic       [   FUNCS-1:0] walk_req;
@@ -221,16 +234,20 @@ module ocn_qctx
   logic                      walk_b_free;
   logic       [    QIDX_W:0] walk_room;
 
-  // job selection: finished deletes, reset walks, admin creates, then firmware
+  // job selection: finished deletes, held delete responses, reset walks, admin creates, then firmware
+  assign held_ready = held_valid && !i_func_rst[FIDX_W'(held.func)];
   assign take_fin = state_r == E_IDLE && fin_valid;
-  assign take_walk = state_r == E_IDLE && !fin_valid && walk_pick_valid;
-  assign take_adm = state_r == E_IDLE && !fin_valid && !walk_pick_valid && i_adm_create_valid;
-  assign take_ctl  = state_r == E_IDLE && !fin_valid && !walk_pick_valid && !i_adm_create_valid
-      && i_ctl_valid;
+  assign take_held = state_r == E_IDLE && !fin_valid && held_ready;
+  assign take_walk = state_r == E_IDLE && !fin_valid && !held_ready && walk_pick_valid;
+  assign take_adm = state_r == E_IDLE && !fin_valid && !held_ready && !walk_pick_valid
+      && i_adm_create_valid;
+  assign take_ctl  = state_r == E_IDLE && !fin_valid && !held_ready && !walk_pick_valid
+      && !i_adm_create_valid && i_ctl_valid;
 
-  assign o_ctl_ready = i_rst_n && state_r == E_IDLE && !fin_valid && !walk_pick_valid
-      && !i_adm_create_valid;
-  assign o_adm_create_ready = i_rst_n && state_r == E_IDLE && !fin_valid && !walk_pick_valid;
+  assign o_ctl_ready = i_rst_n && state_r == E_IDLE && !fin_valid && !held_ready
+      && !walk_pick_valid && !i_adm_create_valid;
+  assign o_adm_create_ready = i_rst_n && state_r == E_IDLE && !fin_valid && !held_ready
+      && !walk_pick_valid;
   assign o_q_inval_ready = i_rst_n;
 
   // queue number decode
@@ -539,6 +556,8 @@ module ocn_qctx
             state_r <= E_WALK_RES;
           end else if (take_fin) begin
             state_r <= E_READ;
+          end else if (take_held) begin
+            state_r <= E_RESP;
           end else if (take_adm || take_ctl) begin
             state_r <= E_RES;
           end
@@ -553,6 +572,8 @@ module ocn_qctx
             if (job_r == JOB_ADM) begin
               state_r <= E_BCAST2;
             end else if (job_r == JOB_CTL && req_r.op == CTL_SQ_DELETE) begin
+              state_r <= E_IDLE;
+            end else if (held_push) begin
               state_r <= E_IDLE;
             end else begin
               state_r <= E_RESP;
@@ -593,6 +614,12 @@ module ocn_qctx
       req_r    <= '0;
       req_r.op <= CTL_SQ_DELETE;
       qidx_r   <= fin_qidx;
+    end else if (take_held) begin
+      job_r       <= JOB_FIN;
+      req_r       <= '0;
+      req_r.op    <= CTL_SQ_DELETE;
+      req_r.func  <= held.func;
+      req_r.index <= held.index;
     end else if (take_walk) begin
       req_r      <= '0;
       req_r.func <= func_t'(walk_pick_index);
@@ -648,6 +675,8 @@ module ocn_qctx
 
     if (state_r == E_EVAL) begin
       rc_r <= eval_rc;
+    end else if (take_held) begin
+      rc_r <= CR_OK;
     end
   end
 
@@ -754,6 +783,29 @@ module ocn_qctx
       .o_fin_valid        (fin_valid),
       .o_fin_qidx         (fin_qidx),
       .i_fin_ack          (take_fin)
+  );
+
+  // A delete that finishes while its function is in reset is answered only
+  // once the reset is over. The walk waits for the function's deletes, so the
+  // answer would otherwise go out inside the drain.
+  assign held_push = state_r == E_BCAST && i_qbcast_ready && job_r == JOB_FIN
+      && i_func_rst[FIDX_W'(req_r.func)];
+  assign held_in.func = req_r.func;
+  assign held_in.index = req_r.index;
+
+  ocn_fifo_ram #(
+      .WIDTH($bits(held_rsp_t)),
+      .DEPTH(NUM_IOQ)
+  ) u_held_rsp (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_in_valid (held_push),
+      .o_in_ready (held_in_ready),
+      .i_in_data  (held_in),
+      .o_out_valid(held_valid),
+      .i_out_ready(take_held),
+      .o_out_data (held),
+      .o_count    ()
   );
 
   // deletes in progress per function
@@ -923,6 +975,8 @@ module ocn_qctx
   else $error("ocn_qctx: delete count underflow");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take_fin |-> sq_deleting_r[fin_qidx])
   else $error("ocn_qctx: finished delete of an SQ not deleting");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_push |-> held_in_ready)
+  else $error("ocn_qctx: held delete response queue overflow");
 `endif
 
 endmodule

@@ -417,7 +417,8 @@ module tb_qctx;
           del_list.delete(find_del(q));
           if (!inval_seen[q]) fail($sformatf("delete of SQ %0d answered before its invalidate", q));
           if (o_sq_deleting[q]) fail("sq_deleting still set at the delete response");
-          cq_m[sq_m[q].cqidx].bound--;
+          if (i_func_rst[r.func]) fail($sformatf("delete of SQ %0d answered in a reset", q));
+          if (cq_m[sq_m[q].cqidx].valid) cq_m[sq_m[q].cqidx].bound--;
           sq_m[q] = '{default: 0};
           inval_seen[q] = 0;
           start_seen[q] = 0;
@@ -694,7 +695,8 @@ module tb_qctx;
     if (hi > NUM_IOQ) hi = NUM_IOQ;
     for (int q = 0; q < NUM_QSLOT; q++) begin
       if (!((q >= lo && q < hi) || q == NUM_IOQ + func)) continue;
-      if (sq_m[q].valid) begin
+      // an SQ whose delete has finished is already gone, with its answer held
+      if (sq_m[q].valid && !inval_seen[q]) begin
         if (!take_bcast(QB_SQ_INVALIDATE, q, func)) fail($sformatf("SQ %0d not invalidated", q));
         sq_m[q] = '{default: 0};
       end
@@ -850,7 +852,8 @@ module tb_qctx;
     for (int q = 100; q < 108; q++) check_lookup(q);
 
     // a function in reset: creates and deletes are refused, settings still apply, and a
-    // delete already in progress finishes before the queues are invalidated
+    // delete already in progress finishes before the queues are invalidated but is
+    // answered only once the reset is over
     ctl_q.push_back(mk_req(CTL_CQ_CREATE, 2, 2, 64'h4100_0000, cq_arg1(7, 0, 1)));
     ctl_q.push_back(mk_req(CTL_SQ_CREATE, 2, 2, 64'h4101_0000, sq_arg1(7, 2, 0)));
     ctl_q.push_back(mk_req(CTL_SQ_CREATE, 2, 3, 64'h4102_0000, sq_arg1(7, 2, 0)));
@@ -879,9 +882,12 @@ module tb_qctx;
         end
       end
     join
-    if (find_del(201) >= 0) fail("delete in reset did not finish");
+    if (!inval_seen[201]) fail("delete in reset did not finish");
+    repeat (50) @(posedge clk);
+    if (find_del(201) < 0) fail("delete answered during the reset");
     @(negedge clk);
     i_func_rst[2] = 0;
+    wait_del(2);
     for (int q = 200; q < 204; q++) check_lookup(q);
     check_lookup(NUM_IOQ + 2);
     expect_no_bcast_left();
