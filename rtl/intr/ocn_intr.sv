@@ -164,7 +164,9 @@ module ocn_intr
   logic        [SEND_COUNT_W-1:0] send_count;
   logic                           rsp_valid_r;
   logic        [            63:0] rsp_r;
+  logic                           clear_wait_r;
   logic                           clear_done_r;
+  logic        [       FUNCS-1:0] send_busy;
   func_t                          clear_done_func_r;
 
   // coalescing tick
@@ -284,7 +286,7 @@ module ocn_intr
   end
 
   // clear walk over the function's vectors
-  assign o_intr_clear_ready = i_rst_n && !clear_busy_r;
+  assign o_intr_clear_ready = i_rst_n && !clear_busy_r && !clear_wait_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -614,7 +616,8 @@ module ocn_intr
   assign send_msg.local_vector = s2_r.vector - i_func_res[FIDX_W'(s2_r.func)].vbase;
 
   ocn_intr_send #(
-      .DEPTH(SEND_DEPTH)
+      .DEPTH(SEND_DEPTH),
+      .FUNCS(FUNCS)
   ) u_send (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -632,7 +635,8 @@ module ocn_intr
       .i_msix_b       (i_msix_b),
       .o_evt_valid    (o_evt_valid),
       .i_evt_ready    (i_evt_ready),
-      .o_evt          (o_evt)
+      .o_evt          (o_evt),
+      .o_func_busy    (send_busy)
   );
 
   assign pba_word = 64'(s2_pba_r >> s2_r.vector[5:0]);
@@ -663,17 +667,26 @@ module ocn_intr
   assign o_msix_rsp_valid = rsp_valid_r;
   assign o_msix_rsp = rsp_r;
 
-  // the clear is done once its last vector is written
+  // The clear is done once its last vector is written and every MSI-X write
+  // of the function has its response, so none is issued after the drain.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      clear_wait_r <= 1'b0;
       clear_done_r <= 1'b0;
     end else begin
-      clear_done_r <= s2_valid_r && s2_r.kind == IOP_CLEAR && s2_r.last;
+      if (s2_valid_r && s2_r.kind == IOP_CLEAR && s2_r.last) begin
+        clear_wait_r <= 1'b1;
+      end else if (clear_wait_r && !send_busy[FIDX_W'(clear_done_func_r)]) begin
+        clear_wait_r <= 1'b0;
+      end
+      clear_done_r <= clear_wait_r && !send_busy[FIDX_W'(clear_done_func_r)];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    clear_done_func_r <= s2_r.func;
+    if (s2_valid_r && s2_r.kind == IOP_CLEAR && s2_r.last) begin
+      clear_done_func_r <= s2_r.func;
+    end
   end
 
   assign o_intr_clear_done_valid = clear_done_r;

@@ -2,7 +2,8 @@ module ocn_intr_send
   import ocn_pkg::*;
   import ocn_intr_pkg::*;
 #(
-    parameter int DEPTH = 4
+    parameter int DEPTH = 4,
+    parameter int FUNCS = NUM_FUNC
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -26,31 +27,37 @@ module ocn_intr_send
     // write errors
     output logic o_evt_valid,
     input  logic i_evt_ready,
-    output evt_t o_evt
+    output evt_t o_evt,
+
+    // functions with a write queued or awaiting its response
+    output logic [FUNCS-1:0] o_func_busy
 );
 
   // the host port keeps at most 16 MSI-X writes outstanding
   localparam int B_DEPTH = 16;
   localparam logic [BURST_LEN_W-1:0] MSIX_BYTES = BURST_LEN_W'(4);
+  localparam int BUSY_W = $clog2(DEPTH + B_DEPTH + 1);
 
   typedef struct packed {
     func_t func;
     vec_t  local_vector;
   } b_entry_t;
 
-  logic      msg_ready;
-  logic      head_valid;
-  msix_msg_t head;
-  logic      head_pop;
-  logic      aw_sent_r;
-  logic      aw_take;
-  logic      b_in_ready;
-  logic      b_valid;
-  b_entry_t  b_head;
-  b_entry_t  b_entry;
-  logic      b_take;
-  logic      evt_in_ready;
-  evt_t      evt_in;
+  logic                   msg_ready;
+  logic                   head_valid;
+  msix_msg_t              head;
+  logic                   head_pop;
+  logic                   aw_sent_r;
+  logic                   aw_take;
+  logic                   b_in_ready;
+  logic                   b_valid;
+  b_entry_t               b_head;
+  b_entry_t               b_entry;
+  logic                   b_take;
+  logic                   evt_in_ready;
+  evt_t                   evt_in;
+
+  logic      [BUSY_W-1:0] busy_count_r [FUNCS];
 
   ocn_fifo #(
       .WIDTH($bits(msix_msg_t)),
@@ -130,6 +137,30 @@ module ocn_intr_send
       .o_out_data (o_evt),
       .o_count    ()
   );
+
+  // writes per function from the queue to the response
+  for (genvar f = 0; f < FUNCS; f++) begin : g_busy
+    logic up;
+    logic down;
+
+    assign up   = i_msg_valid && 32'(i_msg.func) == f;
+    assign down = b_take && 32'(b_head.func) == f;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        busy_count_r[f] <= '0;
+      end else if (up != down) begin
+        busy_count_r[f] <= up ? busy_count_r[f] + 1'b1 : busy_count_r[f] - 1'b1;
+      end
+    end
+
+    assign o_func_busy[f] = busy_count_r[f] != '0;
+
+`ifndef SYNTHESIS
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) down |-> busy_count_r[f] != '0)
+    else $error("ocn_intr_send: write response of a function with none outstanding");
+`endif
+  end
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_msg_valid |-> msg_ready)

@@ -246,6 +246,7 @@ module tb_intr;
   int aw_rate = 70;
   int w_rate = 70;
   int b_delay = 20;
+  bit b_hold = 1'b0;
   bit err_all = 1'b0;
   evt_t evt_exp[$];
   longint last_write[NUM_VEC];
@@ -309,11 +310,19 @@ module tb_intr;
                             info: 32'(r.v - int'(func_res[m_owner[r.v]].vbase))});
       end
       if (b_valid && b_ready) void'(b_q.pop_front());
+      // a clear ends only after every MSI-X write of its function has its response
+      if (clear_done_valid) begin
+        foreach (aw_q[i])
+          if (m_owner[aw_q[i].v] == int'(clear_done)) fail("clear done with an MSI-X write unsent");
+        foreach (b_q[i])
+          if (m_owner[b_q[i].v] == int'(clear_done))
+            fail("clear done with an MSI-X write awaiting its response");
+      end
       aw_ready <= $urandom_range(0, 99) < aw_rate;
       w_ready  <= $urandom_range(0, 99) < w_rate;
       if (b_valid && !b_ready) begin
         b_valid <= 1'b1;
-      end else if (b_q.size() != 0 && b_q[0].due <= cycle) begin
+      end else if (!b_hold && b_q.size() != 0 && b_q[0].due <= cycle) begin
         b_valid <= 1'b1;
         b_err   <= b_q[0].err;
       end else begin
@@ -870,6 +879,21 @@ module tb_intr;
     drain(10000);
     check_no_pending("after FLR");
     for (int e = 0; e < 7; e++) if (since(1, e) != 1) fail("first write after FLR");
+
+    // a clear while MSI-X writes of the function wait for their responses
+    b_hold = 1'b1;
+    for (int e = 0; e < 4; e++) cqe(1, e, 1'b1);
+    repeat (100) @(posedge clk);
+    fork
+      intr_clear(1, 1'b0);
+      begin
+        repeat (300) @(posedge clk);
+        b_hold = 1'b0;
+      end
+    join
+    drain(10000);
+    check_no_pending("clear with writes out");
+
     // a function without vectors
     intr_clear(3, 1'b1);
   endtask
