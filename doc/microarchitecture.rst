@@ -229,6 +229,29 @@ The completion engine reads the function ranges for the flush walk of a
 function in reset. The tag pool answers a transfer request of a function in
 reset with ``XD_ABORT``.
 
+Reset drain
+~~~~~~~~~~~
+
+``ocn_rst_err`` leaves the drain step once ``tags_zero``, ``rd_idle``,
+``wr_idle`` and ``dma_idle`` of the function are all high, and also
+``fetch_idle`` from ``ocn_fetch_arb``, which is high while no SQ of the
+function is in service (granted, with its grant done not yet handled).
+The queue walk in ``ocn_qctx`` then waits until every SQ delete of the
+function has finished, which also means that its delete marker has left the
+parser. A delete that finishes while its function is in reset is not
+answered at once. Its response is queued and sent once ``func_rst`` of the
+function is low again. The interrupt clear step ends only when the function
+has no MSI-X write queued in ``ocn_intr`` or awaiting its response.
+
+The drain does not wait explicitly for an SQ tail or CQ head doorbell that
+passed the register checks before the reset, nor for an SQE between the read
+reorder RAM and the parser. These paths are a few cycles long, while the
+completion flush, the queue walk and the interrupt walk after the drain step
+take far longer.
+
+``fetch_fatal`` and ``cpl_fatal`` also carry the local QID of the SQ or CQ. An
+``EVT_FATAL`` still pending keeps the QID of the first error behind it.
+
 Unit details
 ------------
 

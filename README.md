@@ -148,6 +148,12 @@ met or measured.
   the throughput, fairness, light-function latency and weighted round robin
   targets are not tested or measured end to end.
 - Coverage, formal proofs, synthesis and place and route have not been run.
+- Found by reading the RTL against rules 4 and 10 of the protocol models
+  (Rules for the RTL): neither the SQ delete marker nor the end of a reset
+  drain waits for an SQ tail or CQ head doorbell already past the register
+  checks, or for an SQE between the read reorder RAM and the parser. These
+  paths are a few cycles long against the much longer steps that follow, so
+  the order holds by margin and is not enforced.
 - Two mutants survive and are waived with their reasons in
   dv/mutants/waivers.txt: m012 (a reset value that is never observed) and
   m022 (a PRP engine stall case that the unit test at the CI seed does not
