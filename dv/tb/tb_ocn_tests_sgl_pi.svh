@@ -88,9 +88,10 @@ class tb_ocn_tests_sgl_pi extends tb_ocn_tests;
     for (int i = 0; i < 16; i++) env.host.sw_write(addr + longint'(i), d[8*i+:8]);
   endfunction
 
-  // each segment starts a fresh 4 KB page at a varying 16-byte offset
+  // each segment starts a fresh 4 KB page at a varying 8-byte offset, so
+  // descriptors may straddle 32-byte beats
   function longint unsigned seg_alloc(int entries);
-    longint unsigned addr = seg_next + 16 * longint'($urandom_range(15));
+    longint unsigned addr = seg_next + 8 * longint'($urandom_range(31));
     seg_next = (addr + 16 * longint'(entries) + 64'hFFF) & ~64'hFFF;
     return addr;
   endfunction
@@ -333,6 +334,17 @@ class tb_ocn_tests_sgl_pi extends tb_ocn_tests;
     pieces.insert(3, desc(0, 1, D_BUCKET));
     sgl_issue(1'b0, pieces, '{2, 3}, 4, STATUS_OK, "bit buckets in two transfers", 0, 2);
 
+    // a bit bucket as SGL1 takes a whole read
+    sgl_issue(1'b0, '{desc(0, 1024, D_BUCKET)}, '{}, 2, STATUS_OK, "bit bucket as SGL1");
+
+    // a segment reached by a Segment descriptor may end without a link once the data is complete
+    pieces_of('{1000, 24}, pieces);
+    begin
+      desc_t sgl1 = chain(pieces, '{2});
+      sgl1[127:124] = 4'(D_SEGMENT);
+      issue(0, 1, io_sqe(8'h02, 1, sgl1, 1, 2), STATUS_OK, "segment without a link");
+    end
+
     // an SGL longer than the data: descriptors past the host data length are not used
     pieces_of('{1024, 512}, pieces);
     pieces.push_back(desc(0, 0, 4'hF));
@@ -381,6 +393,16 @@ class tb_ocn_tests_sgl_pi extends tb_ocn_tests;
     pieces_of('{512, 88}, pieces);
     pieces.insert(1, desc(0, 400, D_BUCKET));
     sgl_issue(1'b0, pieces, '{3}, 2, generic(SC_SGL_DATA_LEN_INVALID), "bit bucket read one byte short");
+
+    sgl_issue(1'b0, '{desc(frag_alloc(1), 0, D_DATA)}, '{}, 1, generic(SC_SGL_DATA_LEN_INVALID),
+              "zero-length data block as SGL1");
+    pieces_of('{1000}, pieces);
+    begin
+      desc_t sgl1 = chain(pieces, '{1});
+      sgl1[127:124] = 4'(D_SEGMENT);
+      issue(0, 1, io_sqe(8'h01, 1, sgl1, 1, 2), generic(SC_SGL_DATA_LEN_INVALID),
+            "segment without a link short of the command");
+    end
 
     // segment descriptor rules
     pieces_of('{100, 412, 512}, pieces);
