@@ -1712,9 +1712,14 @@ static void xfer_request(long long cycle, int source, const uint32_t *msg) {
   }
   segs = (ocn_seg_t *)calloc(MAX_SEGS, sizeof(ocn_seg_t));
   walk_read_err = 0;
-  if (c->psdt == 1)
+  if (c->psdt == 1) {
     status = ocn_model_sgl_walk(c->sqe + 24, dir == DIR_B2H, offset, length, segs, MAX_SEGS, &nsegs);
-  else
+    if (status == OCN_SGL_UNPREDICTED) {
+      fail(cycle, "transfer for tag %u passes a host read error in SGL descriptors read ahead, whose outcome the "
+                  "model does not predict", tag);
+      status = (int)mk_status(0, SC_DATA_XFER);
+    }
+  } else
     status = ocn_model_prp_walk(le64(c->sqe + 24), le64(c->sqe + 32), fns[c->func].mps, c->host_len, offset, length,
                                 segs, MAX_SEGS, &nsegs);
   if (status)

@@ -84,6 +84,7 @@ int ocn_model_prp_walk(uint64_t prp1, uint64_t prp2, unsigned mps, uint32_t host
 int ocn_model_host_read_fails(long long addr, long long length);
 
 /* sgl walk, in ocn_model_sgl.c */
+#define OCN_SGL_UNPREDICTED (-1)
 int ocn_model_sgl_walk(const uint8_t *sgl1, int b2h, uint32_t offset, uint32_t length, ocn_seg_t *segs,
                        int max_segs, int *nsegs);
 

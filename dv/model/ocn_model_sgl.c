@@ -15,6 +15,7 @@ enum {
 };
 
 #define SGL_NO_DATA_LIMIT 16
+#define SGL_READ_AHEAD 16
 
 static uint32_t le32(const uint8_t *p) {
   return (uint32_t)p[0] | ((uint32_t)p[1] << 8) | ((uint32_t)p[2] << 16) | ((uint32_t)p[3] << 24);
@@ -42,14 +43,20 @@ static void put_seg(ocn_seg_t *segs, int max_segs, int *nsegs, uint64_t addr, ui
  * and returns the status of the first failing descriptor in walk order, or 0.
  * Segments of the bytes covered before a failure are left in segs, so a
  * failed B2H transfer knows which host bytes may have landed.
+ *
+ * A failing beat among the descriptors read ahead fails the walk when the
+ * read holding it started at a descriptor the walk reached. Where the reads
+ * start is not seen at the ports, so a walk that reaches no failing
+ * descriptor itself but passed one within the read-ahead returns
+ * OCN_SGL_UNPREDICTED.
  */
 int ocn_model_sgl_walk(const uint8_t *sgl1, int b2h, uint32_t offset, uint32_t length, ocn_seg_t *segs,
                        int max_segs, int *nsegs) {
   uint64_t pos = 0, end = (uint64_t)offset + length;
   uint64_t seg_addr = 0, seg_left = 0;
-  int in_segment = 0, in_last = 0, no_data = 0;
+  int in_segment = 0, in_last = 0, no_data = 0, ahead_fails = 0;
   uint8_t desc[16];
-  int i;
+  int i, status;
 
   *nsegs = 0;
   for (i = 0; i < 16; i++) desc[i] = sgl1[i];
@@ -59,11 +66,18 @@ int ocn_model_sgl_walk(const uint8_t *sgl1, int b2h, uint32_t offset, uint32_t l
     uint64_t addr = le64(desc);
     uint32_t len = le32(desc + 8);
 
-    if (subtype != 0) return ST_TYPE_INVALID;
+    if (subtype != 0) {
+      status = ST_TYPE_INVALID;
+      break;
+    }
+    status = 0;
     switch (type) {
       case SGL_DATA_BLOCK:
       case SGL_BIT_BUCKET:
-        if (type == SGL_BIT_BUCKET && !b2h) return ST_TYPE_INVALID;
+        if (type == SGL_BIT_BUCKET && !b2h) {
+          status = ST_TYPE_INVALID;
+          break;
+        }
         if (type == SGL_DATA_BLOCK && len > 0) no_data = 0;
         if (pos + len > offset && pos < end) {
           uint64_t from = pos > offset ? pos : offset;
@@ -75,9 +89,11 @@ int ocn_model_sgl_walk(const uint8_t *sgl1, int b2h, uint32_t offset, uint32_t l
 
       case SGL_SEGMENT:
       case SGL_LAST_SEGMENT:
-        if (in_last || (in_segment && seg_left > 1)) return ST_SEGMENT_INVALID;
-        if (len == 0 || (len & 15) || (addr & 7)) return ST_SEGMENT_INVALID;
-        if (++no_data >= SGL_NO_DATA_LIMIT) return ST_SEGMENT_INVALID;
+        if (in_last || (in_segment && seg_left > 1) || len == 0 || (len & 15) || (addr & 7) ||
+            ++no_data >= SGL_NO_DATA_LIMIT) {
+          status = ST_SEGMENT_INVALID;
+          break;
+        }
         in_segment = 1;
         in_last = type == SGL_LAST_SEGMENT;
         seg_addr = addr;
@@ -85,16 +101,22 @@ int ocn_model_sgl_walk(const uint8_t *sgl1, int b2h, uint32_t offset, uint32_t l
         break;
 
       default:
-        return ST_TYPE_INVALID;
+        status = ST_TYPE_INVALID;
+        break;
     }
-
-    if (pos >= end) return 0;
+    if (status || pos >= end) break;
 
     /* next descriptor, or the end of the list */
     if (in_segment) seg_left--;
-    if (!in_segment || seg_left == 0) return ST_LENGTH_INVALID;
+    if (!in_segment || seg_left == 0) {
+      status = ST_LENGTH_INVALID;
+      break;
+    }
     if (ocn_model_host_read_fails((long long)seg_addr, 16)) return ST_DATA_XFER;
+    for (i = 1; i < SGL_READ_AHEAD && (uint64_t)i < seg_left; i++)
+      if (ocn_model_host_read_fails((long long)(seg_addr + 16 * (uint64_t)i), 16)) ahead_fails = 1;
     for (i = 0; i < 16; i++) desc[i] = (uint8_t)ocn_model_host_peek((long long)(seg_addr + (uint64_t)i));
     seg_addr += 16;
   }
+  return ahead_fails ? OCN_SGL_UNPREDICTED : status;
 }

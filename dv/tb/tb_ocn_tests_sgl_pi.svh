@@ -622,8 +622,9 @@ class tb_ocn_tests_sgl_pi extends tb_ocn_tests;
     sgl_bytes = env.host.data_bytes[1] - base_sgl;
     env.wait_idle(600000);
 
-    // equal charges within one quantum and one chunk, plus the host writes in flight
-    bound = 256 * sgl_bytes - 4096 - 4096 - 64 * 512;
+    // equal charges within one quantum and one chunk, less the charge trailing
+    // each SGL transfer's chunk in translation and the host writes in flight
+    bound = 256 * sgl_bytes - 4096 - 4096 - 4080 * depth - 64 * 512;
     $display("measure: sgl_fairness window=%0d prp_bytes=%0d sgl_bytes=%0d prp_share=%0.4f bound=%0d",
              window, prp_bytes, sgl_bytes, real'(prp_bytes) / real'(prp_bytes + sgl_bytes), bound);
     check(sgl_bytes > 0 && prp_bytes > 0, "a function moved no data in the measurement window");
