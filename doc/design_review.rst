@@ -222,14 +222,14 @@ exist yet.
      - A command fails with Invalid SGL Segment Descriptor after 16
        successive segment descriptors that supply no data, a walk stops when
        its function enters reset, and a function may use at most 4 of the 16
-       list read slots. The SGL engine is built but not yet wired at the
-       top level.
+       list read slots.
      - sgl (loop: a segment pointing to itself, 15 and 16 segment descriptors
        without data, and a loop found in a later chunk, together with the
        reset and limit cases), top_sgl (15 and 16 segment descriptors without
        data, a segment linked to itself) and top_sgl_loop (a segment linked to
        itself with zero-length data blocks, then an FLR of that function with
-       four such walks in flight while another function moves data)
+       four such walks in flight while another function moves data, and at
+       most 4 of its segment reads outstanding)
    * - 20
      - Byte-based DRR lets a tenant with fragmented SGLs take nearly all
        data-path time, because tiny bursts cost a few bytes each.
