@@ -12,7 +12,6 @@ module ocn_ram_1r1w #(
 );
 
   localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-  localparam int FLOP_BITS_MAX = 4096;
 
   // macro choice
   // Candidates are the platform's register files (128x64, 64x64, 32x46). Words
@@ -48,6 +47,7 @@ module ocn_ram_1r1w #(
   endfunction
 
 `ifdef OCN_RAM_MACROS
+  localparam int FLOP_BITS_MAX = 4096;
   localparam bit USE_MACROS = WIDTH * DEPTH > FLOP_BITS_MAX;
 `else
   localparam bit USE_MACROS = 1'b0;

@@ -11,7 +11,6 @@ module ocn_ram_1rw #(
 );
 
   localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-  localparam int FLOP_BITS_MAX = 4096;
 
   // macro choice
   // Candidates are four of the platform's single-port SRAMs (256x32, 256x256,
@@ -38,6 +37,7 @@ module ocn_ram_1rw #(
   endfunction
 
 `ifdef OCN_RAM_MACROS
+  localparam int FLOP_BITS_MAX = 4096;
   localparam bit USE_MACROS = WIDTH * DEPTH > FLOP_BITS_MAX;
 `else
   localparam bit USE_MACROS = 1'b0;
