@@ -201,9 +201,9 @@ met or measured.
   dv/mutants/waivers.txt: m012 (a reset value that is never observed) and
   m022 (a PRP engine stall case that the unit test at the CI seed does not
   reach, so a test for it is still missing).
-- The mutant table holds 41 rows, of which 15 sit on data lines (the first
-  30 were drawn without regard to kind, the last 11 with
-  `scripts/mutant_draw.sh --kind data`). That is short of half of the table.
-  Mutant m037 survives the sgl unit test and is proved equivalent by eqy
-  (dv/mutants/m037.eqy), which the mutant run repeats and which takes several
-  minutes.
+- The mutant table holds 41 rows, of which 15 sit on data lines (m009,
+  m014, m016 and m030 among the rows drawn without regard to kind, and m031
+  to m043 drawn with `scripts/mutant_draw.sh --kind data`, less m036, whose
+  line is gone). That is short of half of the table. Mutant m037 survives
+  the sgl unit test and is proved equivalent by eqy (dv/mutants/m037.eqy),
+  which the mutant run repeats and which takes several minutes.
