@@ -203,7 +203,7 @@ met or measured.
   reach, so a test for it is still missing).
 - The mutant table holds 41 rows, of which 15 sit on data lines (m009,
   m014, m016 and m030 among the rows drawn without regard to kind, and m031
-  to m043 drawn with `scripts/mutant_draw.sh --kind data`, less m036, whose
-  line is gone). That is short of half of the table. Mutant m037 survives
+  to m041 and m043 drawn with `scripts/mutant_draw.sh --kind data`, less
+  m036, whose line is gone). That is short of half of the table. Mutant m037 survives
   the sgl unit test and is proved equivalent by eqy (dv/mutants/m037.eqy),
   which the mutant run repeats and which takes several minutes.
