@@ -206,4 +206,7 @@ met or measured.
   to m041 and m043 drawn with `scripts/mutant_draw.sh --kind data`, less
   m036, whose line is gone). That is short of half of the table. Mutant m037 survives
   the sgl unit test and is proved equivalent by eqy (dv/mutants/m037.eqy),
-  which the mutant run repeats and which takes several minutes.
+  which the mutant run repeats and which takes several minutes. Mutant m043
+  (a wider cast before an add that cannot overflow) also survives the
+  sqe_fetch unit test. Its eqy proof (dv/mutants/m043.eqy) had not finished
+  on the full module, so m043 fails make mutants-ci until it does.
