@@ -101,7 +101,7 @@ through the PI unit, including blocks split between chunks.
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Unloaded doorbell-to-dispatch latency, host latency 533 cycles | at most 581 cycles | 568 cycles | make test (top_latency) |
-| Host data bytes of a PRP function against a one-byte-SGL function at equal weight, 30,000 cycles | the share in doc/interface.rst (Transfers) | 454,752 against 1,662 bytes (99.6%) | make test (top_sgl_fairness) |
+| Host data bytes of a PRP function against a one-byte-SGL function at equal weight, 30,000 cycles | the share in doc/interface.rst (Transfers) | 464,384 against 1,638 bytes (99.6%) | make test (top_sgl_fairness) |
 
 The throughput, fairness, light-function latency and weighted round robin
 targets have not been measured at the top level yet.
