@@ -27,8 +27,8 @@ printf '%s\n' "${tests[@]}" | xargs -r -P "${JOBS:-2}" -I{} bash scripts/run_tes
 out=$build/model_cases
 mkdir -p "$out"
 cases=(dv/cases/*.case)
-if [ -f "${cases[0]}" ] && cc -std=c99 -O2 -Wall -o "$out/ocn_model_test" dv/model/ocn_model_test.c \
-  dv/model/ocn_model.c >"$out/build.log" 2>&1 && "$out/ocn_model_test" "${cases[@]}" >"$out/run.log" 2>&1 &&
+if [ -f "${cases[0]}" ] && cc -std=c99 -O2 -Wall -o "$out/ocn_model_test" dv/model/ocn_model_test.c dv/model/ocn_model.c \
+  dv/model/ocn_model_sgl.c dv/model/ocn_model_pi.c >"$out/build.log" 2>&1 && "$out/ocn_model_test" "${cases[@]}" >"$out/run.log" 2>&1 &&
   grep -qx 'TEST PASSED' "$out/run.log"; then
   echo pass >"$out/result" && echo "PASS model_cases"
 else
