@@ -182,8 +182,11 @@ module tb_ocn;
       .i_func_mask       (sys.func_mask)
   );
 
+  `include "tb_ocn_tests_perf.svh"
+
   tb_ocn_env env;
   tb_ocn_tests tests;
+  tb_ocn_tests_perf perf_tests;
   bit reported = 1'b0;
 
   function automatic void report();
@@ -208,6 +211,7 @@ module tb_ocn;
     int stall;
     int verbose;
     longint limit;
+    bit found;
     sys.rst_n = 1'b0;
     sys.msix_en = '1;
     sys.func_mask = '0;
@@ -222,12 +226,14 @@ module tb_ocn;
     env.set_stall(stall);
     if ($value$plusargs("WATCHDOG=%d", limit)) env.watchdog = limit;
     tests = new(env);
+    perf_tests = new(env);
     $display("tb: test %s, host latency %0d +-%0d%%, stall %0d%%", name, latency, jitter, stall);
 
     repeat (20) @(posedge clk);
     sys.rst_n <= 1'b1;
     @(posedge clk);
-    tests.run(name);
+    perf_tests.run_perf(name, found);
+    if (!found) tests.run(name);
     if (!tb_ocn_check_pkg::failed) env.final_check();
     report();
   end
