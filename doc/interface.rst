@@ -2275,6 +2275,14 @@ cycles plus or minus 25%, and the back end answering at once.
        (W + 1) / (HPW + MPW + LPW + 3) with W the class's weight field
      - 0.98 to 1.02
 
+Each read of a run draws its own latency within the 25%, and a limit that
+adds to L uses its nominal 533 cycles. The host model adds no back-pressure,
+and it answers each write burst a latency drawn the same way after WLAST. A
+command counts as completed at the AW handshake of its CQE. The 99.9th
+percentile is taken by nearest rank, so with fewer than 1,000 samples it is
+the largest sample. An SQ is backlogged while it holds rung entries not yet
+fetched, and a read that takes the last of them ends the backlog.
+
 Known issues
 ------------
 

@@ -12,8 +12,11 @@ class tb_perf_queue;
   int ring_period;
   longint next_ring;
 
+  tb_cq cq;
   int outstanding;
   longint posted;
+  longint rung;
+  longint fetched;
   longint completed;
   int cid_next;
   int slot_of_cid[int];
@@ -54,6 +57,9 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
   longint data_bytes[NUM_FUNC];
   longint sqes_fetched[int];
   longint sqes_total;
+  // reads that took every entry rung so far, so the SQ was left empty
+  longint dry_reads;
+  tb_perf_queue queue_of[int];
 
   typedef struct {
     longint unsigned addr;
@@ -188,8 +194,11 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
     q.posted = 0;
     q.completed = 0;
     q.cid_next = 1;
+    q.rung = 0;
+    q.fetched = 0;
+    queue_of[func*65536+qid] = q;
 
-    void'(env.sw.add_cq(func, qid, io_cq(func, qid), cq_size));
+    q.cq = env.sw.add_cq(func, qid, io_cq(func, qid), cq_size);
     ctl_ok(CTL_CQ_CREATE, func, qid, io_cq(func, qid),
            longint'(cq_size - 1) | longint'(vector_index) << 16 | longint'(ien) << 32);
     void'(env.sw.add_sq(func, qid, io_sq(func, qid), size));
@@ -240,9 +249,8 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
   endfunction
 
   function void serve_queue(tb_perf_queue q);
-    tb_cq c = env.sw.cqs[env.sw.key(q.func, q.qid)];
-    while (c.seen.size() > 0) begin
-      tb_cqe e = c.seen.pop_front();
+    while (q.cq.seen.size() > 0) begin
+      tb_cqe e = q.cq.seen.pop_front();
       if (e.status != STATUS_OK)
         tb_fail($sformatf(
                 "function %0d sqid %0d cid %0d completed with status 0x%04h",
@@ -267,6 +275,7 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
     if (q.unrung_cids.size() > 0 && now >= q.next_ring) begin
       tb_bar_op op = env.sw.ring_sq(q.func, q.qid);
       foreach (q.unrung_cids[i]) q.ring_of_cid[q.unrung_cids[i]] = op;
+      q.rung += longint'(q.unrung_cids.size());
       q.unrung_cids.delete();
       q.next_ring = now + longint'(q.ring_period);
     end
@@ -290,13 +299,18 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
   endfunction
 
   function void count_fetch(longint unsigned addr, int beats, int func);
-    longint unsigned offset;
+    int key;
+    int count = beats / 2;
     if (addr < PERF_SQ_BASE || addr >= PERF_CQ_BASE) return;
-    offset = addr - io_sq(func, 0);
-    if (sqes_fetched.exists(func * 65536 + int'(offset / 64'h4_0000)))
-      sqes_fetched[func*65536+int'(offset/64'h4_0000)] += longint'(beats / 2);
-    else sqes_fetched[func*65536+int'(offset/64'h4_0000)] = longint'(beats / 2);
-    sqes_total += longint'(beats / 2);
+    key = func * 65536 + int'((addr - io_sq(func, 0)) / 64'h4_0000);
+    if (queue_of.exists(key)) begin
+      queue_of[key].fetched += longint'(count);
+      if (window && queue_of[key].fetched >= queue_of[key].rung) dry_reads++;
+    end
+    if (!window) return;
+    if (!sqes_fetched.exists(key)) sqes_fetched[key] = 0;
+    sqes_fetched[key] += longint'(count);
+    sqes_total += longint'(count);
   endfunction
 
   // W beats are matched to their AW in order, as the host memory does
@@ -312,7 +326,7 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
         $fflush();
       end
       if (window) window_cycles++;
-      if (vif.arvalid && vif.arready && window) count_fetch(vif.araddr, int'(vif.arlen) + 1, int'(vif.aruser));
+      if (vif.arvalid && vif.arready) count_fetch(vif.araddr, int'(vif.arlen) + 1, int'(vif.aruser));
       if (vif.rvalid && vif.rready && window) r_busy++;
       if (vif.awvalid && vif.awready) begin
         perf_aw_t a;
@@ -356,6 +370,7 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
     r_busy = 0;
     cqe_writes = 0;
     sqes_total = 0;
+    dry_reads = 0;
     sqes_fetched.delete();
     foreach (data_bytes[f]) data_bytes[f] = 0;
     samples.delete();
@@ -439,7 +454,9 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
   // a heavy function floods the block while a light one issues one command at a time
   task automatic t_light_latency(bit heavy_writes);
     int heavy = 1;
-    int sample_count = 200;
+    int sample_count = 300;
+    string kind = heavy_writes ? "writes" : "reads";
+    string channel = heavy_writes ? "r" : "w";
     int warm = 20000;
     int limit = env.host.latency + 600;
     int index;
@@ -477,8 +494,8 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
     worst = samples[samples.size()-1];
     busy = heavy_writes ? r_busy : w_busy;
     $display("measure: light_latency_%s p999=%0d max=%0d median=%0d samples=%0d heavy_%s_busy=%s%% host_latency=%0d+-%0d%% limit=%0d",
-             heavy_writes ? "writes" : "reads", p999, worst, samples[samples.size()/2],
-             samples.size(), heavy_writes ? "r" : "w", permille(busy, window_cycles),
+             kind, p999, worst, samples[samples.size()/2], samples.size(), channel,
+             permille(busy, window_cycles),
              env.host.latency, env.host.jitter_pct, limit);
     drain(200000);
     check(busy * 10 >= window_cycles * 9, $sformatf(
@@ -554,12 +571,14 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
     namespace_for('{0});
     ctl_ok(CTL_ARB, 0, 0, 64'h0301_0003, 0);
     ctl_ok(CTL_FETCH_LIMIT, 0, 0, 64'd8, 0);
-    vector(0, 1);
+    // the tag cap keeps most commands in the SQs, so every SQ stays
+    // backlogged while the block holds at most 128 of them
+    ctl_ok(CTL_TAG_PART, 0, 0, 64'd128 << 16, 0);
     // SQ sizes off the 8-entry grid leave a short read at each wrap, so
     // the classes differ in SQEs per grant
     for (int c = 1; c <= 3; c++)
       for (int i = 0; i < sqs_of[c]; i++) begin
-        add_queue(0, qid, size_of[c], 256, 1, 1'b1, c, size_of[c] - 1, 0, 1'b0, q);
+        add_queue(0, qid, size_of[c], 256, 1, 1'b0, c, size_of[c] - 1, 0, 1'b0, q);
         q.ring_period = 256;
         env.sw.cqs[env.sw.key(0, qid)].poll_period = 256;
         qid++;
@@ -582,10 +601,13 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
     for (int c = 1; c <= 3; c++)
       ratio[c] = sqes_total == 0 ? 0 : int'((fetched[c] * 7 * 1000 + sqes_total * weight[c] / 2) /
                       (sqes_total * weight[c]));
-    $display("measure: wrr high=%0d.%03d medium=%0d.%03d low=%0d.%03d sqes=%0d/%0d/%0d fetches=%0d cycles=%0d limit=0.98..1.02",
+    $display("measure: wrr high=%0d.%03d medium=%0d.%03d low=%0d.%03d sqes=%0d/%0d/%0d fetches=%0d dry_reads=%0d cycles=%0d limit=0.98..1.02",
              ratio[1] / 1000, ratio[1] % 1000, ratio[2] / 1000, ratio[2] % 1000, ratio[3] / 1000,
-             ratio[3] % 1000, fetched[1], fetched[2], fetched[3], sqes_total, window_cycles);
+             ratio[3] % 1000, fetched[1], fetched[2], fetched[3], sqes_total, dry_reads,
+             window_cycles);
     drain(100000);
+    check(dry_reads == 0, $sformatf(
+          "%0d SQE reads found their SQ empty, so the classes were not all backlogged", dry_reads));
     for (int c = 1; c <= 3; c++)
       check(ratio[c] >= 980 && ratio[c] <= 1020, $sformatf(
             "class %0d got %0d.%03d of its weight share", c, ratio[c] / 1000, ratio[c] % 1000));
