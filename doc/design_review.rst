@@ -91,9 +91,8 @@ exist yet.
      - major
      - 32 fetch slots, with a default limit of 6 per function.
      - fetch_arb (limits) checks the per-function fetch limit and the 32 reads
-       in all. The throughput is not measured yet.
-
-       planned: top_throughput with one function, 64 SQs and AB 0
+       in all. top_throughput (one function, 64 SQs at depth 32, AB 0, the
+       default fetch limit) measures 129.9 cycles per command.
    * - 8
      - A saturating H2B function with 96 data reads keeps about 1,000 beats
        queued ahead of a light function's SQE fetch, which then waits about
@@ -102,9 +101,9 @@ exist yet.
      - Data reads are limited to 80 bursts and 24 KB in flight, which still
        covers full rate at the slowest host latency.
      - host_rd (data limits of 24 KB and 80 bursts, default and programmed)
-       checks the cap. The latency is not measured yet.
-
-       planned: top_light_latency with another function saturating H2B
+       checks the cap. top_light_latency_writes measures the light
+       function's 99.9th percentile at 825 cycles (L + 292) while another
+       function keeps the host R channel 99.8% busy with H2B data.
    * - 9
      - A doorbell, a grant and an SQE arrival on three SQs in one cycle each
        rewrite one shared pointer word, and a stale fetch position written

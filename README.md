@@ -90,12 +90,34 @@ and their flush, the SGL engine and the PI unit.
 
 ## Measured results
 
+Every figure is measured at the ports, as the specification's measured
+targets define it, with the host latency drawn per request within 533 cycles
+plus or minus 25% (write responses likewise), no back-pressure from the host
+model and a back end that answers at once. All runs use seed 1, and every CQE,
+data byte and interrupt of them is checked against the reference model.
+
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Unloaded doorbell-to-dispatch latency, host latency 533 cycles | at most 581 cycles | 568 cycles | make test (top_latency) |
+| 4 KB random reads, one function, 64 SQs at depth 32: host W channel busy | at least 90% | 100.0% | make test (top_throughput) |
+| the same: cycles per completed command | at most 142 | 129.9 | make test (top_throughput) |
+| Light function doorbell to dispatch, 99.9th percentile, another function saturating reads | at most 1,133 cycles | 701 cycles | make test (top_light_latency_reads) |
+| the same, another function saturating writes | at most 1,133 cycles | 825 cycles | make test (top_light_latency_writes) |
+| Host data bytes per function, eight functions at equal DMA weight, four with 4 KB and four with 128 KB reads, 200,000 cycles | 12.5% plus or minus 1.5% each | 12.3% to 12.7% | make test (top_fairness) |
+| Weighted round robin classes over 20,000 SQEs, weights 4, 2 and 1, share over weight share | 0.98 to 1.02 | high 1.009, medium 0.992, low 0.978 (missed) | make test (top_wrr) |
 
-The throughput, fairness, light-function latency and weighted round robin
-targets have not been measured at the top level yet.
+The throughput window is 40,000 cycles after 10,000 of warm-up. The
+light-function figures come from 300 samples each, so their 99.9th
+percentile by nearest rank is the largest sample. Fairness counts host W
+data bytes only. The weighted round robin run keeps every SQ backlogged with
+a tag cap of 128 and SQ sizes of 100, 124 and 128 entries, whose wraps cut
+reads short of 8 SQEs.
+
+Run times on one core are about two minutes for top_throughput and top_wrr
+and about one minute for the others. The specified windows are kept: the
+20,000 SQEs of top_wrr take about 500,000 cycles because at most 24 CQE writes
+are outstanding, and top_throughput drains the 2,048 commands of its queues
+before its final checks, which takes about 270,000 cycles and 1 GB of memory.
 
 ## Build and test
 
@@ -143,10 +165,11 @@ met or measured.
   in-flight doorbells and delete markers, notifications ignored for SQs of a
   function in reset or being deleted, no delete response during a reset)
   have not been checked against the RTL.
-- Only one function is exercised at the top level. Multi-function traffic,
-  FLR, controller reset under traffic, SQ deletion, abort, coalescing and
-  the throughput, fairness, light-function latency and weighted round robin
-  targets are not tested or measured end to end.
+- Only one function is exercised at the top level apart from the measured
+  targets. Multi-function traffic, FLR, controller reset under traffic, SQ
+  deletion, abort and coalescing are not tested end to end.
+- top_wrr misses its target (low class at 0.978 of its weight share), because
+  the weighted classes are charged per grant rather than per SQE fetched.
 - Coverage, formal proofs, synthesis and place and route have not been run.
 - Two mutants survive and are waived with their reasons in
   dv/mutants/waivers.txt: m012 (a reset value that is never observed) and
