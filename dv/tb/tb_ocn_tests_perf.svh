@@ -3,7 +3,6 @@ class tb_perf_queue;
   int func;
   int qid;
   int qclass;
-  int size;
   int depth;
   // 512-byte blocks per command, 0 for a Flush
   int blocks;
@@ -14,17 +13,15 @@ class tb_perf_queue;
 
   tb_cq cq;
   int outstanding;
-  longint posted;
   longint rung;
   longint fetched;
-  longint completed;
   int cid_next;
   int slot_of_cid[int];
   int free_slots[$];
   longint unsigned prp1[$];
   longint unsigned prp2[$];
 
-  // doorbell that made each command available
+  // doorbell that made each command of the light function available
   int unrung_cids[$];
   tb_bar_op ring_of_cid[int];
 endclass
@@ -72,6 +69,12 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
   } perf_w_t;
   perf_aw_t aw_q[$];
   perf_w_t w_q[$];
+
+  // totals since the monitor started, against the host memory's own counts
+  longint all_w;
+  longint all_ar;
+  longint host_w_base;
+  longint host_ar_base;
 
   // light function samples
   int light_func;
@@ -136,9 +139,10 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
   endtask
 
   task automatic resources(int func, int qbase, int qcount, int vbase, int vcount);
-    ctl_ok(CTL_FUNC_RES, func, 0,
-           longint'(qbase) | longint'(qcount) << 16 | longint'(vbase) << 32 | longint'(vcount) << 48,
-           0);
+    ctl_ok(
+        CTL_FUNC_RES, func, 0,
+        longint'(qbase) | longint'(qcount) << 16 | longint'(vbase) << 32 | longint'(vcount) << 48,
+        0);
   endtask
 
   task automatic vector(int func, int local_vector);
@@ -183,7 +187,6 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
     q.func = func;
     q.qid = qid;
     q.qclass = qclass;
-    q.size = size;
     q.depth = depth;
     q.blocks = blocks;
     q.write = write;
@@ -191,8 +194,6 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
     q.ring_period = 1;
     q.next_ring = 0;
     q.outstanding = 0;
-    q.posted = 0;
-    q.completed = 0;
     q.cid_next = 1;
     q.rung = 0;
     q.fetched = 0;
@@ -236,16 +237,24 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
     if (q.blocks == 0) begin
       s = sqe(8'h00, cid, 1, 0, 0);
     end else begin
-      longint unsigned lba = longint'($urandom_range(int'(NSZE / longint'(q.blocks)) - 1)) *
-          longint'(q.blocks);
-      s = sqe(q.write ? 8'h01 : 8'h02, cid, 1, q.prp1[slot], q.prp2[slot], lba[31:0], lba[63:32],
-              q.blocks - 1);
+      longint unsigned lba = longint'($urandom_range(
+          int'(NSZE / longint'(q.blocks)) - 1
+      )) * longint'(q.blocks);
+      s = sqe(
+          q.write ? 8'h01 : 8'h02,
+          cid,
+          1,
+          q.prp1[slot],
+          q.prp2[slot],
+          lba[31:0],
+          lba[63:32],
+          q.blocks - 1
+      );
     end
     env.sw.post(q.func, q.qid, s, 1'b0);
     q.slot_of_cid[cid] = slot;
     q.unrung_cids.push_back(cid);
     q.outstanding++;
-    q.posted++;
   endfunction
 
   function void serve_queue(tb_perf_queue q);
@@ -260,21 +269,20 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
                 e.status
                 ));
       if (!q.slot_of_cid.exists(e.cid)) begin
-        tb_fail($sformatf("function %0d sqid %0d: CQE for cid %0d not outstanding", q.func, q.qid,
-                          e.cid));
+        tb_fail($sformatf(
+                "function %0d sqid %0d: CQE for cid %0d not outstanding", q.func, q.qid, e.cid));
         continue;
       end
       q.free_slots.push_back(q.slot_of_cid[e.cid]);
       q.slot_of_cid.delete(e.cid);
       q.outstanding--;
-      q.completed++;
     end
 
     if (q.running) while (q.outstanding < q.depth) post_one(q);
 
     if (q.unrung_cids.size() > 0 && now >= q.next_ring) begin
       tb_bar_op op = env.sw.ring_sq(q.func, q.qid);
-      foreach (q.unrung_cids[i]) q.ring_of_cid[q.unrung_cids[i]] = op;
+      if (q.func == light_func) foreach (q.unrung_cids[i]) q.ring_of_cid[q.unrung_cids[i]] = op;
       q.rung += longint'(q.unrung_cids.size());
       q.unrung_cids.delete();
       q.next_ring = now + longint'(q.ring_period);
@@ -290,7 +298,9 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
       if (c.kind != CM_CMD || int'(c.func) != light_func) continue;
       foreach (queues[i])
       if (queues[i].func == light_func && queues[i].qid == int'(c.sqid) &&
-          queues[i].ring_of_cid.exists(cid)) begin
+          queues[i].ring_of_cid.exists(
+              cid
+          )) begin
         tb_bar_op op = queues[i].ring_of_cid[cid];
         queues[i].ring_of_cid.delete(cid);
         if (window) samples.push_back(int'(env.be.cmd_first_valid[light_next-1] - op.w_cycle));
@@ -316,17 +326,25 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
   // W beats are matched to their AW in order, as the host memory does
   task automatic monitor();
     virtual tb_ocn_axi_if vif = env.host.vif;
+    all_w = 0;
+    all_ar = 0;
+    host_w_base = env.host.write_beats;
+    host_ar_base = env.host.reads;
     forever begin
       @(posedge env.sys.clk);
       now++;
       if (now % 10000 == 0 && $test$plusargs("PERF_PROGRESS")) begin
-        $display("perf: cycle %0d outstanding %0d window %0d w_busy %0d cqe %0d sqes %0d be_cmds %0d bar_queue %0d",
-                 now, outstanding(), window_cycles, w_busy, cqe_writes, sqes_total,
-                 env.be.cmd_log.size(), env.bar.q.size());
+        $display(
+            "perf: cycle %0d outstanding %0d window %0d w_busy %0d cqe %0d sqes %0d be_cmds %0d bar_queue %0d",
+            now, outstanding(), window_cycles, w_busy, cqe_writes, sqes_total,
+            env.be.cmd_log.size(), env.bar.q.size());
         $fflush();
       end
       if (window) window_cycles++;
-      if (vif.arvalid && vif.arready) count_fetch(vif.araddr, int'(vif.arlen) + 1, int'(vif.aruser));
+      if (vif.arvalid && vif.arready) begin
+        all_ar++;
+        count_fetch(vif.araddr, int'(vif.arlen) + 1, int'(vif.aruser));
+      end
       if (vif.rvalid && vif.rready && window) r_busy++;
       if (vif.awvalid && vif.awready) begin
         perf_aw_t a;
@@ -341,6 +359,7 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
         w.last = vif.wlast;
         w.counted = window;
         w_q.push_back(w);
+        all_w++;
         if (window) w_busy++;
       end
       while (aw_q.size() > 0 && w_q.size() > 0) begin
@@ -401,12 +420,24 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
       @(posedge env.sys.clk);
       if (++n > limit) begin
         void'(ocn_model_pending());
-        tb_fail($sformatf("%0d commands outstanding after %0d cycles of drain, model waits for: %s",
-                          outstanding(), limit, ocn_model_pending_text()));
+        tb_fail($sformatf(
+                "%0d commands outstanding after %0d cycles of drain, model waits for: %s",
+                outstanding(),
+                limit,
+                ocn_model_pending_text()
+                ));
         return;
       end
     end
     env.wait_idle(limit);
+    check(all_w == env.host.write_beats - host_w_base && all_ar == env.host.reads - host_ar_base,
+          $sformatf(
+          "port monitor saw %0d W beats and %0d ARs, host memory %0d and %0d",
+          all_w,
+          all_ar,
+          env.host.write_beats - host_w_base,
+          env.host.reads - host_ar_base
+          ));
     finish();
   endtask
 
@@ -425,7 +456,7 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
     longint cycles_x10;
     env.set_stall(0);
     be_buf_window = 32'h0060_0000;
-    env.watchdog = 2_000_000;
+    env.watchdog  = 2_000_000;
     perf_enable(0, CC_RR, 1'b1);
     namespace_for('{0});
     for (int qid = 1; qid <= 64; qid++) begin
@@ -440,13 +471,18 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
     env.cycles(span);
     window = 1'b0;
     cycles_x10 = cqe_writes == 0 ? 0 : (window_cycles * 10 + cqe_writes / 2) / cqe_writes;
-    $display("measure: throughput w_busy=%s%% cycles_per_command=%0d.%01d commands=%0d window=%0d host_latency=%0d+-%0d%% limit_busy=90%% limit_cycles=142",
-             permille(w_busy, window_cycles), cycles_x10 / 10, cycles_x10 % 10, cqe_writes,
-             window_cycles, env.host.latency, env.host.jitter_pct);
+    $display(
+        "measure: throughput w_busy=%s%% cycles_per_command=%0d.%01d commands=%0d window=%0d host_latency=%0d+-%0d%% limit_busy=90%% limit_cycles=142",
+        permille(w_busy, window_cycles), cycles_x10 / 10, cycles_x10 % 10, cqe_writes,
+        window_cycles, env.host.latency, env.host.jitter_pct);
     drain(600000);
     check(w_busy * 10 >= window_cycles * 9, $sformatf(
           "host W channel busy %s%% of %0d cycles, target at least 90%%",
-          permille(w_busy, window_cycles), window_cycles));
+          permille(
+              w_busy, window_cycles
+          ),
+          window_cycles
+          ));
     check(cqe_writes > 0 && window_cycles <= 142 * cqe_writes, $sformatf(
           "%0d cycles per completed command, target at most 142", cycles_x10 / 10));
   endtask
@@ -487,22 +523,31 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
     q.running = 1'b1;
     while (samples.size() < sample_count && !tb_ocn_check_pkg::failed) env.cycles(100);
     window = 1'b0;
+    if (samples.size() == 0) begin
+      tb_fail("no light function sample taken");
+      return;
+    end
 
     samples.sort();
     index = (samples.size() * 999 + 999) / 1000 - 1;
-    p999 = samples[index];
+    p999  = samples[index];
     worst = samples[samples.size()-1];
-    busy = heavy_writes ? r_busy : w_busy;
-    $display("measure: light_latency_%s p999=%0d max=%0d median=%0d samples=%0d heavy_%s_busy=%s%% host_latency=%0d+-%0d%% limit=%0d",
-             kind, p999, worst, samples[samples.size()/2], samples.size(), channel,
-             permille(busy, window_cycles),
-             env.host.latency, env.host.jitter_pct, limit);
+    busy  = heavy_writes ? r_busy : w_busy;
+    $display(
+        "measure: light_latency_%s p999=%0d max=%0d median=%0d samples=%0d heavy_%s_busy=%s%% host_latency=%0d+-%0d%% limit=%0d",
+        kind, p999, worst, samples[samples.size()/2], samples.size(), channel, permille(
+        busy, window_cycles), env.host.latency, env.host.jitter_pct, limit);
     drain(200000);
     check(busy * 10 >= window_cycles * 9, $sformatf(
           "the heavy function kept the host %s channel only %s%% busy, so it did not saturate",
-          heavy_writes ? "R" : "W", permille(busy, window_cycles)));
+          heavy_writes ? "R" : "W",
+          permille(
+              busy, window_cycles
+          )
+          ));
     check(p999 <= limit, $sformatf(
-          "light function doorbell to dispatch 99.9th percentile %0d cycles, limit %0d", p999, limit));
+          "light function doorbell to dispatch 99.9th percentile %0d cycles, limit %0d", p999, limit
+          ));
   endtask
 
   // eight functions at equal DMA weight, half with 4 KB and half with 128 KB reads
@@ -517,7 +562,7 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
     tb_perf_queue q;
     env.set_stall(0);
     be_buf_window = 32'h0080_0000;
-    env.watchdog = 2_000_000;
+    env.watchdog  = 2_000_000;
     for (int f = 0; f < 8; f++) begin
       funcs.push_back(f);
       resources(f, 32 * f, 32, 32 * f, 32);
@@ -544,14 +589,19 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
       if (share < low) low = share;
       if (share > high) high = share;
     end
-    $display("measure: fairness%s min=%0d.%01d%% max=%0d.%01d%% bytes=%0d window=%0d limit=12.5+-1.5%%",
-             shares, low / 10, low % 10, high / 10, high % 10, total, window_cycles);
+    $display(
+        "measure: fairness%s min=%0d.%01d%% max=%0d.%01d%% bytes=%0d window=%0d limit=12.5+-1.5%%",
+        shares, low / 10, low % 10, high / 10, high % 10, total, window_cycles);
     drain(200000);
     check(total > 0, "no host data bytes in the window");
     for (int f = 0; f < 8; f++)
-      check(data_bytes[f] * 1000 >= total * 110 && data_bytes[f] * 1000 <= total * 140,
-            $sformatf("function %0d got %s%% of the host data bytes, target 12.5%% +-1.5%%", f,
-                      permille(data_bytes[f], total)));
+      check(data_bytes[f] * 1000 >= total * 110 && data_bytes[f] * 1000 <= total * 140, $sformatf(
+            "function %0d got %s%% of the host data bytes, target 12.5%% +-1.5%%",
+            f,
+            permille(
+                data_bytes[f], total
+            )
+            ));
   endtask
 
   // weighted round robin within one function, HPW 3, MPW 1, LPW 0, burst 8
@@ -601,10 +651,10 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
     for (int c = 1; c <= 3; c++)
       ratio[c] = sqes_total == 0 ? 0 : int'((fetched[c] * 7 * 1000 + sqes_total * weight[c] / 2) /
                       (sqes_total * weight[c]));
-    $display("measure: wrr high=%0d.%03d medium=%0d.%03d low=%0d.%03d sqes=%0d/%0d/%0d fetches=%0d dry_reads=%0d cycles=%0d limit=0.98..1.02",
-             ratio[1] / 1000, ratio[1] % 1000, ratio[2] / 1000, ratio[2] % 1000, ratio[3] / 1000,
-             ratio[3] % 1000, fetched[1], fetched[2], fetched[3], sqes_total, dry_reads,
-             window_cycles);
+    $display(
+        "measure: wrr high=%0d.%03d medium=%0d.%03d low=%0d.%03d sqes=%0d/%0d/%0d fetches=%0d dry_reads=%0d cycles=%0d limit=0.98..1.02",
+        ratio[1] / 1000, ratio[1] % 1000, ratio[2] / 1000, ratio[2] % 1000, ratio[3] / 1000,
+        ratio[3] % 1000, fetched[1], fetched[2], fetched[3], sqes_total, dry_reads, window_cycles);
     drain(100000);
     check(dry_reads == 0, $sformatf(
           "%0d SQE reads found their SQ empty, so the classes were not all backlogged", dry_reads));
