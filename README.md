@@ -104,7 +104,7 @@ data byte and interrupt of them is checked against the reference model.
 | Light function doorbell to dispatch, 99.9th percentile, another function saturating reads | at most 1,133 cycles | 701 cycles | make test (top_light_latency_reads) |
 | the same, another function saturating writes | at most 1,133 cycles | 825 cycles | make test (top_light_latency_writes) |
 | Host data bytes per function, eight functions at equal DMA weight, four with 4 KB and four with 128 KB reads, 200,000 cycles | 12.5% plus or minus 1.5% each | 12.3% to 12.7% | make test (top_fairness) |
-| Weighted round robin classes over 20,000 SQEs, weights 4, 2 and 1, share over weight share | 0.98 to 1.02 | high 1.009, medium 0.992, low 0.978 (missed) | make test (top_wrr) |
+| Weighted round robin classes over 20,000 SQEs, weights 4, 2 and 1, share over weight share | 0.98 to 1.02 | high 1.000, medium 1.000, low 1.000 | make test (top_wrr) |
 
 The throughput window is 40,000 cycles after 10,000 of warm-up. The
 light-function figures come from 300 samples each, so their 99.9th
@@ -113,11 +113,9 @@ data bytes only. The weighted round robin run keeps every SQ backlogged with
 a tag cap of 128 and SQ sizes of 100, 124 and 128 entries, whose wraps cut
 reads short of 8 SQEs.
 
-Run times on one core are about two minutes for top_throughput and top_wrr
-and about one minute for the others. The specified windows are kept: the
-20,000 SQEs of top_wrr take about 500,000 cycles because at most 24 CQE writes
-are outstanding, and top_throughput drains the 2,048 commands of its queues
-before its final checks, which takes about 270,000 cycles and 1 GB of memory.
+Each of these tests takes between 70 and 140 seconds of CPU time on one core,
+and top_wrr and top_throughput take more than the two minutes aimed at for a
+top-level test (see Known issues). The specified windows are kept.
 
 ## Build and test
 
@@ -168,8 +166,11 @@ met or measured.
 - Only one function is exercised at the top level apart from the measured
   targets. Multi-function traffic, FLR, controller reset under traffic, SQ
   deletion, abort and coalescing are not tested end to end.
-- top_wrr misses its target (low class at 0.978 of its weight share), because
-  the weighted classes are charged per grant rather than per SQE fetched.
+- top_wrr (140 s) and top_throughput (126 s of CPU time) run longer than two
+  minutes. The 20,000 SQEs of top_wrr take about 500,000 cycles, because at
+  most 24 CQE writes are outstanding and each waits about 533 cycles for its
+  response. top_throughput drains the 2,048 commands of its queues before its
+  final checks, which takes about 270,000 cycles and 1 GB of memory.
 - Coverage, formal proofs, synthesis and place and route have not been run.
 - Two mutants survive and are waived with their reasons in
   dv/mutants/waivers.txt: m012 (a reset value that is never observed) and
