@@ -441,6 +441,10 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
     finish();
   endtask
 
+  function void long_watchdog();
+    if (!$test$plusargs("WATCHDOG=")) env.watchdog = 2_000_000;
+  endfunction
+
   function string permille(longint part, longint whole);
     longint value = whole == 0 ? 0 : (part * 1000 + whole / 2) / whole;
     return $sformatf("%0d.%01d", value / 10, value % 10);
@@ -456,7 +460,7 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
     longint cycles_x10;
     env.set_stall(0);
     be_buf_window = 32'h0060_0000;
-    env.watchdog  = 2_000_000;
+    long_watchdog();
     perf_enable(0, CC_RR, 1'b1);
     namespace_for('{0});
     for (int qid = 1; qid <= 64; qid++) begin
@@ -502,7 +506,7 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
     tb_perf_queue q;
     env.set_stall(0);
     be_buf_window = 32'h0040_0000;
-    env.watchdog = 2_000_000;
+    long_watchdog();
     light_func = 2;
     for (int f = 0; f <= 2; f++) resources(f, 32 * f, 32, 32 * f, 32);
     perf_enable(heavy, CC_RR, 1'b1);
@@ -562,7 +566,7 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
     tb_perf_queue q;
     env.set_stall(0);
     be_buf_window = 32'h0080_0000;
-    env.watchdog  = 2_000_000;
+    long_watchdog();
     for (int f = 0; f < 8; f++) begin
       funcs.push_back(f);
       resources(f, 32 * f, 32, 32 * f, 32);
@@ -616,7 +620,7 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
     int qid = 1;
     tb_perf_queue q;
     env.set_stall(0);
-    env.watchdog = 2_000_000;
+    long_watchdog();
     perf_enable(0, CC_WRR, 1'b1);
     namespace_for('{0});
     ctl_ok(CTL_ARB, 0, 0, 64'h0301_0003, 0);
