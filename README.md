@@ -166,7 +166,7 @@ met or measured.
 - Only one function is exercised at the top level apart from the measured
   targets. Multi-function traffic, FLR, controller reset under traffic, SQ
   deletion, abort and coalescing are not tested end to end.
-- top_wrr (140 s) and top_throughput (126 s of CPU time) run longer than two
+- top_wrr (about 140 s) and top_throughput (about 120 s of CPU time) run longer than two
   minutes. The 20,000 SQEs of top_wrr take about 500,000 cycles, because at
   most 24 CQE writes are outstanding and each waits about 533 cycles for its
   response. top_throughput drains the 2,048 commands of its queues before its
