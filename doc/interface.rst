@@ -1749,11 +1749,60 @@ buckets do not count as data for this rule. A walk of a function that enters
 controller reset or FLR ends with Data Transfer Error, and its transfer ends
 with ``XD_ABORT``.
 
+The walk checks each descriptor when it reaches it, in list order, and the
+first failing descriptor decides the status given under `Transfer errors`_.
+A descriptor is reached when the bytes described before it end before the
+end of the transfer, so a descriptor past the host data length is never
+checked, even when it was read ahead. Within one descriptor the type and
+subtype are checked first, so a Segment descriptor of an unsupported subtype
+gives SGL Descriptor Type Invalid. The rules for Segment descriptors in the
+table apply to Last Segment descriptors as well. The count of 16 includes
+SGL1 when it is a Segment or Last Segment descriptor. The SGL ends after the
+last descriptor of a last segment, after the last descriptor of any segment
+when that is not a Segment or Last Segment descriptor, and after SGL1 when it
+is a Data Block or Bit Bucket. A host read error in any beat of a list read
+fails the walk when it comes to the first descriptor of that read, also when
+the failing beat holds only descriptors that the walk would not have used.
+
 Data moves in chunks of at most 4 KB of host data. A chunk of a PI transfer
 holds whole blocks, and exactly one block when a block with its PI exceeds 4
-KB. Each direction shares the data path among functions by deficit round robin
+KB. A chunk of an SGL transfer is also ended by the SGL engine once it holds
+16 host bursts, and the rest of it follows as the transfer's next chunk. The
+engine counts bursts as it walks the pieces of the chunk, a piece being the
+part of one data block or bit bucket that falls in the chunk. A data block
+piece counts one burst for every 512-byte block of host address it touches.
+A bit bucket piece moves no host data but counts as one burst for every 512
+bytes of its length or part of them. Until the count reaches 9, a piece is
+shortened where it would take the count past 9. From then on, the chunk ends
+at the next multiple of 8 bytes of the command's host data, which takes at
+most 7 more bursts. A chunk cut this way therefore holds at most 16 bursts
+and ends on an 8-byte boundary of the host data, so a PI block that it splits
+is split between qwords.
+
+Each direction shares the data path among functions by deficit round robin
 in bytes, with each function's quantum set by ``CTL_DMA_WEIGHT``. A chunk is
 charged its bytes, and every host burst in it is charged at least 256 bytes.
+Bit bucket bytes are charged as bytes only. A chunk's bytes are charged when
+it is cut, and the part for bursts under 256 bytes when it has been split into
+bursts after its translation. A function's charge can therefore trail its
+chunks by up to 4,080 bytes for every chunk it has in translation, which is
+at most one for each of its transfers and 16 for each direction.
+
+With a chunk also ending after 16 host bursts, the shares of functions with
+very different layouts follow from the charge. A function whose SGL has
+one-byte data blocks at scattered addresses gets chunks of 16 one-byte
+bursts, charged 4,096 bytes for 16 bytes of host data. A function reading
+whole 4 KB pages through PRPs gets chunks of 4,096 bytes in 8 bursts, also
+charged 4,096 bytes. At equal weight, while both have chunks waiting, the
+PRP function therefore moves 256 times the host data of the SGL function and
+8 of every 9 host data beats. Apart from the trail above, the charges of two
+such functions differ by at most one quantum and one chunk (8,192 bytes at
+the default weight), and a function with no chunk waiting, such as the SGL
+function while its descriptor reads are outstanding, gives up its turn. Over
+any window in which the PRP function has chunks waiting, it moves at least
+256 times the host data bytes of the SGL function, less 8,192 bytes and less
+4,080 bytes for every chunk that the SGL function has in translation at the
+end of the window.
 
 When a transfer's data has been written (host B responses for B2H, buffer B
 responses for H2B), the done is sent. After an error, the remaining chunks of
@@ -1785,8 +1834,8 @@ the command's CQE carries that status.
    * - SGL descriptor of an unsupported type or subtype, or a Bit Bucket in
        an H2B transfer
      - SGL Descriptor Type Invalid (0/11h)
-   * - SGL Segment descriptor that is not last in its segment, Segment or
-       Last Segment in a last segment, segment length not a multiple of 16
+   * - SGL Segment or Last Segment descriptor that is not last in its
+       segment, Segment or Last Segment in a last segment, segment length not a multiple of 16
        or zero, segment address not 8-byte aligned, or 16 successive segment
        descriptors without data
      - Invalid SGL Segment Descriptor (0/0Dh)
@@ -2283,16 +2332,12 @@ percentile is taken by nearest rank, so with fewer than 1,000 samples it is
 the largest sample. An SQ is backlogged while it holds rung entries not yet
 fetched, and a read that takes the last of them ends the backlog.
 
+The light-function limit also holds for the completions of such a function
+while other functions saturate the host write channel. The AW of its CQE
+write follows the handshake of its completion message, and the AW of its
+MSI-X write follows the CQE's B response, each by at most L + 600 cycles.
+
 Known issues
 ------------
 
-These differ from the specification above in the current build.
-
-* The SGL engine and the PI unit are not yet instantiated in ``ocn_top``.
-  Every build behaves as with ``SGL_EN`` = 0 and ``PI_EN`` = 0, so a command
-  with PSDT 01b completes with Invalid Field in Command and a namespace
-  format with a nonzero PI type is refused.
-* A chunk is not limited to 16 host bursts. Only the charge of at least 256
-  bytes for every host burst is built.
-* With PRCHK bit 0 set, the PI unit compares the reference tag of a type 3
-  block with ILBRT, although type 3 reference tags are not to be compared.
+No difference from the specification above is known in the current build.

@@ -187,6 +187,7 @@ module tb_ocn;
   tb_ocn_env env;
   tb_ocn_tests tests;
   tb_ocn_tests_perf perf_tests;
+  tb_ocn_tests_sgl_pi sgl_pi_tests;
   bit reported = 1'b0;
 
   function automatic void report();
@@ -211,7 +212,6 @@ module tb_ocn;
     int stall;
     int verbose;
     longint limit;
-    bit found;
     sys.rst_n = 1'b0;
     sys.msix_en = '1;
     sys.func_mask = '0;
@@ -227,13 +227,20 @@ module tb_ocn;
     if ($value$plusargs("WATCHDOG=%d", limit)) env.watchdog = limit;
     tests = new(env);
     perf_tests = new(env);
+    sgl_pi_tests = new(env);
+    sgl_pi_tests.sgl_en = SGL_EN;
+    sgl_pi_tests.pi_en = PI_EN;
     $display("tb: test %s, host latency %0d +-%0d%%, stall %0d%%", name, latency, jitter, stall);
 
     repeat (20) @(posedge clk);
     sys.rst_n <= 1'b1;
     @(posedge clk);
-    perf_tests.run_perf(name, found);
-    if (!found) tests.run(name);
+    begin
+      bit known;
+      perf_tests.run_perf(name, known);
+      if (!known) sgl_pi_tests.run_named(name, known);
+      if (!known) tests.run(name);
+    end
     if (!tb_ocn_check_pkg::failed) env.final_check();
     report();
   end

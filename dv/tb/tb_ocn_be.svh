@@ -11,6 +11,15 @@ class tb_be;
   xfer_msg_t wait_cpl[int];
   xfer_done_t done_log[$];
   baddr_t buf_next;
+  // buffer address of a command's transfer chosen by the test, by CID, with read data already there
+  baddr_t buf_at[int];
+  // cycle of each completion message handshake, by tag
+  longint cpl_cycle[int];
+  // a command's data moved in equal parts by CID, each part's buffer range
+  // part_stride bytes after the previous, and each sent after the last done
+  int parts[int];
+  int part_stride[int];
+  xfer_msg_t later[int][$];
 
   be_cmd_t cmd_log[$];
   longint cmd_first_valid[$];
@@ -33,6 +42,7 @@ class tb_be;
   function void reset();
     xfer_q.delete();
     wait_cpl.delete();
+    later.delete();
     valid_seen = 1'b0;
   endfunction
 
@@ -65,7 +75,9 @@ class tb_be;
     cpl.status = STATUS_OK;
     if (length > 0 && (opcode == 8'h01 || opcode == 8'h02 || opcode == 8'h05)) begin
       xfer_msg_t x = '0;
-      baddr_t addr = alloc(length);
+      bit placed = buf_at.exists(int'(cid));
+      // inserted protection information needs 8 more buffer bytes per 512
+      baddr_t addr = placed ? buf_at[int'(cid)] : alloc(c.pi_en ? length + length / 64 : length);
       x.kind = XM_XFER;
       x.tag = c.tag;
       x.dir = opcode == 8'h02 ? DIR_B2H : DIR_H2B;
@@ -74,9 +86,22 @@ class tb_be;
       x.total_len = xlen_t'(length);
       x.buf_addr = addr;
       // read data is in the buffer before the request
-      if (x.dir == DIR_B2H)
+      buf_at.delete(int'(cid));
+      if (x.dir == DIR_B2H && !placed)
         for (int i = 0; i < length; i++)
         bufmem.sw_write(longint'(addr) + longint'(i), 8'((i * 29) ^ (i >> 8) ^ int'(c.tag)));
+      if (parts.exists(int'(cid))) begin
+        int count = parts[int'(cid)];
+        x.length = xlen_t'(length / count);
+        for (int k = 1; k < count; k++) begin
+          xfer_msg_t part = x;
+          part.offset = xlen_t'(k * length / count);
+          part.buf_addr = addr + baddr_t'(k * part_stride[int'(cid)]);
+          later[int'(c.tag)].push_back(part);
+        end
+        parts.delete(int'(cid));
+        part_stride.delete(int'(cid));
+      end
       xfer_q.push_back(x);
       if (cpl_behind) xfer_q.push_back(cpl);
       else wait_cpl[int'(c.tag)] = cpl;
@@ -103,6 +128,7 @@ class tb_be;
 
     if (vif.xfer_valid && vif.xfer_ready) begin
       ocn_model_xfer_msg(cycle, SRC_BE, xfer_q[0]);
+      if (xfer_q[0].kind == XM_CPL) cpl_cycle[int'(xfer_q[0].tag)] = cycle;
       last_xfer_cycle = cycle;
       void'(xfer_q.pop_front());
     end
@@ -111,7 +137,9 @@ class tb_be;
       xfer_done_t d = vif.done;
       ocn_model_xfer_done(cycle, SRC_BE, d);
       done_log.push_back(d);
-      if (wait_cpl.exists(int'(d.tag))) begin
+      if (later.exists(int'(d.tag)) && later[int'(d.tag)].size() > 0) begin
+        xfer_q.push_back(later[int'(d.tag)].pop_front());
+      end else if (wait_cpl.exists(int'(d.tag))) begin
         xfer_q.push_back(wait_cpl[int'(d.tag)]);
         wait_cpl.delete(int'(d.tag));
       end
