@@ -101,7 +101,7 @@ exist yet.
        covers full rate at the slowest host latency.
      - host_rd (data limits of 24 KB and 80 bursts, default and programmed)
        checks the cap. top_light_latency_writes measures the light
-       function's 99.9th percentile at 825 cycles (L + 292) while another
+       function's 99.9th percentile at 818 cycles (L + 285) while another
        function keeps the host R channel 99.8% busy with H2B data.
    * - 9
      - A doorbell, a grant and an SQE arrival on three SQs in one cycle each
