@@ -182,8 +182,11 @@ module tb_ocn;
       .i_func_mask       (sys.func_mask)
   );
 
+  `include "tb_ocn_tests_perf.svh"
+
   tb_ocn_env env;
   tb_ocn_tests tests;
+  tb_ocn_tests_perf perf_tests;
   tb_ocn_tests_sgl_pi sgl_pi_tests;
   bit reported = 1'b0;
 
@@ -223,6 +226,7 @@ module tb_ocn;
     env.set_stall(stall);
     if ($value$plusargs("WATCHDOG=%d", limit)) env.watchdog = limit;
     tests = new(env);
+    perf_tests = new(env);
     sgl_pi_tests = new(env);
     sgl_pi_tests.sgl_en = SGL_EN;
     sgl_pi_tests.pi_en = PI_EN;
@@ -233,7 +237,8 @@ module tb_ocn;
     @(posedge clk);
     begin
       bit known;
-      sgl_pi_tests.run_named(name, known);
+      perf_tests.run_perf(name, known);
+      if (!known) sgl_pi_tests.run_named(name, known);
       if (!known) tests.run(name);
     end
     if (!tb_ocn_check_pkg::failed) env.final_check();

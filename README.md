@@ -98,13 +98,34 @@ through the PI unit, including blocks split between chunks.
 
 ## Measured results
 
+Every figure is measured at the ports, as the specification's measured
+targets define it, with the host latency drawn per request within 533 cycles
+plus or minus 25% (write responses likewise), no back-pressure from the host
+model and a back end that answers at once. All runs use seed 1, and every CQE,
+data byte and interrupt of them is checked against the reference model.
+
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Unloaded doorbell-to-dispatch latency, host latency 533 cycles | at most 581 cycles | 568 cycles | make test (top_latency) |
 | Host data bytes of a PRP function against a one-byte-SGL function at equal weight, 30,000 cycles | the share in doc/interface.rst (Transfers) | 464,384 against 1,638 bytes (99.6%) | make test (top_sgl_fairness) |
+| 4 KB random reads, one function, 64 SQs at depth 32: host W channel busy | at least 90% | 100.0% | make test (top_throughput) |
+| the same: cycles per completed command | at most 142 | 129.9 | make test (top_throughput) |
+| Light function doorbell to dispatch, 99.9th percentile, another function saturating reads | at most 1,133 cycles | 701 cycles | make test (top_light_latency_reads) |
+| the same, another function saturating writes | at most 1,133 cycles | 818 cycles | make test (top_light_latency_writes) |
+| Host data bytes per function, eight functions at equal DMA weight, four with 4 KB and four with 128 KB reads, 200,000 cycles | 12.5% plus or minus 1.5% each | 12.3% to 12.7% | make test (top_fairness) |
+| Weighted round robin classes over 20,000 SQEs, weights 4, 2 and 1, share over weight share | 0.98 to 1.02 | high 1.000, medium 1.000, low 1.000 | make test (top_wrr) |
+| Host data bytes of a PRP function against a one-byte-SGL function at equal weight, 30,000 cycles | the share in doc/interface.rst (Transfers) | 454,752 against 1,662 bytes (99.6%) | make test (top_sgl_fairness) |
 
-The throughput, fairness, light-function latency and weighted round robin
-targets have not been measured at the top level yet.
+The throughput window is 40,000 cycles after 10,000 of warm-up. The
+light-function figures come from 300 samples each, so their 99.9th
+percentile by nearest rank is the largest sample. Fairness counts host W
+data bytes only. The weighted round robin run keeps every SQ backlogged with
+a tag cap of 128 and SQ sizes of 100, 124 and 128 entries, whose wraps cut
+reads short of 8 SQEs.
+
+Each of these tests takes between 70 and 140 seconds of CPU time on one core,
+and top_wrr and top_throughput take more than the two minutes aimed at for a
+top-level test (see Known issues). The specified windows are kept.
 
 ## Synthesis
 
@@ -191,6 +212,15 @@ met or measured.
   and 26.1 ns (ocn_tag_pool) of negative slack until placement buffers them.
   ocn_fw_if, with the 448-way event arm multiplexer, met timing in the same
   kind of run with 688 ps of slack.
+- Only one function is exercised at the top level apart from the measured
+  targets. Multi-function traffic, FLR, controller reset under traffic, SQ
+  deletion, abort and coalescing are not tested end to end.
+- top_wrr (about 140 s) and top_throughput (about 120 s of CPU time) run
+  longer than two minutes. The 20,000 SQEs of top_wrr take about 500,000 cycles, because at
+  most 24 CQE writes are outstanding and each waits about 533 cycles for its
+  response. top_throughput drains the 2,048 commands of its queues before its
+  final checks, which takes about 270,000 cycles and 1 GB of memory.
+- Coverage, formal proofs, synthesis and place and route have not been run.
 - Found by reading the RTL against rules 4 and 10 of the protocol models
   (Rules for the RTL): neither the SQ delete marker nor the end of a reset
   drain waits for an SQ tail or CQ head doorbell already past the register
