@@ -258,6 +258,7 @@ typedef struct {
   int rdy, rdy_pending, cfs, cfs_pending, shst;
   uint32_t enable_cc;
   int crst, flr;
+  int fetch_dead;
   unsigned qbase, qcount, vbase, vcount;
   unsigned mps;
   int flush_adm, flush_be;
@@ -299,6 +300,8 @@ typedef struct {
   unsigned count;
   long long *fires;
   int nfires, capfires, sent;
+  int timing;
+  long long t_lo, t_hi;
 } vec_t;
 
 typedef struct {
@@ -323,6 +326,7 @@ typedef struct {
   long long pending_b, acked, expected_bytes, last_b_cycle;
   int cqe_seen, released;
   int optional, alt_status, discard;
+  int abortable, abort_ctl, must_abort;
   int next_disp, next_cq;
   int in_disp;
 } cmd_t;
@@ -350,6 +354,7 @@ typedef struct {
   unsigned index;
   int rc_mask;
   uint64_t arg0, arg1;
+  int sq, target;
 } ctlx_t;
 
 enum { BK_DATA = 1, BK_CQE, BK_MSIX, BK_BAD };
@@ -379,6 +384,8 @@ static struct {
 } opattr[256];
 static int tag_cmd[NTAG];
 static long long cpl_seq_next[2];
+/* cycles per coalescing tick */
+static long long tick_cycles = 53300;
 
 static cmd_t *cmds;
 static int ncmds, capcmds;
@@ -462,6 +469,7 @@ static void state_reset(void) {
   set_opattr(0x11, XDIR_H2B, 0, 0, 0);
   set_opattr(0x15, XDIR_H2B, 0, 0, 0);
   for (i = 0; i < NTAG; i++) tag_cmd[i] = -1;
+  tick_cycles = 53300;
   cpl_seq_next[0] = cpl_seq_next[1] = 0;
   for (i = 0; i < capdones; i++) {
     free(dones[i].segs);
@@ -631,6 +639,33 @@ static void vec_unmask_check(long long cycle, int func, int gv) {
   }
 }
 
+/* the sweep bound on a timer's lateness */
+#define SWEEP_CYCLES 2048
+/* host port arbitration between a timer firing and its MSI-X AW */
+#define FIRE_SLACK 64
+
+static void timer_fired(long long cycle, int func, int gv) {
+  vec_t *v = &vecs[gv];
+  v->count = 0;
+  v->timing = 0;
+  vec_fire(cycle, func, gv);
+}
+
+/* timers past their latest expiry have fired, and a bit whose timer is inside its window is unknown */
+static uint64_t timers_due(long long cycle, int f) {
+  uint64_t unknown = 0;
+  unsigned i;
+  for (i = 0; i < fns[f].vcount && fns[f].vbase + i < NV; i++) {
+    vec_t *v = &vecs[fns[f].vbase + i];
+    if (!v->timing || v->approx) continue;
+    if (cycle > v->t_hi)
+      timer_fired(v->t_lo, f, (int)(fns[f].vbase + i));
+    else if (cycle >= v->t_lo && i < 64)
+      unknown |= 1ull << i;
+  }
+  return unknown;
+}
+
 static void cqe_posted(long long cycle, int cq) {
   cq_t *c = &cqs[cq];
   fn_t *fn = &fns[c->func];
@@ -643,13 +678,23 @@ static void cqe_posted(long long cycle, int cq) {
     vec_fire(cycle, c->func, gv);
     return;
   }
-  v->count++;
-  if (v->count >= v->thr + 1) {
-    v->count = 0;
-    vec_fire(cycle, c->func, gv);
-  } else {
-    /* the aggregation timer fires at a time the model does not predict */
+
+  /* a timer past its latest expiry has fired, and one inside its window leaves the count unknown */
+  if (v->timing && cycle > v->t_hi)
+    timer_fired(v->t_lo, c->func, gv);
+  else if (v->timing && cycle >= v->t_lo)
     v->approx = 1;
+
+  v->count++;
+  if (v->count == 1) {
+    v->timing = 1;
+    v->t_lo = cycle + (long long)(v->time - 1) * tick_cycles;
+    v->t_hi = cycle + (long long)v->time * tick_cycles + SWEEP_CYCLES;
+  }
+  if (v->count >= v->thr + 1 && !v->approx) {
+    v->count = 0;
+    v->timing = 0;
+    vec_fire(cycle, c->func, gv);
   }
 }
 
@@ -671,6 +716,7 @@ static int new_cmd(void) {
   cmds[ncmds].next_disp = -1;
   cmds[ncmds].next_cq = -1;
   cmds[ncmds].last_b_cycle = -1;
+  cmds[ncmds].abort_ctl = -1;
   return ncmds++;
 }
 
@@ -785,6 +831,20 @@ static void parse_sqe(int id) {
   }
 }
 
+/* an SQE read error stops every later fetch of the function, and the SQEs of
+   the failing read are dropped, so none of its undispatched commands is sure
+   of a CQE */
+static void fetch_fatal(long long cycle, int f, unsigned qid) {
+  int i;
+  if (fns[f].fetch_dead) return;
+  fns[f].fetch_dead = 1;
+  fns[f].cfs = 1;
+  fns[f].cfs_pending = 1;
+  raise_event(cycle, EVT_FATAL, f, 1u | ((qid & 0xFFFu) << 16));
+  for (i = 0; i < ncmds; i++)
+    if (cmds[i].live && cmds[i].func == f && !cmds[i].dispatched && !cmds[i].cqe_seen) cmds[i].optional = 1;
+}
+
 static void fetch_entries(long long cycle, int sq, unsigned new_tail) {
   sq_t *q = &sqs[sq];
   unsigned pos = q->tail;
@@ -804,6 +864,14 @@ static void fetch_entries(long long cycle, int sq, unsigned new_tail) {
     parse_sqe(id);
     note(cycle, "sqe func %d sq %u pos %u opcode 0x%02x cid %u status 0x%x", c->func, c->sqid, pos, c->sqe[0],
          c->cid, c->hw_status);
+    if (host_rd_err(q->base + 64ull * pos, 64)) {
+      fetch_fatal(cycle, q->func, q->qid);
+      c->live = 0;
+      q->posted++;
+      pos = (pos + 1) % q->size;
+      continue;
+    }
+    if (fns[q->func].fetch_dead) c->optional = 1;
     if (c->hw_status < 0) sq_add_disp(sq, id);
     cq_add_cmd(c->cq, id);
     q->posted++;
@@ -842,6 +910,11 @@ static void func_drain_start(int f) {
       int id;
       while ((id = sq_pop_disp(i)) >= 0) (void)id;
     }
+  for (i = 0; i < nctlxs; i++)
+    if (ctlxs[i].used && ctlxs[i].op == OP_ABORT && ctlxs[i].func == f) ctlxs[i].rc_mask |= 1 << CR_NOT_FOUND;
+  /* a running aggregation timer may or may not fire before the drain clears it */
+  for (i = 0; i < (int)fns[f].vcount && fns[f].vbase + (unsigned)i < NV; i++)
+    if (vecs[fns[f].vbase + (unsigned)i].timing) vecs[fns[f].vbase + (unsigned)i].approx = 1;
 }
 
 static void func_queues_remove(int f) {
@@ -855,10 +928,15 @@ static void func_queues_remove(int f) {
       cmds[i].released = 1;
       cmd_retire(i);
     }
+  /* every MSI-X write of f has its response before the drain ends, so nothing fired earlier is still due */
   for (i = 0; i < (int)fns[f].vcount && fns[f].vbase + (unsigned)i < NV; i++) {
     vec_t *v = &vecs[fns[f].vbase + (unsigned)i];
     v->count = 0;
+    v->timing = 0;
+    v->approx = 0;
+    v->nfires = v->sent;
   }
+  fns[f].fetch_dead = 0;
 }
 
 static void crst_end(long long cycle, int f) {
@@ -878,6 +956,8 @@ static void flr_end(long long cycle, int f) {
   unsigned i;
   note(cycle, "flr of func %d done", f);
   func_queues_remove(f);
+  for (i = 0; i < (unsigned)nevxs; i++)
+    if (evxs[i].used && evxs[i].func == f && evxs[i].etype == EVT_RESET_DONE && !evxs[i].required) evxs[i].used = 0;
   fn->flr = 0;
   fn->crst = 0;
   fn->cc = 0;
@@ -1026,6 +1106,7 @@ static void msix_write(long long cycle, int f, unsigned offset, uint32_t value) 
       e->data = value;
       break;
     default:
+      (void)timers_due(cycle, f);
       e->mask = value & 1;
       vec_unmask_check(cycle, f, gv);
       break;
@@ -1139,7 +1220,10 @@ void ocn_model_bar_read(long long cycle, int addr, long long data) {
   int f = (addr >> 16) & 63;
   unsigned offset = (unsigned)addr & 0xFFF8u;
   uint64_t expect, dont_care;
+  uint64_t unknown = 0;
+  if (offset == 0xC000 && f < NF && !fns[f].flr) unknown = timers_due(cycle, f);
   bar_expect(f, offset, &expect, &dont_care);
+  dont_care |= unknown;
   if (((uint64_t)data & ~dont_care) != (expect & ~dont_care)) {
     fail(cycle, "bar read func %d offset 0x%04x returned 0x%016llx, expected 0x%016llx (mask 0x%016llx)", f, offset,
          (unsigned long long)data, (unsigned long long)expect, (unsigned long long)~dont_care);
@@ -1158,6 +1242,7 @@ void ocn_model_levels(long long cycle, long long msix_en, long long func_mask) {
     int en = (int)(((uint64_t)msix_en >> f) & 1), mask = (int)(((uint64_t)func_mask >> f) & 1);
     unsigned i;
     if (en == fns[f].msix_en && mask == fns[f].func_mask) continue;
+    (void)timers_due(cycle, f);
     fns[f].msix_en = en;
     fns[f].func_mask = mask;
     for (i = 0; i < fns[f].vcount && fns[f].vbase + i < NV; i++) vec_unmask_check(cycle, f, (int)(fns[f].vbase + i));
@@ -1166,7 +1251,7 @@ void ocn_model_levels(long long cycle, long long msix_en, long long func_mask) {
 
 /* control requests */
 
-static void ctl_expect(int op, int func, unsigned index, int rc_mask, uint64_t arg0, uint64_t arg1) {
+static int ctl_expect(int op, int func, unsigned index, int rc_mask, uint64_t arg0, uint64_t arg1) {
   int i;
   for (i = 0; i < nctlxs; i++)
     if (!ctlxs[i].used) break;
@@ -1181,6 +1266,9 @@ static void ctl_expect(int op, int func, unsigned index, int rc_mask, uint64_t a
   ctlxs[i].rc_mask = rc_mask;
   ctlxs[i].arg0 = arg0;
   ctlxs[i].arg1 = arg1;
+  ctlxs[i].sq = -1;
+  ctlxs[i].target = -1;
+  return i;
 }
 
 #define RC(x) (1 << (x))
@@ -1190,6 +1278,50 @@ static int sq_bound(int cq) {
   for (q = 0; q < NQ; q++)
     if (sqs[q].exists && sqs[q].cq == cq) return 1;
   return 0;
+}
+
+/* abort table */
+
+enum { ABORT_ENTRIES = 16 };
+
+/* The target is the first command of the SQ with that CID that has not been
+   dispatched. It is either aborted or dispatched, and the response must agree
+   with whichever is seen first, so the answer is narrowed by each. */
+static void abort_install(long long cycle, int f, int q, unsigned cid, unsigned index, uint64_t arg0, uint64_t arg1) {
+  int i, held = 0, target = -1, rc = RC(CR_NOT_FOUND), slot;
+  for (i = 0; i < nctlxs; i++)
+    if (ctlxs[i].used && ctlxs[i].op == OP_ABORT) held++;
+  for (i = sqs[q].disp_head; i >= 0 && target < 0; i = cmds[i].next_disp)
+    if (cmds[i].cid == cid && !cmds[i].optional && cmds[i].abort_ctl < 0 && !cmds[i].must_abort) target = i;
+  for (i = 0; i < ncmds && target < 0; i++) {
+    cmd_t *c = &cmds[i];
+    if (c->live && c->sq == q && c->cid == cid && c->hw_status >= 0 && !c->cqe_seen && !c->optional &&
+        c->abort_ctl < 0 && !c->must_abort)
+      target = i;
+  }
+  if (target >= 0) rc |= RC(CR_ABORTED);
+  /* the table is full only while 16 earlier aborts are unanswered */
+  if (held >= ABORT_ENTRIES) rc |= RC(CR_BUSY);
+  note(cycle, "abort func %d sq %u cid %u, target %d, %d held", f, index, cid, target, held);
+  slot = ctl_expect(OP_ABORT, f, index, rc, arg0, arg1);
+  ctlxs[slot].sq = q;
+  ctlxs[slot].target = target;
+  if (target >= 0) {
+    cmds[target].abortable = 1;
+    cmds[target].abort_ctl = slot;
+    cmds[target].alt_status = (int)mk_status(0, SC_ABORT_REQ);
+  }
+}
+
+/* the command's fate is known before the response */
+static void abort_settled(int id, int aborted) {
+  cmd_t *c = &cmds[id];
+  if (c->abort_ctl < 0) return;
+  ctlxs[c->abort_ctl].rc_mask &= aborted ? RC(CR_ABORTED) : ~RC(CR_ABORTED);
+  ctlxs[c->abort_ctl].target = -1;
+  c->abort_ctl = -1;
+  c->abortable = 0;
+  if (aborted) c->must_abort = 1;
 }
 
 void ocn_model_ctl_req(long long cycle, const uint32_t *req) {
@@ -1205,7 +1337,7 @@ void ocn_model_ctl_req(long long cycle, const uint32_t *req) {
   note(cycle, "control op %d func %d index %u arg0 0x%llx arg1 0x%llx", op, f, index, (unsigned long long)arg0,
        (unsigned long long)arg1);
   if (!cfg_virt && f != 0 && !global) {
-    ctl_expect(op, f, index, RC(CR_INVALID), arg0, arg1);
+    (void)ctl_expect(op, f, index, RC(CR_INVALID), arg0, arg1);
     return;
   }
 
@@ -1256,11 +1388,14 @@ void ocn_model_ctl_req(long long cycle, const uint32_t *req) {
       else {
         int id;
         sqs[q].deleting = 1;
-        /* entries not yet dispatched may be fetched or not, and complete with SQ deletion status if fetched */
-        while ((id = sq_pop_disp(q)) >= 0) {
+        /* entries not yet dispatched may be fetched or not, and complete with SQ deletion status if fetched,
+           but one that already passed the parser still leaves on its queue */
+        for (id = sqs[q].disp_head; id >= 0; id = cmds[id].next_disp) {
           cmds[id].optional = 1;
           cmds[id].alt_status = (int)mk_status(0, SC_ABORT_SQDEL);
         }
+        for (id = 0; id < nctlxs; id++)
+          if (ctlxs[id].used && ctlxs[id].op == OP_ABORT && ctlxs[id].sq == q) ctlxs[id].rc_mask |= RC(CR_NOT_FOUND);
         for (id = 0; id < ncmds; id++)
           if (cmds[id].live && cmds[id].sq == q && cmds[id].hw_status >= 0 && !cmds[id].cqe_seen) {
             cmds[id].optional = 1;
@@ -1346,11 +1481,12 @@ void ocn_model_ctl_req(long long cycle, const uint32_t *req) {
       break;
     case OP_ABORT: {
       int q = local_qidx(f, index);
-      if (draining || q < 0 || !sqs[q].exists)
+      if (draining || q < 0 || !sqs[q].exists) {
         rc = RC(CR_INVALID);
-      else
-        rc = RC(CR_ABORTED) | RC(CR_NOT_FOUND) | RC(CR_BUSY);
-      break;
+        break;
+      }
+      abort_install(cycle, f, q, (unsigned)(arg0 & 0xFFFF), index, arg0, arg1);
+      return;
     }
     case OP_FLR:
       if (fn->flr)
@@ -1360,10 +1496,11 @@ void ocn_model_ctl_req(long long cycle, const uint32_t *req) {
         fn->flr = 1;
         if (!already) func_drain_start(f);
         if (already) {
-          /* the flr takes the drain over and ends without a reset done event */
+          /* the flr takes the drain over and ends without a reset done event, unless the reset was already in
+             its last cycles, when the reset ends first and the flr drains again */
           int i;
           for (i = 0; i < nevxs; i++)
-            if (evxs[i].used && evxs[i].func == f && evxs[i].etype == EVT_RESET_DONE) evxs[i].used = 0;
+            if (evxs[i].used && evxs[i].func == f && evxs[i].etype == EVT_RESET_DONE) evxs[i].required = 0;
         }
       }
       break;
@@ -1383,13 +1520,16 @@ void ocn_model_ctl_req(long long cycle, const uint32_t *req) {
       if ((arg0 & 0x7F) == 0 || (arg0 & 0x7F) > 80) rc = RC(CR_INVALID);
       break;
     case OP_TICK:
-      if ((arg0 & 0xFFFFFFFFull) == 0) rc = RC(CR_INVALID);
+      if ((arg0 & 0xFFFFFFFFull) == 0)
+        rc = RC(CR_INVALID);
+      else
+        tick_cycles = (long long)(arg0 & 0xFFFFFFFFull);
       break;
     default:
       rc = RC(CR_INVALID);
       break;
   }
-  ctl_expect(op, f, index, rc, arg0, arg1);
+  (void)ctl_expect(op, f, index, rc, arg0, arg1);
 }
 
 void ocn_model_ctl_rsp(long long cycle, const uint32_t *rsp) {
@@ -1409,6 +1549,18 @@ void ocn_model_ctl_rsp(long long cycle, const uint32_t *rsp) {
   if (!(ctlxs[i].rc_mask & RC(rc)))
     fail(cycle, "control response op %d func %d index %u rc %d, expected one of mask 0x%x", op, f, index, rc,
          ctlxs[i].rc_mask);
+  if (op == OP_ABORT && ctlxs[i].target >= 0) {
+    cmd_t *c = &cmds[ctlxs[i].target];
+    c->abort_ctl = -1;
+    c->abortable = 0;
+    if (rc == CR_ABORTED) {
+      c->must_abort = 1;
+    } else {
+      if (c->alt_status == (int)mk_status(0, SC_ABORT_REQ)) c->alt_status = -1;
+      if (c->optional == 0 && c->in_disp == 0 && c->hw_status < 0 && !c->dispatched && c->live)
+        fail(cycle, "abort of cid %u answered %d, but the command was passed over and never dispatched", c->cid, rc);
+    }
+  }
   if (data != 0) fail(cycle, "control response op %d data 0x%x, expected 0", op, data);
   if (rc != CR_OK) return;
 
@@ -1457,7 +1609,9 @@ static int check_dispatch(long long cycle, const char *queue, int f, int q, unsi
     return -1;
   }
   id = sqs[q].disp_head;
-  while (id >= 0 && memcmp(cmds[id].sqe, sqe, 64) != 0 && cmds[id].optional) id = cmds[id].next_disp;
+  while (id >= 0 && memcmp(cmds[id].sqe, sqe, 64) != 0 && (cmds[id].optional || cmds[id].abortable ||
+                                                          cmds[id].must_abort))
+    id = cmds[id].next_disp;
   if (id < 0) {
     fail(cycle, "%s command func %d sqid %u opcode 0x%02x cid %u not expected", queue, f, sqs[q].qid, sqe[0],
          (unsigned)sqe[2] | ((unsigned)sqe[3] << 8));
@@ -1470,11 +1624,22 @@ static int check_dispatch(long long cycle, const char *queue, int f, int q, unsi
          cmds[id].pos);
     return -1;
   }
-  /* optional entries passed over were never dispatched */
+  /* entries passed over were never dispatched: a deleted SQ's or an aborted one */
   while (sqs[q].disp_head != id) {
     int skipped = sq_pop_disp(q);
-    cmds[skipped].alt_status = (int)mk_status(0, SC_ABORT_SQDEL);
+    if (cmds[skipped].abortable || cmds[skipped].must_abort) {
+      abort_settled(skipped, 1);
+      cmds[skipped].alt_status = (int)mk_status(0, SC_ABORT_REQ);
+    } else {
+      cmds[skipped].alt_status = (int)mk_status(0, SC_ABORT_SQDEL);
+    }
   }
+  if (cmds[id].must_abort)
+    fail(cycle, "%s command func %d cid %u dispatched after its abort was answered CR_ABORTED", queue, f, cmds[id].cid);
+  abort_settled(id, 0);
+  cmds[id].alt_status = -1;
+  cmds[id].abortable = 0;
+  if (!fns[f].crst && !fns[f].flr) cmds[id].optional = 0;
   sq_pop_disp(q);
   if (tag_cmd[tag] >= 0 && cmds[tag_cmd[tag]].live && !cmds[tag_cmd[tag]].released)
     fail(cycle, "%s command func %d cid %u got tag %u, still held by cid %u", queue, f, cmds[id].cid, tag,
@@ -1901,7 +2066,11 @@ void ocn_model_evt(long long cycle, const uint32_t *msg) {
     fns[f].rdy_pending = 0;
     fns[f].rdy = 1;
   }
-  if (etype == EVT_RESET_DONE && fns[f].crst) crst_end(cycle, f);
+  if (etype == EVT_RESET_DONE && fns[f].crst) {
+    int flr = fns[f].flr;
+    crst_end(cycle, f);
+    if (flr) func_drain_start(f);
+  }
   if (etype == EVT_FATAL) fns[f].cfs_pending = 0;
 }
 
@@ -1956,6 +2125,7 @@ static void cqe_write(long long cycle, burst_t *bu, int q, uint64_t addr, const 
   phase = e[14] & 1;
   status = (((unsigned)e[15] << 8) | e[14]) >> 1;
   bu->kind = BK_CQE;
+  bu->addr = addr;
   bu->cq = q;
   bu->cmd = -1;
   bu->func = cq->func;
@@ -1993,6 +2163,10 @@ static void cqe_write(long long cycle, burst_t *bu, int q, uint64_t addr, const 
     }
     if (status != want && !(c->alt_status >= 0 && status == (unsigned)c->alt_status))
       fail(cycle, "CQE func %d sqid %u cid %u status 0x%04x, expected 0x%04x", cq->func, sqid, cid, status, want);
+    if (c->abort_ctl >= 0) abort_settled(best, status == mk_status(0, SC_ABORT_REQ));
+    if (c->must_abort && status != mk_status(0, SC_ABORT_REQ))
+      fail(cycle, "CQE func %d sqid %u cid %u status 0x%04x after its abort was answered CR_ABORTED", cq->func, sqid,
+           cid, status);
 
     /* data before the CQE */
     if (c->pending_b > 0 || c->acked < c->expected_bytes)
@@ -2037,9 +2211,23 @@ static void msix_write_seen(long long cycle, burst_t *bu, int gv, uint64_t addr,
   int i, before = 0;
   bu->kind = BK_MSIX;
   bu->gv = gv;
+  bu->addr = addr;
   for (i = 0; i < v->nfires; i++)
     if (v->fires[i] < bu->aw_cycle) before++;
   note(cycle, "MSI-X vector %d address 0x%llx data 0x%x", gv, (unsigned long long)addr, data);
+  if (before <= v->sent && v->timing && !v->approx) {
+    if (bu->aw_cycle < v->t_lo)
+      fail(cycle, "MSI-X write for vector %d at cycle %lld, before its aggregation time can run out at %lld", gv,
+           bu->aw_cycle, v->t_lo);
+    else if (bu->aw_cycle > v->t_hi + FIRE_SLACK)
+      fail(cycle, "MSI-X write for vector %d at cycle %lld, after its aggregation time ran out at %lld", gv,
+           bu->aw_cycle, v->t_hi);
+    timer_fired(v->t_lo, bu->func, gv);
+    before++;
+  } else if (before <= v->sent && v->approx) {
+    vec_fire(bu->aw_cycle - 1, bu->func, gv);
+    before++;
+  }
   if (before <= v->sent)
     fail(cycle, "MSI-X write for vector %d (AW at cycle %lld) without a CQE write response or unmask before it "
          "(%d sent, %d due)",
@@ -2168,16 +2356,19 @@ void ocn_model_host_b(long long cycle, int seq, int resp) {
         cmd_retire(bu->cmd);
       }
       if (resp != 0) {
+        int b;
+        for (b = 0; b < 16; b++) img_dont_care(&host_img, bu->addr + (uint64_t)b);
         fns[bu->func].cfs = 1;
         fns[bu->func].cfs_pending = 1;
-        raise_event(cycle, EVT_FATAL, bu->func, 2u);
+        raise_event(cycle, EVT_FATAL, bu->func, 2u | ((cqs[bu->cq].qid & 0xFFFu) << 16));
       } else if (cqs[bu->cq].exists) {
         cqe_posted(cycle, bu->cq);
       }
       break;
     case BK_MSIX:
       if (resp != 0) {
-        int f = bu->func;
+        int f = bu->func, b;
+        for (b = 0; b < 4; b++) img_dont_care(&host_img, bu->addr + (uint64_t)b);
         raise_event(cycle, EVT_MSIX_ERR, f, (uint32_t)(bu->gv - (int)fns[f].vbase) & 0x3FFu);
       }
       break;
@@ -2257,6 +2448,8 @@ int ocn_model_pending(void) {
   for (i = 0; i < NV; i++)
     if (!vecs[i].approx && vecs[i].sent < vecs[i].nfires)
       pending_add(&n, "vector %d has %d MSI-X writes due, %d sent", i, vecs[i].nfires, vecs[i].sent);
+    else if (!vecs[i].approx && vecs[i].timing)
+      pending_add(&n, "vector %d aggregation timer running, latest expiry at cycle %lld", i, vecs[i].t_hi);
   for (f = 0; f < NF; f++) {
     if (fns[f].flush_adm > 0) pending_add(&n, "admin flush marker of func %d not seen", f);
     if (fns[f].flush_be > 0) pending_add(&n, "back-end flush marker of func %d not seen", f);

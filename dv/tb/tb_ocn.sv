@@ -182,8 +182,11 @@ module tb_ocn;
       .i_func_mask       (sys.func_mask)
   );
 
+  `include "tb_ocn_tests_reset.svh"
+
   tb_ocn_env env;
   tb_ocn_tests tests;
+  tb_ocn_tests_reset reset_tests;
   bit reported = 1'b0;
 
   function automatic void report();
@@ -222,12 +225,14 @@ module tb_ocn;
     env.set_stall(stall);
     if ($value$plusargs("WATCHDOG=%d", limit)) env.watchdog = limit;
     tests = new(env);
+    reset_tests = new(env);
     $display("tb: test %s, host latency %0d +-%0d%%, stall %0d%%", name, latency, jitter, stall);
 
     repeat (20) @(posedge clk);
     sys.rst_n <= 1'b1;
     @(posedge clk);
-    tests.run(name);
+    if (reset_tests.owns(name)) reset_tests.run_reset(name);
+    else tests.run(name);
     if (!tb_ocn_check_pkg::failed) env.final_check();
     report();
   end

@@ -5,6 +5,9 @@ class tb_be;
   int stall_pct;
   // send the completion right behind the transfer request instead of after its done
   bit cpl_behind;
+  // commands of these functions wait here until released or flushed
+  logic [NUM_FUNC-1:0] hold;
+  be_cmd_t held[$];
 
   xfer_msg_t xfer_q[$];
   longint last_xfer_cycle;
@@ -27,12 +30,14 @@ class tb_be;
     this.last_xfer_cycle = 0;
     this.first_valid = 0;
     this.flush_count = 0;
+    this.hold = '0;
     reset();
   endfunction
 
   function void reset();
     xfer_q.delete();
     wait_cpl.delete();
+    held.delete();
     valid_seen = 1'b0;
   endfunction
 
@@ -43,7 +48,7 @@ class tb_be;
   endfunction
 
   function bit idle();
-    return xfer_q.size() == 0 && wait_cpl.size() == 0;
+    return xfer_q.size() == 0 && wait_cpl.size() == 0 && held.size() == 0;
   endfunction
 
   function baddr_t alloc(int length);
@@ -85,6 +90,15 @@ class tb_be;
     end
   endfunction
 
+  function void release_func(int func);
+    be_cmd_t keep[$];
+    foreach (held[i]) begin
+      if (int'(held[i].func) == func) handle(held[i]);
+      else keep.push_back(held[i]);
+    end
+    held = keep;
+  endfunction
+
   function void tick(longint cycle);
     // commands, with the first cycle each one was offered
     if (vif.cmd_valid && !valid_seen) begin
@@ -97,8 +111,14 @@ class tb_be;
       cmd_log.push_back(c);
       cmd_first_valid.push_back(first_valid);
       valid_seen = 1'b0;
-      if (c.kind == CM_FLUSH) flush_count++;
-      else handle(c);
+      if (c.kind == CM_FLUSH) begin
+        flush_count++;
+        release_func(int'(c.func));
+      end else if (hold[c.func]) begin
+        held.push_back(c);
+      end else begin
+        handle(c);
+      end
     end
 
     if (vif.xfer_valid && vif.xfer_ready) begin

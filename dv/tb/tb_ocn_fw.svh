@@ -21,6 +21,9 @@ class tb_fw;
   adm_cmd_t adm_log[$];
   int adm_flush_count;
   tag_t aer_tags[$];
+  // admin commands left to the test instead of the handler below
+  bit manual;
+  adm_cmd_t manual_q[$];
   typedef enum {
     ADM_IDLE,
     ADM_CTL,
@@ -43,6 +46,7 @@ class tb_fw;
     this.last_ctl_cycle = 0;
     this.last_xfer_cycle = 0;
     this.adm_flush_count = 0;
+    this.manual = 1'b0;
     reset();
   endfunction
 
@@ -54,6 +58,7 @@ class tb_fw;
     done_log.delete();
     adm_q.delete();
     aer_tags.delete();
+    manual_q.delete();
     adm_state = ADM_IDLE;
   endfunction
 
@@ -220,6 +225,7 @@ class tb_fw;
       ocn_model_adm_cmd(cycle, a);
       adm_log.push_back(a);
       if (a.kind == CM_FLUSH) adm_flush_count++;
+      else if (manual) manual_q.push_back(a);
       else adm_q.push_back(a);
     end
 
