@@ -874,8 +874,10 @@ A CC write that clears EN while EN is 1 starts a controller reset, whose steps
 are described under `Resets`_. ``EVT_CC_CHANGE`` is raised at its start with
 the new CC value, and ``EVT_RESET_DONE`` at its end, in the same cycle
 CSTS.RDY falls. If EN is cleared during the enable sequence, ``EVT_CC_CHANGE``
-is raised at that CC write and the sequence completes first. The reset then
-runs if EN is still 0, so RDY is never seen set. At the end of the reset CC
+is raised at that CC write and the sequence completes first, without an
+``EVT_CC_CHANGE`` of its own. The reset then runs if EN is still 0, so RDY is
+never seen set, and firmware gets one ``EVT_CC_CHANGE`` with EN clear followed
+by ``EVT_RESET_DONE``. At the end of the reset CC
 reads 0, CSTS reads 0 (RDY, CFS and SHST cleared), and AQA, ASQ and ACQ keep
 their values.
 
@@ -1585,8 +1587,9 @@ Events
    * - ``EVT_FATAL``
      - CSTS.CFS was set
      - [3:0] cause (1 SQE fetch read error, 2 CQE write error, 3 enable
-       refused), other bits 0 (the failing queue is not reported, so
-       [27:16] reads as local QID 0)
+       refused), [27:16] local QID of the SQ whose fetch read failed (cause
+       1) or of the CQ whose CQE write failed (cause 2), 0 for cause 3,
+       other bits 0
    * - ``EVT_RESET_DONE``
      - a controller reset finished
      - 0
@@ -1933,18 +1936,22 @@ Host errors
      - Result
    * - SQE fetch read
      - The SQEs of that read are dropped without CQE. CSTS.CFS of the
-       function is set, ``EVT_FATAL`` (cause 1) is raised, and no further
-       SQE read is issued for the function until a controller reset or FLR. SQEs
-       of reads that return without error are processed.
+       function is set, ``EVT_FATAL`` (cause 1, with the SQ's local QID) is
+       raised, and no further SQE read is issued for the function until a
+       controller reset or FLR. SQEs of reads that return without error are
+       processed.
    * - PRP or SGL list read, data read or data write
      - command status Data Transfer Error, see `Transfer errors`_
    * - CQE write
      - The CQE counts as posted without an interrupt and the tag is
-       released. CSTS.CFS is set and ``EVT_FATAL`` (cause 2) is raised.
+       released. CSTS.CFS is set and ``EVT_FATAL`` (cause 2, with the CQ's
+       local QID) is raised. The CQ goes on taking CQEs.
    * - MSI-X write
-     - ``EVT_MSIX_ERROR``
+     - ``EVT_MSIX_ERROR``. The firing is lost, and no PBA bit is set.
 
-CSTS.CFS stays set until the end of the next controller reset or FLR.
+CSTS.CFS stays set until the end of the next controller reset or FLR. An
+error of one function never sets CSTS.CFS of another, and only the
+command, queue or vector named above is affected.
 
 Arbitration and credits
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1990,16 +1997,30 @@ and the request is answered ``CR_NOT_FOUND``. Entries of an SQ being deleted
 or a function entering controller reset or FLR retire with
 ``CR_NOT_FOUND``. With the table full the request is answered ``CR_BUSY`` at
 once. A command already dispatched is not affected, and firmware must ask
-the back end about it.
+the back end about it. A command counts as dispatched once it has passed the
+command checks, even while it still waits in the command queue to the back
+end or firmware. The admin SQ is fetched from its own 6 tags, so an Abort
+reaches firmware while every I/O tag of the function is held.
+
+The response to ``CTL_ABORT`` echoes only the function and SQID, so
+firmware keeps at most one abort outstanding for each SQ. The table holds
+16 entries in all, and a request is answered ``CR_BUSY`` only while 16
+earlier ones are unanswered.
 
 Queue deletion
 ~~~~~~~~~~~~~~
 
 ``CTL_SQ_DELETE`` stops new fetches from the SQ at once. SQEs already fetched
-complete with Command Aborted due to SQ Deletion, and commands already
-dispatched complete through firmware or the back end as usual. When every
-command of the SQ has its CQE the SQ is removed and the request is answered.
-The CQ stays, and ``CTL_CQ_DELETE`` can remove it once no SQ is bound.
+that have not passed the command checks complete with Command Aborted due to
+SQ Deletion, and commands already dispatched complete through firmware or
+the back end as usual. SQEs that were posted but not fetched are never
+fetched and get no CQE. When every fetched command of the SQ has its CQE the
+SQ is removed and the request is answered, and the QID can be created again
+by the next request. The CQ stays, and ``CTL_CQ_DELETE`` can remove it once
+no SQ is bound.
+
+A delete whose function enters controller reset or FLR is answered
+``CR_OK`` only after the drain has ended.
 
 Host and buffer AXI rules
 -------------------------
@@ -2053,9 +2074,9 @@ Controller reset and FLR
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 A controller reset of function f starts when a CC write clears CC.EN. An FLR
-of f starts when its ``CTL_FLR`` reaches the reset manager, a few cycles
-after the control port accepts it. Both run the same drain, and
-every other function keeps running throughout, unaffected.
+of f starts when its ``CTL_FLR`` reaches the reset manager, at most 8 cycles
+after the control port accepts it. Both run the same drain, and every other
+function keeps running throughout, unaffected.
 
 .. list-table:: During the drain of function f
    :header-rows: 1
@@ -2078,11 +2099,11 @@ every other function keeps running throughout, unaffected.
        writes and 2 reads) can still be issued. The transfers of f then
        stop.
    * - Admin command out
-     - A ``CM_FLUSH`` marker for f follows every admin command of f sent
-       before the start.
+     - Exactly one ``CM_FLUSH`` marker for f, after every admin command of
+       f sent before the start. It is sent even when no command of f was.
    * - Back-end command out
-     - A ``CM_FLUSH`` marker for f follows every I/O command of f sent
-       before the start.
+     - Exactly one ``CM_FLUSH`` marker for f, after every I/O command of f
+       sent before the start. It is sent even when no command of f was.
    * - Transfer and completion in
      - Firmware and the back end must send a completion for every tag of f
        they hold, before or after the marker. These completions are accepted
@@ -2095,7 +2116,8 @@ every other function keeps running throughout, unaffected.
        every byte was moved.
    * - Control
      - Creates, deletes and aborts for f are answered ``CR_INVALID``, except
-       deletes already in progress, which complete with ``CR_OK``. Abort
+       deletes already in progress, which complete with ``CR_OK`` after the
+       end. Abort
        entries of f retire with ``CR_NOT_FOUND``. Other settings for f are
        applied as usual. A second ``CTL_FLR`` for f is answered ``CR_BUSY``.
    * - Events
@@ -2106,7 +2128,10 @@ The drain ends once every parked completion of f is released, f holds no
 tag, no transfer of f is queued or active, and no host read or write of f is
 outstanding. The drain cannot end while firmware or the back end holds a tag
 of f. At the end every SQ and CQ of f, admin queues included, is removed, and
-the coalescing count and timer of every vector of f are cleared.
+the coalescing count and timer of every vector of f are cleared. A timer
+that runs out during the drain may fire, and every MSI-X write of f has its
+response before the end, so none is issued for f after it until a new CQE
+of f is posted.
 
 .. list-table:: At the end of the drain
    :header-rows: 1

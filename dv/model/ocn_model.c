@@ -259,6 +259,7 @@ typedef struct {
   uint32_t enable_cc;
   int crst, flr;
   int fetch_dead;
+  long long drain_start;
   unsigned qbase, qcount, vbase, vcount;
   unsigned mps;
   int flush_adm, flush_be;
@@ -882,8 +883,12 @@ static void fetch_entries(long long cycle, int sq, unsigned new_tail) {
 
 /* resets of one function */
 
-static void func_drain_start(int f) {
+/* a reset or FLR takes effect within this many cycles of its handshake */
+#define DRAIN_START_CYCLES 8
+
+static void func_drain_start(long long cycle, int f) {
   int i;
+  fns[f].drain_start = cycle;
   fns[f].flush_adm++;
   fns[f].flush_be++;
   for (i = 0; i < ncmds; i++) {
@@ -1034,7 +1039,7 @@ static void cc_write(long long cycle, int f, uint32_t value) {
     raise_event(cycle, EVT_CC_CHANGE, f, nw);
     /* the model learns of the end from this event, so it is expected from the start */
     raise_event(cycle, EVT_RESET_DONE, f, 0);
-    if (!fn->flr) func_drain_start(f);
+    if (!fn->flr) func_drain_start(cycle, f);
     return;
   }
 
@@ -1106,7 +1111,7 @@ static void msix_write(long long cycle, int f, unsigned offset, uint32_t value) 
       e->data = value;
       break;
     default:
-      (void)timers_due(cycle, f);
+      if ((timers_due(cycle, f) >> (v & 63)) & 1 && !(value & 1) && e->mask) e->approx = 1;
       e->mask = value & 1;
       vec_unmask_check(cycle, f, gv);
       break;
@@ -1242,7 +1247,11 @@ void ocn_model_levels(long long cycle, long long msix_en, long long func_mask) {
     int en = (int)(((uint64_t)msix_en >> f) & 1), mask = (int)(((uint64_t)func_mask >> f) & 1);
     unsigned i;
     if (en == fns[f].msix_en && mask == fns[f].func_mask) continue;
-    (void)timers_due(cycle, f);
+    {
+      uint64_t unknown = timers_due(cycle, f);
+      for (i = 0; i < 64; i++)
+        if ((unknown >> i) & 1) vecs[fns[f].vbase + i].approx = 1;
+    }
     fns[f].msix_en = en;
     fns[f].func_mask = mask;
     for (i = 0; i < fns[f].vcount && fns[f].vbase + i < NV; i++) vec_unmask_check(cycle, f, (int)(fns[f].vbase + i));
@@ -1494,7 +1503,7 @@ void ocn_model_ctl_req(long long cycle, const uint32_t *req) {
       else {
         int already = fn->crst;
         fn->flr = 1;
-        if (!already) func_drain_start(f);
+        if (!already) func_drain_start(cycle, f);
         if (already) {
           /* the flr takes the drain over and ends without a reset done event, unless the reset was already in
              its last cycles, when the reset ends first and the flr drains again */
@@ -2069,7 +2078,7 @@ void ocn_model_evt(long long cycle, const uint32_t *msg) {
   if (etype == EVT_RESET_DONE && fns[f].crst) {
     int flr = fns[f].flr;
     crst_end(cycle, f);
-    if (flr) func_drain_start(f);
+    if (flr) func_drain_start(cycle, f);
   }
   if (etype == EVT_FATAL) fns[f].cfs_pending = 0;
 }
@@ -2139,6 +2148,9 @@ static void cqe_write(long long cycle, burst_t *bu, int q, uint64_t addr, const 
     fail(cycle, "CQE to func %d cq %u slot %u while the CQ is full (head %u)", cq->func, cq->qid, slot, cq->head);
   if (phase != (unsigned)cq->phase)
     fail(cycle, "CQE to func %d cq %u slot %u phase %u, expected %d", cq->func, cq->qid, slot, phase, cq->phase);
+  if ((fns[cq->func].crst || fns[cq->func].flr) && bu->aw_cycle > fns[cq->func].drain_start + DRAIN_START_CYCLES)
+    fail(cycle, "CQE to func %d cq %u issued at cycle %lld, after its %s started at %lld", cq->func, cq->qid,
+         bu->aw_cycle, fns[cq->func].flr ? "FLR" : "controller reset", fns[cq->func].drain_start);
 
   for (id = cq->first_cmd; id >= 0; id = cmds[id].next_cq) {
     c = &cmds[id];

@@ -353,11 +353,11 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     env.cycles(3000);
     check(env.fw.adm_log.size() > 0, "no admin command reached firmware");
 
+    foreach (aer[i])
+    check(env.sw.find(1, 0, 0, aer[i]) == null, "an AER completed while held");
     env.write32(1, 32'h14, CC_DISABLE);
     forget(1);
     wait_evt_valid(1, EVT_RESET_DONE, done_cycle);
-    foreach (aer[i])
-    check(env.sw.find(1, 0, 0, aer[i]) == null, "a held AER got a CQE across the reset");
 
     reenable(1);
     namespace(1);
@@ -1193,7 +1193,10 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
       bit streamed = 1'b0;
       fork
         begin
-          stream(0, 1, 1, 40, 16);
+          for (int i = 0; i < 60 && !failed(); i++) begin
+            void'(flush_cmd(0, 1));
+            env.cycles(20);
+          end
           streamed = 1'b1;
         end
       join_none
@@ -1228,7 +1231,11 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     // the timer runs out under the function mask
     env.sys.func_mask[0] <= 1'b1;
     env.cycles(2100);
-    cqes_on(0, 1, 1);
+    begin
+      tb_cqe e;
+      int cid = flush_cmd(0, 1);
+      wait_cqe(0, 1, 1, cid, e);
+    end
     env.cycles(3500);
     env.read64(0, 32'hC000, value);
     check(value == 64'h2, $sformatf("PBA reads 0x%016h after a timer under the function mask",
@@ -1266,14 +1273,14 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     // no such queue, beyond the size, head past the tail, and an SQ tail on the CQ head doorbell
     taken = env.fw.evt_log.size();
     env.write32(0, 32'h1000 + 8 * 6, 1);
-    env.wait_idle();
+    env.cycles(300);
     env.write32(0, 32'h1000 + 8 * 2, 9);
-    env.wait_idle();
+    env.cycles(300);
     env.write32(0, 32'h1000 + 8 * 2 + 4, 3);
-    env.wait_idle();
+    env.cycles(300);
     for (int i = 0; i < 5; i++) void'(flush_cmd(0, 2, 1'b0));
     env.write32(0, 32'h1000 + 8 * 2 + 4, env.sw.sqs[env.sw.key(0, 2)].tail);
-    env.wait_idle();
+    env.cycles(300);
     check(env.fw.evt_log.size() == taken + 4, $sformatf("%0d doorbell events, expected 4",
                                                         env.fw.evt_log.size() - taken));
 
