@@ -28,10 +28,10 @@ exist yet.
        function, releases each tag without a CQE and reports when done. The
        drain waits for that report.
      - cpl (flush: twenty completions parked on a stalled function's CQ are
-       released at its reset while another function keeps completing). It
-       covers the completion engine only.
-
-       planned: top_reset_parked
+       released at its reset while another function keeps completing), and
+       top_reset_parked (controller reset of a function with nine
+       completions parked behind its full CQ, four commands held at the
+       back end and data in flight, while another function runs)
    * - 2
      - A 4096 + 8 byte PI block exceeds the 4 KB chunk limit, and with
        512 + 8 byte blocks a block straddles the page at 4096. No chunk can
@@ -62,10 +62,10 @@ exist yet.
      - They complete with Command Aborted due to SQ Deletion. Only a
        controller reset or FLR discards CQEs, and only of its own function.
      - cmd_parse (delete and reset: SQEs of a deleting SQ complete with SQ
-       Deletion status) and qctx (SQ delete with commands outstanding). They
-       cover the units only.
-
-       planned: top_sq_delete
+       Deletion status), qctx (SQ delete with commands outstanding) and
+       top_sq_delete (deletes with commands in the SQ, at the back end and
+       completing, and deletes right behind a fetch read, with one CQE per
+       fetched SQE checked by the model)
    * - 5
      - The back end sends a transfer for a tag and, one cycle later on a
        separate queue, its completion. The completion reaches the tag pool
@@ -136,19 +136,19 @@ exist yet.
      - An entry records the SQ tail at install and retires as not found
        once the fetch position passes it.
      - cmd_parse (abort of a command still in the SQ, of one already
-       dispatched, and reuse of its CID) and sqe_fetch (abort markers with the
-       tail at install). They cover the units only.
-
-       planned: top_abort
+       dispatched, and reuse of its CID), sqe_fetch (abort markers with the
+       tail at install) and top_abort (abort of a command at the back end, of
+       one waiting in the command queue, of one still in the SQ, and the
+       aborted CID used again)
    * - 12
      - With every tag of a function held by I/O, its admin SQ cannot be
        fetched, so an Abort never reaches firmware.
      - minor
      - Tags set aside for the admin SQ of every function (see row 21).
      - fetch_arb (credits: the admin SQ is fetched while every I/O tag of the
-       function is held). It covers the arbiter only.
-
-       planned: top_abort_tags_exhausted
+       function is held) and top_abort_tags_exhausted (an admin Abort
+       fetched and run while every I/O tag of the function is held at the
+       back end)
    * - 13
      - The coalescing sweep needs both ports of the coalescing RAM while
        CQE events also use them.
@@ -163,10 +163,9 @@ exist yet.
      - minor
      - Reset clears the function's coalescing state and FLR clears its PBA.
      - intr (clear: counts cleared by an FLR, and the first write after
-       re-enable comes after exactly threshold + 1 CQEs). It covers the
-       interrupt unit only.
-
-       planned: top_flr_coalescing
+       re-enable comes after exactly threshold + 1 CQEs) and
+       top_flr_coalescing (three CQEs counted before an FLR, and the first
+       write after re-enable on the fourth CQE)
    * - 15
      - A controller reset by CC.EN cleared AQA, ASQ and ACQ, which the NVMe
        base specification keeps.
@@ -181,11 +180,9 @@ exist yet.
      - A delete marker follows those SQEs through the fetch engine and
        parser, and the outstanding count is checked after it passes.
      - sqe_fetch (delete: the marker arrives in the cycle after a read issues,
-       with its data still out) and cmd_parse (markers behind allocations).
-       They cover the units only.
-
-       planned: top_sq_delete with the delete in the cycle after a fetch read
-       issues
+       with its data still out), cmd_parse (markers behind allocations) and
+       top_sq_delete (the delete request offered in the cycle after the AR
+       handshake of a fetch read of the SQ, three times)
    * - 17
      - Firmware holds an Asynchronous Event Request of a function when CC.EN
        is cleared. Firmware has no flush marker, keeps the tag, and the
@@ -211,11 +208,10 @@ exist yet.
        uses them.
      - tag_pool (random traffic: the first admitted transfer of an admin or
        non-LBA command fixes its length and direction, later ones must agree,
-       and the tag context is read back after each) and top_admin (a 4 KB
-       Identify at a PRP1 offset, with PRP2 as a page). The 12 KB case with
-       PRP2 as a list is not run yet.
-
-       planned: top_admin_xfer_len
+       and the tag context is read back after each), top_admin (a 4 KB
+       Identify at a PRP1 offset, with PRP2 as a page) and top_admin_xfer_len
+       (Get Log Page of 12 KB with PRP2 as a list, at offset 0 and 800h, and
+       of 8 KB with PRP2 as a page, each returned in 4 KB transfers)
    * - 19
      - An SGL segment that points back to itself with zero-length data
        blocks is walked forever, and FLR cannot end the walk.
@@ -246,7 +242,6 @@ exist yet.
        admin-only tags, the AER limit of 4 plus 2.
      - fetch_arb (credits: admin grants of one SQE from the admin-only pool,
        the admin SQ fetched with four admin commands held like AERs and every
-       I/O tag held, and admin waiting while all 6 admin tags are held). It
-       covers the arbiter only.
-
-       planned: top_abort_aer with four AERs held and the I/O tags exhausted
+       I/O tag held, and admin waiting while all 6 admin tags are held) and
+       top_abort_aer (an admin Abort fetched and run with four AERs held by
+       firmware and every I/O tag held at the back end)

@@ -216,7 +216,7 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     end
   endtask
 
-  // four held admin commands of a function, completed when its flush marker passes
+  // AERs held until the flush marker of their function, other admin commands to the usual handler
   task automatic fw_manual(ref bit done);
     int seen = 0;
     tag_t held_tag[$];
@@ -229,7 +229,7 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
           held_tag.push_back(a.tag);
           held_func.push_back(int'(a.func));
         end else begin
-          env.fw.xfer_q.push_back(env.fw.make_cpl(a.tag, 32'd0, 32'd0, STATUS_OK));
+          env.fw.adm_q.push_back(a);
         end
       end
       for (; seen < env.fw.adm_log.size(); seen++)
@@ -317,6 +317,10 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     wait_ready(1);
     env.read64(1, 32'h28, value);
     check(value == ASQ_BASE + 64'h1000, $sformatf("ASQ reads 0x%016h after the reset", value));
+    env.read64(1, 32'h30, value);
+    env.read64(1, 32'h20, value);
+    check(value[63:32] == 32'h000F_000F, $sformatf("AQA reads 0x%08h after the reset",
+                                                   value[63:32]));
     check(env.be.flush_count == flush_be + 1 && env.fw.adm_flush_count == flush_adm + 1,
           "not one flush marker on each command queue");
 
@@ -449,6 +453,7 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     env.cycles(16);
     env.read64(2, 32'h10, value);
     check(value == 0, $sformatf("CC of function 2 reads 0x%016h during its FLR", value));
+    env.write32(2, 32'h24, 32'h000F_000F);
     wait_cycles_until(flr_done, 400000, "FLR response");
     check(rc == CR_OK, $sformatf("FLR answered %s", rc.name()));
     check(env.be.flush_count == flush_be + 1, "not one back-end flush marker for the FLR");
