@@ -193,10 +193,9 @@ exist yet.
        tag of the function.
      - cmd_parse (delete and reset: the flush marker leaves on both the admin
        and the back-end queue behind the function's earlier commands) and
-       fw_if (traffic: flush markers pass to firmware in order). They cover
-       the units only.
-
-       planned: top_reset_admin_held
+       fw_if (traffic: flush markers pass to firmware in order), and
+       top_reset_admin_held (controller reset while firmware holds four AERs
+       of the function and completes them only at its admin flush marker)
    * - 18
      - Admin and non-LBA commands have no host data length, so PRP2 is
        misread. A page-aligned 12 KB Get Log Page sent as three 4 KB

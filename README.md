@@ -61,7 +61,7 @@ namespace formats with protection information, in every build.
 
 Shown end to end by the top-level tests against the C reference model (every
 CQE, every byte in host memory and in the buffer, and interrupt counts are
-compared), for one function:
+compared), for one function, and for two or three functions in the reset tests:
 
 | Feature | Test |
 |---|---|
@@ -79,14 +79,29 @@ compared), for one function:
 | Completion sent right behind its transfer request | top_cpl_behind_xfer |
 | Hardware reset in mid-traffic, access in the first cycle after | top_hw_reset |
 | Host read error on data, reported as Data Transfer Error | top_host_error |
+| Controller reset of one of two functions with completions parked on a full CQ, commands held at the back end and data in flight, CSTS.RDY falling at the end, a CC write right after it, AQA, ASQ and ACQ kept | top_reset_parked |
+| Controller reset while firmware holds AERs, completed at the flush marker | top_reset_admin_held |
+| Normal and abrupt shutdown with CSTS.SHST under traffic | top_shutdown |
+| Coalescing count cleared by an FLR | top_flr_coalescing |
+| FLR taking over a controller reset, one flush marker per queue | top_flr_in_crst |
+| SQ deletion with commands outstanding, right behind a fetch read, and the SQ made again | top_sq_delete |
+| CQ deletion refused while SQs are bound | top_cq_delete |
+| Abort of commands in the SQ, queued and at the back end, with the I/O tags exhausted, with four AERs held, and with the table full | top_abort, top_abort_tags_exhausted, top_abort_aer, top_abort_busy |
+| List read, data write and data read errors | top_xfer_errors |
+| MSI-X write error raised as an event | top_msix_error |
+| Admin data of 12 KB and 8 KB in 4 KB firmware transfers | top_admin_xfer_len |
+| Coalescing threshold, timer bound, disabled, time 0, shared vector and admin CQ | top_coalescing |
+| Coalescing timers of eight vectors while another takes a CQE stream | top_coalescing_sweep |
+| Coalesced firings under entry mask, function mask and MSI-X disable, with PBA | top_coalescing_mask |
+| Invalid doorbells raised as events, and an AER completed with one | top_db_events |
 | Unloaded doorbell-to-dispatch latency | top_latency |
 
 Built at full size and tested at unit level only (dv/unit/), not yet
 exercised end to end: arbitration across functions (deficit round robin)
 and within a function (round robin, weighted round robin with urgent),
-credits and admin-only tags, SQ and CQ deletion with commands outstanding,
-abort, controller reset and FLR drains, interrupt coalescing, CQ park lists
-and their flush, the SGL engine and the PI unit.
+the SGL engine and the PI unit. FLR under traffic (top_flr), SQE fetch and
+CQE write errors (top_fetch_error, top_cqe_error) and the drain rules of the
+protocol model (top_drain_rules) run end to end but fail, as listed below.
 
 ## Measured results
 
@@ -138,15 +153,20 @@ met or measured.
   use of write and read slots.
 - The PI unit compares the type 3 reference tag against ILBRT when PRCHK
   bit 0 is set, where the specification does not compare it.
-- EVT_FATAL carries local QID 0 for SQE fetch and CQE write errors.
+- EVT_FATAL carries local QID 0 for SQE fetch and CQE write errors, where
+  the specification gives the QID of the failing SQ or CQ (top_fetch_error,
+  top_cqe_error fail).
 - Rules 1, 4, 5 and 10 of doc/protocol_models.rst (the drain waiting for
   in-flight doorbells and delete markers, notifications ignored for SQs of a
   function in reset or being deleted, no delete response during a reset)
-  have not been checked against the RTL.
-- Only one function is exercised at the top level. Multi-function traffic,
-  FLR, controller reset under traffic, SQ deletion, abort, coalescing and
-  the throughput, fairness, light-function latency and weighted round robin
-  targets are not tested or measured end to end.
+  are run by top_drain_rules, which fails on rule 5: an SQ delete waiting on
+  held commands is answered during the controller reset of its function.
+- After an FLR ends, an MSI-X write for a CQE posted before it can still be
+  issued, to a vector the FLR masked (top_flr fails). MSI-X writes leave at
+  about one per 250 cycles while CQEs come faster.
+- Multi-function traffic is exercised only by the reset tests, with two or
+  three functions. The throughput, fairness, light-function latency and
+  weighted round robin targets are not measured end to end.
 - Coverage, formal proofs, synthesis and place and route have not been run.
 - Two mutants survive and are waived with their reasons in
   dv/mutants/waivers.txt: m012 (a reset value that is never observed) and
