@@ -2313,3 +2313,9 @@ These differ from the specification above in the current build.
   bytes for every host burst is built.
 * With PRCHK bit 0 set, the PI unit compares the reference tag of a type 3
   block with ILBRT, although type 3 reference tags are not to be compared.
+* ``EVT_FATAL`` carries local QID 0 for SQE fetch read and CQE write errors,
+  instead of the QID of the failing SQ or CQ.
+* An SQ delete that waits for commands when its function enters controller
+  reset can be answered before the reset has ended.
+* An MSI-X write for a CQE posted before an FLR can be issued after the FLR
+  has ended, to a vector whose mask the FLR set.

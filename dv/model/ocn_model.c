@@ -260,6 +260,7 @@ typedef struct {
   int crst, flr;
   int fetch_dead;
   long long drain_start;
+  int late_writes;
   unsigned qbase, qcount, vbase, vcount;
   unsigned mps;
   int flush_adm, flush_be;
@@ -883,12 +884,16 @@ static void fetch_entries(long long cycle, int sq, unsigned new_tail) {
 
 /* resets of one function */
 
-/* a reset or FLR takes effect within this many cycles of its handshake */
+/* a reset or FLR takes effect within this many cycles of its handshake, and
+   at most this many host writes of the function queued at the host port
+   before it may still be issued after it */
 #define DRAIN_START_CYCLES 8
+#define DRAIN_QUEUED_WRITES 8
 
 static void func_drain_start(long long cycle, int f) {
   int i;
   fns[f].drain_start = cycle;
+  fns[f].late_writes = 0;
   fns[f].flush_adm++;
   fns[f].flush_be++;
   for (i = 0; i < ncmds; i++) {
@@ -2148,9 +2153,6 @@ static void cqe_write(long long cycle, burst_t *bu, int q, uint64_t addr, const 
     fail(cycle, "CQE to func %d cq %u slot %u while the CQ is full (head %u)", cq->func, cq->qid, slot, cq->head);
   if (phase != (unsigned)cq->phase)
     fail(cycle, "CQE to func %d cq %u slot %u phase %u, expected %d", cq->func, cq->qid, slot, phase, cq->phase);
-  if ((fns[cq->func].crst || fns[cq->func].flr) && bu->aw_cycle > fns[cq->func].drain_start + DRAIN_START_CYCLES)
-    fail(cycle, "CQE to func %d cq %u issued at cycle %lld, after its %s started at %lld", cq->func, cq->qid,
-         bu->aw_cycle, fns[cq->func].flr ? "FLR" : "controller reset", fns[cq->func].drain_start);
 
   for (id = cq->first_cmd; id >= 0; id = cmds[id].next_cq) {
     c = &cmds[id];
@@ -2311,6 +2313,18 @@ static void data_beat(long long cycle, image_t *img, const char *name, burst_t *
   }
 }
 
+/* data and CQE writes of a function in reset are only those queued at the host port at the start */
+static void late_write(long long cycle, int func, long long aw_cycle, uint64_t addr) {
+  fn_t *fn;
+  if (func < 0 || func >= NF) return;
+  fn = &fns[func];
+  if (!(fn->crst || fn->flr) || aw_cycle <= fn->drain_start + DRAIN_START_CYCLES) return;
+  if (++fn->late_writes > DRAIN_QUEUED_WRITES)
+    fail(cycle, "host write to 0x%llx for func %d issued at cycle %lld, the %dth after its %s started at %lld",
+         (unsigned long long)addr, func, aw_cycle, fn->late_writes, fn->flr ? "FLR" : "controller reset",
+         fn->drain_start);
+}
+
 void ocn_model_host_wbeat(long long cycle, int seq, long long aw_cycle, long long addr, int func,
                           const uint32_t *data, const uint32_t *strb, int last) {
   burst_t *bu = burst_at(host_bursts, seq, 0);
@@ -2324,6 +2338,7 @@ void ocn_model_host_wbeat(long long cycle, int seq, long long aw_cycle, long lon
     if (last && n == 16 && first >= 0 && (first & 15) == 0) {
       int q = find_cq_slot((uint64_t)(addr & ~31ll) + (uint64_t)first);
       if (q >= 0 && ((uint64_t)(addr & ~31ll) + (uint64_t)first - cqs[q].base) % 16 == 0) {
+        late_write(cycle, func, aw_cycle, (uint64_t)addr);
         cqe_write(cycle, bu, q, (uint64_t)(addr & ~31ll) + (uint64_t)first, data, first);
         return;
       }
@@ -2339,6 +2354,7 @@ void ocn_model_host_wbeat(long long cycle, int seq, long long aw_cycle, long lon
       }
     }
     bu->kind = BK_DATA;
+    late_write(cycle, func, aw_cycle, (uint64_t)addr);
   }
   bu->nbeats++;
   if (bu->kind == BK_DATA || bu->kind == BK_BAD) {

@@ -481,6 +481,7 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
   // partly aggregated vector before an FLR, first interrupt after re-enable
   task automatic t_flr_coalescing();
     ctl_rc_e rc;
+    tb_bar_op first;
     split_funcs(2);
     up(0);
     up(1);
@@ -496,7 +497,9 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
 
     forget(1);
     env.fw.ctl(CTL_FLR, 1, 0, 0, 0, rc);
+    first = env.bar.read(1, 32'h24, 2);
     check(rc == CR_OK, $sformatf("FLR answered %s", rc.name()));
+    env.wait_op(first);
     up(1);
     for (int i = 0; i < 3; i++) begin
       int cid = flush_cmd(1, 1);
