@@ -455,6 +455,7 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     check(value == 0, $sformatf("CC of function 2 reads 0x%016h during its FLR", value));
     env.write32(2, 32'h24, 32'h000F_000F);
     wait_cycles_until(flr_done, 400000, "FLR response");
+    env.be.hold[2] = 1'b0;
     check(rc == CR_OK, $sformatf("FLR answered %s", rc.name()));
     check(env.be.flush_count == flush_be + 1, "not one back-end flush marker for the FLR");
 
