@@ -2013,8 +2013,8 @@ Queue deletion
 ``CTL_SQ_DELETE`` stops new fetches from the SQ at once. SQEs already fetched
 that have not passed the command checks complete with Command Aborted due to
 SQ Deletion, and commands already dispatched complete through firmware or
-the back end as usual. SQEs that were posted but not fetched are never
-fetched and get no CQE. When every fetched command of the SQ has its CQE the
+the back end as usual. SQEs not fetched by then are not fetched later and
+get no CQE. When every fetched command of the SQ has its CQE the
 SQ is removed and the request is answered, and the QID can be created again
 by the next request. The CQ stays, and ``CTL_CQ_DELETE`` can remove it once
 no SQ is bound.
@@ -2317,5 +2317,6 @@ These differ from the specification above in the current build.
   instead of the QID of the failing SQ or CQ.
 * An SQ delete that waits for commands when its function enters controller
   reset can be answered before the reset has ended.
-* An MSI-X write for a CQE posted before an FLR can be issued after the FLR
-  has ended, to a vector whose mask the FLR set.
+* An MSI-X write for a CQE posted before a controller reset or FLR can be
+  issued after the drain has ended, after an FLR to a vector whose mask the
+  FLR set.

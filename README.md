@@ -161,9 +161,10 @@ met or measured.
   function in reset or being deleted, no delete response during a reset)
   are run by top_drain_rules, which fails on rule 5: an SQ delete waiting on
   held commands is answered during the controller reset of its function.
-- After an FLR ends, an MSI-X write for a CQE posted before it can still be
-  issued, to a vector the FLR masked (top_flr fails). MSI-X writes leave at
-  about one per 250 cycles while CQEs come faster.
+- After a controller reset or FLR ends, an MSI-X write for a CQE posted
+  before it can still be issued, after an FLR to a vector the FLR masked
+  (top_flr fails, and top_reset_admin_held fails at seed 3). MSI-X writes
+  were seen to leave at about one per 250 cycles while CQEs came faster.
 - Multi-function traffic is exercised only by the reset tests, with two or
   three functions. The throughput, fairness, light-function latency and
   weighted round robin targets are not measured end to end.
