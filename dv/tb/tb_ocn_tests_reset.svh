@@ -575,11 +575,30 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     split_funcs(2);
     up(0);
     up(1);
-    create_cq(1, 2, 16, 1);
-    create_sq(1, 2, 16, 2);
     fork
       stream(0, 1, 1, 60, 8);
     join_none
+
+    // a tail doorbell and a delete of one SQ in the same cycle, then the SQ
+    // made again and rung between its neighbours
+    create_cq(1, 2, 16, 1);
+    create_sq(1, 2, 16, 2);
+    create_sq(1, 3, 16, 2);
+    for (int i = 0; i < 3; i++) void'(flush_cmd(1, 2, 1'b0));
+    void'(env.sw.ring_sq(1, 2));
+    fork
+      begin
+        env.fw.ctl(CTL_SQ_DELETE, 1, 2, 0, 0, rc);
+        del_done = 1'b1;
+      end
+    join_none
+    wait_cycles_until(del_done, 100000, "SQ delete response");
+    check(rc == CR_OK, $sformatf("SQ delete answered %s", rc.name()));
+    env.sw.remove_sq(1, 2);
+    create_sq(1, 2, 16, 2);
+    for (int i = 0; i < 4; i++)
+      for (int q = 1; q <= 3; q++) void'(flush_cmd(1, q));
+    env.wait_idle();
 
     // a tail doorbell right before the disable, still on its way when the reset starts
     for (int i = 0; i < 3; i++) void'(flush_cmd(1, 1, 1'b0));
@@ -596,10 +615,12 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     create_sq(1, 2, 16, 2);
     stream(1, 1, 1, 4, 2);
 
-    // a delete in progress when the reset starts answers only after the reset
+    // a delete in progress when the reset starts answers only after the reset,
+    // and a doorbell to the SQ being deleted is ignored without an event
     env.be.hold[1] = 1'b1;
     for (int i = 0; i < 3; i++) void'(io(1, 2, 1'b0, 8));
     env.cycles(2000);
+    del_done = 1'b0;
     fork
       begin
         env.fw.ctl(CTL_SQ_DELETE, 1, 2, 0, 0, rc);
@@ -609,7 +630,6 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     join_none
     env.cycles(500);
     check(!del_done, "the SQ delete answered with commands held at the back end");
-    // a doorbell to the SQ being deleted is ignored without an event
     void'(flush_cmd(1, 2));
     env.cycles(300);
     env.write32(1, 32'h14, CC_DISABLE);
@@ -627,27 +647,6 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     create_cq(1, 1, 16, 1);
     create_sq(1, 1, 16, 1);
     stream(1, 1, 1, 4, 2);
-
-    // a tail doorbell and a delete of one SQ in the same cycle, then the SQ
-    // made again and rung between its neighbours
-    create_cq(1, 2, 16, 1);
-    create_sq(1, 2, 16, 2);
-    create_sq(1, 3, 16, 2);
-    for (int i = 0; i < 3; i++) void'(flush_cmd(1, 2, 1'b0));
-    del_done = 1'b0;
-    void'(env.sw.ring_sq(1, 2));
-    fork
-      begin
-        env.fw.ctl(CTL_SQ_DELETE, 1, 2, 0, 0, rc);
-        del_done = 1'b1;
-      end
-    join_none
-    wait_cycles_until(del_done, 100000, "SQ delete response");
-    check(rc == CR_OK, $sformatf("SQ delete answered %s", rc.name()));
-    env.sw.remove_sq(1, 2);
-    create_sq(1, 2, 16, 2);
-    for (int i = 0; i < 4; i++)
-      for (int q = 1; q <= 3; q++) void'(flush_cmd(1, q));
     finish();
   endtask
 
