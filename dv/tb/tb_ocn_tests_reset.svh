@@ -13,7 +13,7 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
 
   function bit owns(string name);
     case (name)
-      "top_reset_parked", "top_reset_admin_held", "top_shutdown", "top_flr", "top_flr_coalescing",
+      "top_reset_alone", "top_reset_parked", "top_reset_admin_held", "top_shutdown", "top_flr", "top_flr_coalescing",
           "top_flr_in_crst", "top_drain_rules", "top_sq_delete", "top_cq_delete", "top_abort",
           "top_abort_tags_exhausted", "top_abort_aer", "top_abort_busy", "top_fetch_error",
           "top_cqe_error", "top_xfer_errors", "top_msix_error", "top_admin_xfer_len",
@@ -25,6 +25,7 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
 
   task automatic run_reset(string name);
     case (name)
+      "top_reset_alone": t_reset_alone();
       "top_reset_parked": t_reset_parked();
       "top_reset_admin_held": t_reset_admin_held();
       "top_shutdown": t_shutdown();
@@ -248,6 +249,47 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
   endtask
 
   // tests: resets
+
+  // a controller reset and an FLR with nothing in flight, each followed at
+  // once by an access
+  task automatic t_reset_alone();
+    ctl_rc_e rc;
+    longint done_cycle;
+    tb_bar_op op;
+    longint unsigned value;
+    env.fw.stall_pct = 0;
+    up(0);
+    stream(0, 1, 1, 4, 2);
+    env.wait_idle();
+
+    env.write32(0, 32'h14, CC_DISABLE);
+    forget(0);
+    wait_evt_valid(0, EVT_RESET_DONE, done_cycle);
+    void'(env.sw.add_sq(0, 0, ASQ_BASE, 16));
+    void'(env.sw.add_cq(0, 0, ACQ_BASE, 16));
+    op = env.bar.write32(0, 32'h14, CC_ENABLE);
+    env.wait_op(op);
+    check(op.aw_cycle <= done_cycle + 8, $sformatf(
+          "CC write offered at the reset's end was accepted %0d cycles after it",
+          op.aw_cycle - done_cycle));
+    wait_ready(0);
+    namespace(0);
+    create_cq(0, 1, 64, 1);
+    create_sq(0, 1, 64, 1);
+    stream(0, 1, 1, 4, 2);
+    env.wait_idle();
+
+    forget(0);
+    env.fw.ctl(CTL_FLR, 0, 0, 0, 0, rc);
+    op = env.bar.read(0, 32'h20, 3);
+    check(rc == CR_OK, $sformatf("FLR answered %s", rc.name()));
+    env.wait_op(op);
+    env.read64(0, 32'h8008, value);
+    check(value[32], "vector 0 not masked after the FLR");
+    up(0);
+    stream(0, 1, 1, 4, 2);
+    finish();
+  endtask
 
   // controller reset of function 1 with completions parked on its full CQ,
   // commands held at the back end and data in flight, while function 0 runs
