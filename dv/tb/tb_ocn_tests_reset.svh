@@ -7,7 +7,7 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
 
   function new(tb_ocn_env env);
     super.new(env);
-    light_worst = 0;
+    light_worst   = 0;
     light_samples = 0;
   endfunction
 
@@ -62,15 +62,15 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
                         longint unsigned arg1 = 0);
     ctl_rc_e rc;
     env.fw.ctl(op, func, index, arg0, arg1, rc);
-    check(rc == CR_OK, $sformatf("%s for function %0d index %0d answered %s", op.name(), func, index,
-                                 rc.name()));
+    check(rc == CR_OK, $sformatf(
+          "%s for function %0d index %0d answered %s", op.name(), func, index, rc.name()));
   endtask
 
   // eight queues and eight vectors per function
   task automatic split_funcs(int count);
     for (int f = 0; f < count; f++)
-      ctl_ok(CTL_FUNC_RES, f, 0, longint'(8 * f) | longint'(8) << 16 | longint'(8 * f) << 32 |
-             longint'(8) << 48);
+      ctl_ok(CTL_FUNC_RES, f, 0,
+             longint'(8 * f) | longint'(8) << 16 | longint'(8 * f) << 32 | longint'(8) << 48);
   endtask
 
   task automatic up(int func, int cq_size = 64, int sq_size = 64);
@@ -115,8 +115,9 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
       @(posedge env.sys.clk);
       if (++n > limit) begin
         void'(ocn_model_pending());
-        tb_fail($sformatf("%s not seen in %0d cycles, waiting for: %s", what, limit,
-                          ocn_model_pending_text()));
+        tb_fail($sformatf(
+                "%s not seen in %0d cycles, waiting for: %s", what, limit, ocn_model_pending_text()
+                ));
         return;
       end
     end
@@ -125,8 +126,8 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
   // reads and writes of 4 to 12 KB on one SQ with its own CQ, at most depth outstanding
   task automatic stream(int func, int sq, int cq, int count, int depth);
     tb_cq c = cq_of(func, cq);
-    int base = c.consumed;
-    int posted = 0;
+    int   base = c.consumed;
+    int   posted = 0;
     while (posted < count && !stop[func] && !failed()) begin
       if (posted - (c.consumed - base) < depth) begin
         void'(io(func, sq, posted % 2 == 1, 8 + 8 * (posted % 3)));
@@ -173,8 +174,13 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
       end
       if (++n > limit) begin
         void'(ocn_model_pending());
-        tb_fail($sformatf("no %s event for function %0d in %0d cycles, waiting for: %s", etype.name(),
-                          func, limit, ocn_model_pending_text()));
+        tb_fail($sformatf(
+                "no %s event for function %0d in %0d cycles, waiting for: %s",
+                etype.name(),
+                func,
+                limit,
+                ocn_model_pending_text()
+                ));
         return;
       end
     end
@@ -219,9 +225,9 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
 
   // AERs held until the flush marker of their function, other admin commands to the usual handler
   task automatic fw_manual(ref bit done);
-    int seen = 0;
-    tag_t held_tag[$];
-    int held_func[$];
+    int   seen = 0;
+    tag_t held_tag [$];
+    int   held_func[$];
     while (!done && !failed()) begin
       @(posedge env.sys.clk);
       while (env.fw.manual_q.size() > 0) begin
@@ -245,7 +251,7 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
       end
     end
     foreach (held_tag[i])
-    env.fw.xfer_q.push_back(env.fw.make_cpl(held_tag[i], 32'd0, 32'd0, STATUS_OK));
+      env.fw.xfer_q.push_back(env.fw.make_cpl(held_tag[i], 32'd0, 32'd0, STATUS_OK));
   endtask
 
   // tests: resets
@@ -271,7 +277,8 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     env.wait_op(op);
     check(op.aw_cycle <= done_cycle + 8, $sformatf(
           "CC write offered at the reset's end was accepted %0d cycles after it",
-          op.aw_cycle - done_cycle));
+          op.aw_cycle - done_cycle
+          ));
     wait_ready(0);
     namespace(0);
     create_cq(0, 1, 64, 1);
@@ -327,8 +334,8 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     env.be.hold[1] = 1'b0;
     for (int i = 0; i < 4; i++) void'(io(1, 1, i % 2 == 1, 16));
     env.cycles(900);
-    check(env.be.held.size() == 4, $sformatf("%0d commands held at the back end, expected 4",
-                                             env.be.held.size()));
+    check(env.be.held.size() == 4, $sformatf(
+          "%0d commands held at the back end, expected 4", env.be.held.size()));
 
     env.write32(1, 32'h14, CC_DISABLE);
     forget(1);
@@ -345,15 +352,22 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     env.wait_op(cc_op);
     check(cc_op.aw_cycle <= done_cycle + 8, $sformatf(
           "CC write offered at the reset's end was accepted %0d cycles after it",
-          cc_op.aw_cycle - done_cycle));
+          cc_op.aw_cycle - done_cycle
+          ));
     foreach (reads[i]) begin
       bit rdy = reads[i].rdata[32];
       if (reads[i].r_cycle < done_cycle - 16)
-        check(rdy, $sformatf("CSTS.RDY read 0 at cycle %0d, before the reset's end at %0d",
-                             reads[i].r_cycle, done_cycle));
+        check(rdy, $sformatf(
+              "CSTS.RDY read 0 at cycle %0d, before the reset's end at %0d",
+              reads[i].r_cycle,
+              done_cycle
+              ));
       if (reads[i].ar_cycle > done_cycle)
-        check(!rdy, $sformatf("CSTS.RDY read 1 at cycle %0d, after the reset's end at %0d",
-                              reads[i].r_cycle, done_cycle));
+        check(!rdy, $sformatf(
+              "CSTS.RDY read 1 at cycle %0d, after the reset's end at %0d",
+              reads[i].r_cycle,
+              done_cycle
+              ));
     end
     check(reads.size() > 2, "CSTS was not read during the drain");
     wait_ready(1);
@@ -361,8 +375,8 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     check(value == ASQ_BASE + 64'h1000, $sformatf("ASQ reads 0x%016h after the reset", value));
     env.read64(1, 32'h30, value);
     env.read64(1, 32'h20, value);
-    check(value[63:32] == 32'h000F_000F, $sformatf("AQA reads 0x%08h after the reset",
-                                                   value[63:32]));
+    check(value[63:32] == 32'h000F_000F, $sformatf("AQA reads 0x%08h after the reset", value[63:32]
+          ));
     check(env.be.flush_count == flush_be + 1 && env.fw.adm_flush_count == flush_adm + 1,
           "not one flush marker on each command queue");
 
@@ -399,8 +413,7 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     env.cycles(3000);
     check(env.fw.adm_log.size() > 0, "no admin command reached firmware");
 
-    foreach (aer[i])
-    check(env.sw.find(1, 0, 0, aer[i]) == null, "an AER completed while held");
+    foreach (aer[i]) check(env.sw.find(1, 0, 0, aer[i]) == null, "an AER completed while held");
     env.write32(1, 32'h14, CC_DISABLE);
     forget(1);
     wait_evt_valid(1, EVT_RESET_DONE, done_cycle);
@@ -434,12 +447,12 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
       int prior = events_of(1, EVT_CC_CHANGE);
       env.write32(1, 32'h14, CC_ENABLE | kind << 14);
       for (int n = 0; n < 20000 && events_of(1, EVT_CC_CHANGE) == prior && !failed(); n++)
-        @(posedge env.sys.clk);
+      @(posedge env.sys.clk);
       check(events_of(1, EVT_CC_CHANGE) == prior + 1, "no EVT_CC_CHANGE for the SHN write");
       ctl_ok(CTL_SHN_STATUS, 1, 0, 64'd1);
       env.read32(1, 32'h1C, csts);
-      check(csts[3:2] == 2'b01, $sformatf("CSTS.SHST reads %0d while shutdown is processing",
-                                          csts[3:2]));
+      check(csts[3:2] == 2'b01, $sformatf(
+            "CSTS.SHST reads %0d while shutdown is processing", csts[3:2]));
       env.cycles(1000);
       ctl_ok(CTL_SHN_STATUS, 1, 0, 64'd2);
       env.read32(1, 32'h1C, csts);
@@ -523,7 +536,7 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
 
   // partly aggregated vector before an FLR, first interrupt after re-enable
   task automatic t_flr_coalescing();
-    ctl_rc_e rc;
+    ctl_rc_e  rc;
     tb_bar_op first;
     split_funcs(2);
     up(0);
@@ -638,8 +651,7 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     check(rc == CR_OK, $sformatf("SQ delete answered %s", rc.name()));
     env.sw.remove_sq(1, 2);
     create_sq(1, 2, 16, 2);
-    for (int i = 0; i < 4; i++)
-      for (int q = 1; q <= 3; q++) void'(flush_cmd(1, q));
+    for (int i = 0; i < 4; i++) for (int q = 1; q <= 3; q++) void'(flush_cmd(1, q));
     env.wait_idle();
 
     // a tail doorbell right before the disable, still on its way when the reset starts
@@ -680,9 +692,11 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     wait_cycles_until(del_done, 20000, "SQ delete response");
     check(rc == CR_OK, $sformatf("the delete in progress answered %s", rc.name()));
     check(del_cycle > done_cycle, $sformatf(
-          "the delete answered at cycle %0d, before the reset ended at %0d", del_cycle, done_cycle));
+          "the delete answered at cycle %0d, before the reset ended at %0d", del_cycle, done_cycle
+          ));
     env.be.hold[1] = 1'b0;
-    check(events_of(1, EVT_SQ_DB_INVALID) == 0, "a doorbell ignored during the delete raised an event");
+    check(events_of(1, EVT_SQ_DB_INVALID) == 0,
+          "a doorbell ignored during the delete raised an event");
 
     reenable(1);
     namespace(1);
@@ -828,7 +842,8 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     at_be = io(0, 1, 1'b0, 8);
     env.cycles(2000);
     abort_req(0, 1, at_be, rc);
-    check(rc == CR_NOT_FOUND, $sformatf("abort of a command at the back end answered %s", rc.name()));
+    check(rc == CR_NOT_FOUND, $sformatf("abort of a command at the back end answered %s", rc.name()
+          ));
     env.be.hold[0] = 1'b0;
     env.be.release_func(0);
     wait_cqe(0, 1, 1, at_be, e);
@@ -855,8 +870,8 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
       begin
         ctl_rc_e first;
         abort_req(0, 2, in_sq[0], first);
-        check(first == CR_ABORTED, $sformatf("abort of a command in the SQ answered %s",
-                                             first.name()));
+        check(first == CR_ABORTED, $sformatf(
+              "abort of a command in the SQ answered %s", first.name()));
       end
     join_none
     env.cycles(300);
@@ -871,13 +886,14 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     // the aborted CID used again is not aborted, and a stale abort finds nothing
     begin
       tb_cq cq2 = cq_of(0, 2);
-      int seen = cq2.seen.size();
-      int cid;
+      int   seen = cq2.seen.size();
+      int   cid;
       cid_next = in_sq[0] - 1;
       cid = io(0, 2, 1'b0, 8);
       env.wait_idle();
-      check(cq2.seen.size() == seen + 1 && cq2.seen[$].cid == cid &&
-            cq2.seen[$].status == STATUS_OK, "the reused CID did not complete normally");
+      check(
+          cq2.seen.size() == seen + 1 && cq2.seen[$].cid == cid && cq2.seen[$].status == STATUS_OK,
+          "the reused CID did not complete normally");
     end
     abort_req(0, 2, in_sq[0], rc);
     check(rc == CR_NOT_FOUND, $sformatf("abort with nothing to fetch answered %s", rc.name()));
@@ -899,8 +915,8 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     for (int i = 0; i < 4; i++) void'(io(0, 1, 1'b0, 8));
     blocked = io(0, 1, 1'b1, 8);
     env.cycles(3000);
-    check(env.be.held.size() == 4, $sformatf("%0d commands at the back end, expected 4",
-                                             env.be.held.size()));
+    check(env.be.held.size() == 4, $sformatf(
+          "%0d commands at the back end, expected 4", env.be.held.size()));
 
     env.fw.manual = 1'b1;
     for (int i = 0; i < aers; i++) begin
@@ -908,8 +924,8 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
       env.sw.post(0, 0, sqe(8'h0C, aer[i], 0, 0, 0));
     end
     env.cycles(3000);
-    check(env.fw.manual_q.size() == aers, $sformatf("%0d AERs reached firmware, expected %0d",
-                                                    env.fw.manual_q.size(), aers));
+    check(env.fw.manual_q.size() == aers, $sformatf(
+          "%0d AERs reached firmware, expected %0d", env.fw.manual_q.size(), aers));
 
     // firmware runs the Abort as a control request and answers in DW0 bit 0
     target = blocked;
@@ -965,8 +981,7 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     int target[17];
     int done_count = 0;
     up(0);
-    for (int q = 2; q <= 18; q++)
-      ctl_ok(CTL_SQ_CREATE, 0, q, sq_base(0, q), 64'd15 | 64'd1 << 16);
+    for (int q = 2; q <= 18; q++) ctl_ok(CTL_SQ_CREATE, 0, q, sq_base(0, q), 64'd15 | 64'd1 << 16);
     for (int q = 2; q <= 18; q++) void'(env.sw.add_sq(0, q, sq_base(0, q), 16));
     ctl_ok(CTL_TAG_PART, 0, 0, 64'd0);
     for (int q = 2; q <= 18; q++) target[q-2] = io(0, q, 1'b0, 8);
@@ -991,7 +1006,7 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     for (int n = 0; n < 100000 && done_count < 16 && !failed(); n++) @(posedge env.sys.clk);
     check(done_count == 16, $sformatf("%0d of 16 aborts answered", done_count));
     for (int i = 0; i < 16; i++)
-    check(rcs[i] == CR_ABORTED, $sformatf("abort %0d answered %s", i, rcs[i].name()));
+      check(rcs[i] == CR_ABORTED, $sformatf("abort %0d answered %s", i, rcs[i].name()));
     finish();
   endtask
 
@@ -1145,8 +1160,8 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     pages_for(offset, length, pages);
     lists.push_back(list_page());
     make_prps(pages, offset, length, lists, prp1, prp2);
-    env.sw.post(0, 0, sqe(8'h02, cid, 32'hFFFF_FFFF, prp1, prp2,
-                          32'h02 | 32'(length / 4 - 1) << 16));
+    env.sw.post(0, 0, sqe(8'h02, cid, 32'hFFFF_FFFF, prp1, prp2, 32'h02 | 32'(length / 4 - 1) << 16
+                ));
     for (int n = 0; n < 40000 && env.fw.manual_q.size() == 0 && !failed(); n++)
       @(posedge env.sys.clk);
     if (env.fw.manual_q.size() == 0) begin
@@ -1154,15 +1169,16 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
       return;
     end
     a = env.fw.manual_q.pop_front();
-    for (int i = 0; i < length; i++) env.bufm.sw_write(longint'(buf_base) + longint'(i), 8'(i * 11 + 3));
+    for (int i = 0; i < length; i++)
+      env.bufm.sw_write(longint'(buf_base) + longint'(i), 8'(i * 11 + 3));
     for (int part = 0; part < length; part += 4096) begin
       int logged = env.fw.done_log.size();
-      env.fw.xfer_q.push_back(env.fw.make_xfer(a.tag, DIR_B2H, part, 4096, length,
-                                               buf_base + baddr_t'(part)));
+      env.fw.xfer_q.push_back(env.fw.make_xfer(
+                              a.tag, DIR_B2H, part, 4096, length, buf_base + baddr_t'(part)));
       for (int n = 0; n < 40000 && env.fw.done_log.size() == logged && !failed(); n++)
-        @(posedge env.sys.clk);
-      check(env.fw.done_log.size() > logged && env.fw.done_log[$].code == XD_OK,
-            $sformatf("Get Log Page transfer at %0d not done OK", part));
+      @(posedge env.sys.clk);
+      check(env.fw.done_log.size() > logged && env.fw.done_log[$].code == XD_OK, $sformatf(
+            "Get Log Page transfer at %0d not done OK", part));
     end
     env.fw.xfer_q.push_back(env.fw.make_cpl(a.tag, 32'd0, 32'd0, STATUS_OK));
     wait_cqe(0, 0, 0, cid, e);
@@ -1213,8 +1229,8 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     cqes_on(0, 4, 1);
     cqes_on(0, 5, 3);
     env.wait_idle(100000);
-    check(ocn_model_msix_sent(0, 1) == 2, $sformatf("vector 1 sent %0d writes for 8 CQEs",
-                                                    ocn_model_msix_sent(0, 1)));
+    check(ocn_model_msix_sent(0, 1) == 2, $sformatf(
+          "vector 1 sent %0d writes for 8 CQEs", ocn_model_msix_sent(0, 1)));
     check(ocn_model_msix_sent(0, 2) == 5, "vector 2 with coalescing disabled did not fire per CQE");
     check(ocn_model_msix_sent(0, 3) == 1, "vector 3 did not fire once for CQEs of two CQs");
     check(ocn_model_msix_sent(0, 4) == 3, "vector 4 with time 0 did not fire per CQE");
@@ -1256,8 +1272,8 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
       env.wait_idle(100000);
     end
     for (int q = 2; q <= 9; q++)
-    check(ocn_model_msix_sent(0, q) == 3, $sformatf("vector %0d sent %0d writes, expected 3", q,
-                                                    ocn_model_msix_sent(0, q)));
+      check(ocn_model_msix_sent(0, q) == 3, $sformatf(
+            "vector %0d sent %0d writes, expected 3", q, ocn_model_msix_sent(0, q)));
     finish();
   endtask
 
@@ -1288,8 +1304,8 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     end
     env.cycles(3500);
     env.read64(0, 32'hC000, value);
-    check(value == 64'h2, $sformatf("PBA reads 0x%016h after a timer under the function mask",
-                                    value));
+    check(value == 64'h2, $sformatf("PBA reads 0x%016h after a timer under the function mask", value
+          ));
     env.sys.func_mask[0] <= 1'b0;
     env.cycles(2100);
     env.wait_idle();
@@ -1331,8 +1347,8 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     for (int i = 0; i < 5; i++) void'(flush_cmd(0, 2, 1'b0));
     env.write32(0, 32'h1000 + 8 * 2 + 4, env.sw.sqs[env.sw.key(0, 2)].tail);
     env.cycles(300);
-    check(env.fw.evt_log.size() == taken + 4, $sformatf("%0d doorbell events, expected 4",
-                                                        env.fw.evt_log.size() - taken));
+    check(env.fw.evt_log.size() == taken + 4, $sformatf(
+          "%0d doorbell events, expected 4", env.fw.evt_log.size() - taken));
 
     // firmware answers the AER with the first: error type, Invalid Doorbell Register
     if (env.fw.manual_q.size() > 0 && env.fw.evt_log.size() > taken) begin
