@@ -1065,6 +1065,7 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     fork
       stream(0, 1, 1, 40, 8);
     join_none
+    // slots 2 and 3 share a 32-byte beat, so both of their writes fail
     env.host.add_error(cq_base(1, 3) + 16 * 2, 16, 1'b0, 1'b1);
     for (int i = 0; i < 5; i++) void'(flush_cmd(1, 3));
     wait_evt_valid(1, EVT_FATAL, cycle);
@@ -1073,8 +1074,8 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     check(csts[1], "CSTS.CFS not set after a CQE write error");
     env.read32(0, 32'h1C, csts);
     check(!csts[1], "CSTS.CFS of function 0 set by an error of function 1");
-    check(ocn_model_msix_sent(1, 1) == 4, $sformatf(
-          "%0d MSI-X writes for five CQEs with one failed, expected 4", ocn_model_msix_sent(1, 1)));
+    check(ocn_model_msix_sent(1, 1) == 3, $sformatf(
+          "%0d MSI-X writes for five CQEs with two failed, expected 3", ocn_model_msix_sent(1, 1)));
     env.write32(1, 32'h14, CC_DISABLE);
     forget(1);
     wait_evt_valid(1, EVT_RESET_DONE, cycle);
