@@ -2313,10 +2313,5 @@ These differ from the specification above in the current build.
   bytes for every host burst is built.
 * With PRCHK bit 0 set, the PI unit compares the reference tag of a type 3
   block with ILBRT, although type 3 reference tags are not to be compared.
-* ``EVT_FATAL`` carries local QID 0 for SQE fetch read and CQE write errors,
-  instead of the QID of the failing SQ or CQ.
-* An SQ delete that waits for commands when its function enters controller
-  reset can be answered before the reset has ended.
-* An MSI-X write for a CQE posted before a controller reset or FLR can be
-  issued after the drain has ended, after an FLR to a vector whose mask the
-  FLR set.
+* A firing for a CQE posted just before an FLR can reach its vector after
+  the FLR has set the mask, and leaves the PBA bit set at the end of the FLR.

@@ -79,6 +79,10 @@ compared), for one function, and for two or three functions in the reset tests:
 | Completion sent right behind its transfer request | top_cpl_behind_xfer |
 | Hardware reset in mid-traffic, access in the first cycle after | top_hw_reset |
 | Host read error on data, reported as Data Transfer Error | top_host_error |
+| Controller reset and FLR of an idle function, each followed at once by an access | top_reset_alone |
+| FLR of a VF with commands at the back end and data in flight, other functions compared and the light function's latency checked | top_flr |
+| The drain rules of the queue protocol model (doorbells in flight at a reset or delete, no delete response during a reset) | top_drain_rules |
+| SQE fetch read and CQE write errors: CSTS.CFS and EVT_FATAL with the failing queue for that function only | top_fetch_error, top_cqe_error |
 | Controller reset of one of two functions with completions parked on a full CQ, commands held at the back end and data in flight, CSTS.RDY falling at the end, a CC write right after it, AQA, ASQ and ACQ kept | top_reset_parked |
 | Controller reset while firmware holds AERs, completed at the flush marker | top_reset_admin_held |
 | Normal and abrupt shutdown with CSTS.SHST under traffic | top_shutdown |
@@ -99,9 +103,7 @@ compared), for one function, and for two or three functions in the reset tests:
 Built at full size and tested at unit level only (dv/unit/), not yet
 exercised end to end: arbitration across functions (deficit round robin)
 and within a function (round robin, weighted round robin with urgent),
-the SGL engine and the PI unit. FLR under traffic (top_flr), SQE fetch and
-CQE write errors (top_fetch_error, top_cqe_error) and the drain rules of the
-protocol model (top_drain_rules) run end to end but fail, as listed below.
+the SGL engine and the PI unit.
 
 ## Measured results
 
@@ -153,18 +155,9 @@ met or measured.
   use of write and read slots.
 - The PI unit compares the type 3 reference tag against ILBRT when PRCHK
   bit 0 is set, where the specification does not compare it.
-- EVT_FATAL carries local QID 0 for SQE fetch and CQE write errors, where
-  the specification gives the QID of the failing SQ or CQ (top_fetch_error,
-  top_cqe_error fail).
-- Rules 1, 4, 5 and 10 of doc/protocol_models.rst (the drain waiting for
-  in-flight doorbells and delete markers, notifications ignored for SQs of a
-  function in reset or being deleted, no delete response during a reset)
-  are run by top_drain_rules, which fails on rule 5: an SQ delete waiting on
-  held commands is answered during the controller reset of its function.
-- After a controller reset or FLR ends, an MSI-X write for a CQE posted
-  before it can still be issued, after an FLR to a vector the FLR masked
-  (top_flr fails, and top_reset_admin_held fails at seed 3). MSI-X writes
-  were seen to leave at about one per 250 cycles while CQEs came faster.
+- A firing for a CQE posted just before an FLR can reach its vector after
+  the FLR has masked it, so the PBA bit is left set at the end of the FLR
+  (top_flr fails at seed 2, and passes at seeds 1 and 3).
 - Multi-function traffic is exercised only by the reset tests, with two or
   three functions. The throughput, fairness, light-function latency and
   weighted round robin targets are not measured end to end.
