@@ -161,7 +161,7 @@ met or measured.
 
 - A firing for a CQE posted just before an FLR can reach its vector after
   the FLR has masked it, so the PBA bit is left set at the end of the FLR
-  (top_flr fails at seed 2, and passes at seeds 1 and 3).
+  (top_flr fails at seed 1 with the SGL and PI units wired in).
 - Multi-function traffic is exercised only by the reset tests and the SGL
   tests, with two or three functions. The throughput, fairness,
   light-function latency and weighted round robin targets are not measured
