@@ -183,10 +183,12 @@ module tb_ocn;
   );
 
   `include "tb_ocn_tests_perf.svh"
+  `include "tb_ocn_tests_reset.svh"
 
   tb_ocn_env env;
   tb_ocn_tests tests;
   tb_ocn_tests_perf perf_tests;
+  tb_ocn_tests_reset reset_tests;
   tb_ocn_tests_sgl_pi sgl_pi_tests;
   bit reported = 1'b0;
 
@@ -227,6 +229,7 @@ module tb_ocn;
     if ($value$plusargs("WATCHDOG=%d", limit)) env.watchdog = limit;
     tests = new(env);
     perf_tests = new(env);
+    reset_tests = new(env);
     sgl_pi_tests = new(env);
     sgl_pi_tests.sgl_en = SGL_EN;
     sgl_pi_tests.pi_en = PI_EN;
@@ -239,7 +242,10 @@ module tb_ocn;
       bit known;
       perf_tests.run_perf(name, known);
       if (!known) sgl_pi_tests.run_named(name, known);
-      if (!known) tests.run(name);
+      if (!known) begin
+        if (reset_tests.owns(name)) reset_tests.run_reset(name);
+        else tests.run(name);
+      end
     end
     if (!tb_ocn_check_pkg::failed) env.final_check();
     report();

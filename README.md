@@ -79,6 +79,25 @@ compared), for one function unless the row says otherwise:
 | Completion sent right behind its transfer request | top_cpl_behind_xfer |
 | Hardware reset in mid-traffic, access in the first cycle after | top_hw_reset |
 | Host read error on data, reported as Data Transfer Error | top_host_error |
+| Controller reset and FLR of an idle function, each followed at once by an access | top_reset_alone |
+| FLR of a VF with commands at the back end and data in flight, other functions compared and the light function's latency checked | top_flr |
+| The drain rules of the queue protocol model (doorbells in flight at a reset or delete, no delete response during a reset) | top_drain_rules |
+| SQE fetch read and CQE write errors: CSTS.CFS and EVT_FATAL with the failing queue for that function only | top_fetch_error, top_cqe_error |
+| Controller reset of one of two functions with completions parked on a full CQ, commands held at the back end and data in flight, CSTS.RDY falling at the end, a CC write right after it, AQA, ASQ and ACQ kept | top_reset_parked |
+| Controller reset while firmware holds AERs, completed at the flush marker | top_reset_admin_held |
+| Normal and abrupt shutdown with CSTS.SHST under traffic | top_shutdown |
+| Coalescing count cleared by an FLR | top_flr_coalescing |
+| FLR taking over a controller reset, one flush marker per queue | top_flr_in_crst |
+| SQ deletion with commands outstanding, right behind a fetch read, and the SQ made again | top_sq_delete |
+| CQ deletion refused while SQs are bound | top_cq_delete |
+| Abort of commands in the SQ, queued and at the back end, with the I/O tags exhausted, with four AERs held, and with the table full | top_abort, top_abort_tags_exhausted, top_abort_aer, top_abort_busy |
+| List read, data write and data read errors | top_xfer_errors |
+| MSI-X write error raised as an event | top_msix_error |
+| Admin data of 12 KB and 8 KB in 4 KB firmware transfers | top_admin_xfer_len |
+| Coalescing threshold, timer bound, disabled, time 0, shared vector and admin CQ | top_coalescing |
+| Coalescing timers of eight vectors while another takes a CQE stream | top_coalescing_sweep |
+| Coalesced firings under entry mask, function mask and MSI-X disable, with PBA | top_coalescing_mask |
+| Invalid doorbells raised as events, and an AER completed with one | top_db_events |
 | Unloaded doorbell-to-dispatch latency | top_latency |
 | SGL data blocks of odd address and length, segments ending in a last segment, bit buckets on reads, every SGL error status, commands moved in several transfers | top_sgl |
 | SGL segment linked to itself failing with its status, and an FLR of that function with walks in flight while a second function runs | top_sgl_loop |
@@ -90,9 +109,7 @@ compared), for one function unless the row says otherwise:
 Built at full size and tested at unit level only (dv/unit/), not yet
 exercised end to end: arbitration across functions (deficit round robin)
 and within a function (round robin, weighted round robin with urgent),
-credits and admin-only tags, SQ and CQ deletion with commands outstanding,
-abort, controller reset and FLR drains, interrupt coalescing, CQ park lists
-and their flush. The data mover unit test (dv/unit/dma) runs SGL chunks cut at
+credits. The data mover unit test (dv/unit/dma) runs SGL chunks cut at
 16 host bursts and PI transfers of both block sizes and both PRACT settings
 through the PI unit, including blocks split between chunks.
 
@@ -220,6 +237,13 @@ met or measured.
   most 24 CQE writes are outstanding and each waits about 533 cycles for its
   response. top_throughput drains the 2,048 commands of its queues before its
   final checks, which takes about 270,000 cycles and 1 GB of memory.
+- A firing for a CQE posted just before an FLR can reach its vector after
+  the FLR has masked it, so the PBA bit is left set at the end of the FLR
+  (top_flr fails at seed 1 with the SGL and PI units wired in).
+- Multi-function traffic is exercised only by the reset tests and the SGL
+  tests, with two or three functions. The throughput, fairness,
+  light-function latency and weighted round robin targets are not measured
+  end to end.
 - Coverage, formal proofs, synthesis and place and route have not been run.
 - Found by reading the RTL against rules 4 and 10 of the protocol models
   (Rules for the RTL): neither the SQ delete marker nor the end of a reset
