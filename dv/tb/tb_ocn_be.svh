@@ -1,10 +1,54 @@
-// back end: one transfer of the whole host length per command, then its completion
+// one command held by the back end in random mode
+class tb_be_job;
+  be_cmd_t cmd;
+  int func;
+  longint key;
+  dir_e dir;
+  int total;
+  // transfer pieces not yet sent, as offset and length
+  int piece_offset[$];
+  int piece_length[$];
+  bit reject_next;
+  xfer_msg_t cpl;
+  longint ready;
+  bit waiting_done;
+  bit held;
+  baddr_t buf_addr;
+  int buf_length;
+endclass
+
+// back end: commands in, transfer requests and completions out on one ordered queue
 class tb_be;
   virtual tb_ocn_be_if vif;
   tb_axi_mem bufmem;
   int stall_pct;
   // send the completion right behind the transfer request instead of after its done
   bit cpl_behind;
+
+  // random mode: every command runs as a job with random delays, so completions
+  // leave out of order
+  bit random;
+  int delay_max;
+  int split_max;
+  int err_pct;
+  int reject_pct;
+  int gap_pct;
+  // transfers placed in a buffer range that answers every access with an error
+  int bad_buf_pct;
+  baddr_t bad_buf_addr;
+  bit bad_buf_set;
+  bit hold_func[int];
+  bit hold_key[longint];
+  status_t err_key[longint];
+  tb_be_job jobs[$];
+  int held_count;
+
+  // buffer ring of random mode; an allocation never overlaps a live one
+  baddr_t ring_base;
+  int ring_size;
+  longint ring_next;
+  longint live_start[$];
+  longint live_end[$];
 
   xfer_msg_t xfer_q[$];
   longint last_xfer_cycle;
@@ -14,9 +58,12 @@ class tb_be;
 
   be_cmd_t cmd_log[$];
   longint cmd_first_valid[$];
+  longint cmd_cycle[$];
   bit valid_seen;
   longint first_valid;
   int flush_count;
+  longint cpl_count;
+  longint xfer_count;
 
   function new(virtual tb_ocn_be_if vif, tb_axi_mem bufmem);
     this.vif = vif;
@@ -24,15 +71,34 @@ class tb_be;
     this.buf_next = 32'h1000_0000;
     this.stall_pct = 0;
     this.cpl_behind = 1'b0;
+    this.random = 1'b0;
+    this.delay_max = 400;
+    this.split_max = 4;
+    this.err_pct = 0;
+    this.reject_pct = 0;
+    this.gap_pct = 0;
+    this.bad_buf_pct = 0;
+    this.bad_buf_addr = 32'h7F00_0000;
+    this.bad_buf_set = 1'b0;
+    this.ring_base = 32'h7800_0000;
+    this.ring_size = 4 << 20;
+    this.ring_next = longint'(32'h7800_0000);
     this.last_xfer_cycle = 0;
     this.first_valid = 0;
     this.flush_count = 0;
+    this.cpl_count = 0;
+    this.xfer_count = 0;
+    this.held_count = 0;
     reset();
   endfunction
 
   function void reset();
     xfer_q.delete();
     wait_cpl.delete();
+    jobs.delete();
+    live_start.delete();
+    live_end.delete();
+    held_count = 0;
     valid_seen = 1'b0;
   endfunction
 
@@ -42,8 +108,13 @@ class tb_be;
     vif.done_ready <= 1'b0;
   endfunction
 
+  // held commands do not count, so a test can wait for idle around them
   function bit idle();
-    return xfer_q.size() == 0 && wait_cpl.size() == 0;
+    return xfer_q.size() == 0 && wait_cpl.size() == 0 && jobs.size() == held_count;
+  endfunction
+
+  static function longint cmd_key(int func, int sqid, int cid);
+    return (longint'(func) << 32) | (longint'(sqid) << 16) | longint'(cid);
   endfunction
 
   function baddr_t alloc(int length);
@@ -53,16 +124,69 @@ class tb_be;
     return addr;
   endfunction
 
-  function void handle(be_cmd_t c);
-    logic [7:0] opcode = c.sqe[7:0];
-    logic [15:0] cid = c.sqe[31:16];
-    int length = int'(c.host_len);
+  function bit ring_alloc(int length, output baddr_t addr);
+    longint start;
+    longint stop;
+    longint ring_end = longint'(ring_base) + longint'(ring_size);
+    bit wrapped = 1'b0;
+    forever begin
+      bit clash = 1'b0;
+      start = ring_next + longint'($urandom_range(31));
+      stop  = start + longint'(length);
+      if (stop > ring_end) begin
+        if (wrapped) return 1'b0;
+        wrapped   = 1'b1;
+        ring_next = longint'(ring_base);
+        continue;
+      end
+      foreach (live_start[i])
+      if (start < live_end[i] + 64 && live_start[i] < stop + 64) begin
+        ring_next = (live_end[i] + 127) & ~64'd63;
+        clash = 1'b1;
+        break;
+      end
+      if (!clash) break;
+    end
+    live_start.push_back(start);
+    live_end.push_back(stop);
+    ring_next = (stop + 127) & ~64'd63;
+    addr = baddr_t'(start);
+    return 1'b1;
+  endfunction
+
+  function void ring_free(baddr_t addr);
+    foreach (live_start[i])
+    if (live_start[i] == longint'(addr)) begin
+      live_start.delete(i);
+      live_end.delete(i);
+      return;
+    end
+  endfunction
+
+  // read data is in the buffer before the request
+  function void fill(baddr_t addr, int length, tag_t tag);
+    for (int i = 0; i < length; i++)
+    bufmem.sw_write(longint'(addr) + longint'(i), 8'((i * 29) ^ (i >> 8) ^ int'(tag)));
+  endfunction
+
+  function xfer_msg_t make_cpl(be_cmd_t c);
     xfer_msg_t cpl = '0;
     cpl.kind = XM_CPL;
     cpl.tag = c.tag;
-    cpl.dw0 = {16'hBE00, cid};
+    cpl.dw0 = {16'hBE00, c.sqe[31:16]};
     cpl.dw1 = {20'd0, c.tag};
     cpl.status = STATUS_OK;
+    return cpl;
+  endfunction
+
+  function void handle(be_cmd_t c);
+    logic [7:0] opcode = c.sqe[7:0];
+    int length = int'(c.host_len);
+    xfer_msg_t cpl = make_cpl(c);
+    if (random) begin
+      add_job(c);
+      return;
+    end
     if (length > 0 && (opcode == 8'h01 || opcode == 8'h02 || opcode == 8'h05)) begin
       xfer_msg_t x = '0;
       baddr_t addr = alloc(length);
@@ -73,16 +197,172 @@ class tb_be;
       x.length = xlen_t'(length);
       x.total_len = xlen_t'(length);
       x.buf_addr = addr;
-      // read data is in the buffer before the request
-      if (x.dir == DIR_B2H)
-        for (int i = 0; i < length; i++)
-        bufmem.sw_write(longint'(addr) + longint'(i), 8'((i * 29) ^ (i >> 8) ^ int'(c.tag)));
+      if (x.dir == DIR_B2H) fill(addr, length, c.tag);
       xfer_q.push_back(x);
       if (cpl_behind) xfer_q.push_back(cpl);
       else wait_cpl[int'(c.tag)] = cpl;
     end else begin
       xfer_q.push_back(cpl);
     end
+  endfunction
+
+  // data length and direction as the back end decodes them: the host length
+  // for LBA commands, the range count of Dataset Management, and a dword count
+  // in CDW10 for vendor opcodes; opcode bits 1:0 give the direction
+  static function int data_length(be_cmd_t c);
+    logic [7:0] opcode = c.sqe[7:0];
+    logic [31:0] cdw10 = c.sqe[351:320];
+    if (opcode[1:0] == 2'b00 || opcode[1:0] == 2'b11) return 0;
+    if (c.host_len != 0) return int'(c.host_len);
+    if (opcode == 8'h09) return (int'(cdw10[7:0]) + 1) * 16;
+    if (opcode >= 8'h80) return int'(cdw10[18:0]) * 4;
+    return 0;
+  endfunction
+
+  function void add_job(be_cmd_t c);
+    tb_be_job j = new;
+    int pieces;
+    int cuts[$];
+    j.cmd = c;
+    j.func = int'(c.func);
+    j.key = cmd_key(int'(c.func), int'(c.sqid), int'(c.sqe[31:16]));
+    j.total = data_length(c);
+    j.dir = c.sqe[1:0] == 2'b10 ? DIR_B2H : DIR_H2B;
+    j.cpl = make_cpl(c);
+    if (err_key.exists(j.key)) j.cpl.status = err_key[j.key];
+    else if (chance(err_pct)) j.cpl.status = random_status();
+    j.ready = 0;
+    j.held = hold_func.exists(j.func) || hold_key.exists(j.key);
+    if (j.held) held_count++;
+
+    // cut points at random bytes, pieces sent in random order
+    pieces = j.total == 0 ? 0 : 1 + int'($urandom_range(split_max - 1));
+    if (pieces > j.total) pieces = j.total;
+    if (pieces > 0) begin
+      cuts.push_back(0);
+      for (int i = 1; i < pieces; i++) cuts.push_back(1 + int'($urandom_range(j.total - 1)));
+      cuts.push_back(j.total);
+      cuts.sort();
+      for (int i = 0; i < pieces; i++)
+      if (cuts[i+1] > cuts[i]) begin
+        j.piece_offset.push_back(cuts[i]);
+        j.piece_length.push_back(cuts[i+1] - cuts[i]);
+      end
+      for (int i = j.piece_offset.size() - 1; i > 0; i--) begin
+        int k = int'($urandom_range(i));
+        int o = j.piece_offset[i];
+        int l = j.piece_length[i];
+        j.piece_offset[i] = j.piece_offset[k];
+        j.piece_length[i] = j.piece_length[k];
+        j.piece_offset[k] = o;
+        j.piece_length[k] = l;
+      end
+    end
+    j.reject_next = chance(reject_pct) && j.total > 0;
+    jobs.push_back(j);
+  endfunction
+
+  function status_t random_status();
+    status_t s;
+    case ($urandom_range(3))
+      0: s = mk_status(SCT_MEDIA, 8'h81);
+      1: s = mk_status(SCT_MEDIA, 8'h86);
+      2: s = mk_status(SCT_GENERIC, SC_INVALID_OPCODE);
+      default: begin
+        // retryable, with More and a retry delay, copied unchanged into the CQE
+        s = mk_status(SCT_GENERIC, SC_INTERNAL_ERROR);
+        s.dnr = 1'b0;
+        s.more = 1'b1;
+        s.crd = 2'd2;
+      end
+    endcase
+    return s;
+  endfunction
+
+  function void release_func(int func);
+    hold_func.delete(func);
+    foreach (jobs[i])
+    if (jobs[i].held && jobs[i].func == func) begin
+      jobs[i].held = 1'b0;
+      held_count--;
+    end
+  endfunction
+
+  function void release_all();
+    hold_func.delete();
+    hold_key.delete();
+    foreach (jobs[i]) jobs[i].held = 1'b0;
+    held_count = 0;
+  endfunction
+
+  function int held_of(int func);
+    int n = 0;
+    foreach (jobs[i]) if (jobs[i].held && jobs[i].func == func) n++;
+    return n;
+  endfunction
+
+  // one step of each job that is due: the next transfer, or the completion
+  function void step_jobs(longint cycle);
+    for (int i = 0; i < jobs.size(); i++) begin
+      tb_be_job j = jobs[i];
+      if (j.held || j.waiting_done || cycle < j.ready) continue;
+      if (j.piece_offset.size() > 0) begin
+        xfer_msg_t x = '0;
+        int length = j.piece_length[0];
+        if (length <= 65536 && chance(bad_buf_pct)) begin
+          if (!bad_buf_set) bufmem.add_error(longint'(bad_buf_addr), 65536 + 64, 1'b1, 1'b1);
+          bad_buf_set = 1'b1;
+          j.buf_addr  = bad_buf_addr + baddr_t'($urandom_range(31));
+        end else if (!ring_alloc(length, j.buf_addr)) continue;
+        j.buf_length = length;
+        x.kind = XM_XFER;
+        x.tag = j.cmd.tag;
+        x.dir = j.dir;
+        x.offset = xlen_t'(j.piece_offset[0]);
+        x.length = xlen_t'(length);
+        x.total_len = xlen_t'(j.total);
+        x.buf_addr = j.buf_addr;
+        // an out-of-range request is rejected and leaves the command as it was
+        if (j.reject_next) begin
+          x.length = xlen_t'(j.total - j.piece_offset[0] + 1);
+          j.reject_next = 1'b0;
+        end else begin
+          void'(j.piece_offset.pop_front());
+          void'(j.piece_length.pop_front());
+        end
+        if (j.dir == DIR_B2H) fill(j.buf_addr, int'(x.length) < length ? int'(x.length) : length,
+                                   j.cmd.tag);
+        xfer_q.push_back(x);
+        xfer_count++;
+        j.waiting_done = 1'b1;
+        continue;
+      end
+      xfer_q.push_back(j.cpl);
+      jobs.delete(i);
+      i--;
+    end
+  endfunction
+
+  function void job_done(xfer_done_t d, longint cycle);
+    foreach (jobs[i])
+    if (jobs[i].waiting_done && jobs[i].cmd.tag == d.tag) begin
+      tb_be_job j = jobs[i];
+      ring_free(j.buf_addr);
+      j.waiting_done = 1'b0;
+      j.ready = cycle + longint'($urandom_range(delay_max));
+      // after an error or an abort the rest of the data is skipped
+      if (d.code == XD_ERROR || d.code == XD_ABORT) begin
+        j.piece_offset.delete();
+        j.piece_length.delete();
+      end
+      return;
+    end
+  endfunction
+
+  // the back end must complete every command of a function in reset
+  function void flush(int func);
+    release_func(func);
+    foreach (hold_key[k]) if (int'(k >> 32) == func) hold_key.delete(k);
   endfunction
 
   function void tick(longint cycle);
@@ -96,13 +376,20 @@ class tb_be;
       ocn_model_be_cmd(cycle, c);
       cmd_log.push_back(c);
       cmd_first_valid.push_back(first_valid);
+      cmd_cycle.push_back(cycle);
       valid_seen = 1'b0;
-      if (c.kind == CM_FLUSH) flush_count++;
-      else handle(c);
+      if (c.kind == CM_FLUSH) begin
+        flush_count++;
+        if (random) flush(int'(c.func));
+      end else begin
+        handle(c);
+        if (random) jobs[$].ready = cycle + longint'($urandom_range(delay_max));
+      end
     end
 
     if (vif.xfer_valid && vif.xfer_ready) begin
       ocn_model_xfer_msg(cycle, SRC_BE, xfer_q[0]);
+      if (xfer_q[0].kind == XM_CPL) cpl_count++;
       last_xfer_cycle = cycle;
       void'(xfer_q.pop_front());
     end
@@ -111,14 +398,21 @@ class tb_be;
       xfer_done_t d = vif.done;
       ocn_model_xfer_done(cycle, SRC_BE, d);
       done_log.push_back(d);
+      if (random) job_done(d, cycle);
       if (wait_cpl.exists(int'(d.tag))) begin
         xfer_q.push_back(wait_cpl[int'(d.tag)]);
         wait_cpl.delete(int'(d.tag));
       end
     end
 
-    vif.xfer_valid <= xfer_q.size() > 0;
-    if (xfer_q.size() > 0) vif.xfer <= xfer_q[0];
+    if (random) step_jobs(cycle);
+
+    // valid holds once raised; random gaps only delay the next message
+    if (xfer_q.size() == 0) vif.xfer_valid <= 1'b0;
+    else if (vif.xfer_valid || !chance(gap_pct)) begin
+      vif.xfer_valid <= 1'b1;
+      vif.xfer <= xfer_q[0];
+    end
     vif.cmd_ready  <= !chance(stall_pct);
     vif.done_ready <= !chance(stall_pct);
   endfunction

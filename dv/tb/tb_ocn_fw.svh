@@ -29,7 +29,26 @@ class tb_fw;
   adm_state_e adm_state;
   adm_cmd_t adm_cur;
   ctl_req_t adm_ctl;
+  ctl_req_t adm_ctls[$];
+  bit adm_ctl_failed;
+  logic [31:0] adm_dw0;
   baddr_t buf_next;
+
+  // admin data sent as several transfers, one at a time
+  xfer_msg_t adm_xfers[$];
+  status_t adm_xfer_status;
+
+  // held admin commands and asynchronous event requests, by function
+  bit hold_opcode[int];
+  bit hold_func[int];
+  adm_cmd_t held[$];
+  func_t aer_funcs[$];
+  int aer_completed;
+
+  // what firmware has programmed, for its own answers
+  int func_qcount[int];
+  int func_vcount[int];
+  logic [15:0] func_coal[int];
 
   // events
   evt_t evt_log[$];
@@ -54,6 +73,15 @@ class tb_fw;
     done_log.delete();
     adm_q.delete();
     aer_tags.delete();
+    aer_funcs.delete();
+    held.delete();
+    adm_ctls.delete();
+    adm_xfers.delete();
+    func_qcount.delete();
+    func_vcount.delete();
+    func_coal.delete();
+    func_qcount[0] = 1024;
+    func_vcount[0] = 1024;
     adm_state = ADM_IDLE;
   endfunction
 
@@ -66,9 +94,17 @@ class tb_fw;
     vif.evt_ready <= 1'b0;
   endfunction
 
+  // held commands and event requests do not count
   function bit idle();
     return ctl_q.size() == 0 && xfer_q.size() == 0 && adm_q.size() == 0 && adm_state == ADM_IDLE &&
         internal_q.size() == 0;
+  endfunction
+
+  function int held_of(int func);
+    int n = 0;
+    foreach (held[i]) if (int'(held[i].func) == func) n++;
+    foreach (aer_funcs[i]) if (int'(aer_funcs[i]) == func) n++;
+    return n;
   endfunction
 
   function ctl_req_t make_ctl(ctl_op_e op, int func, int index, longint unsigned arg0,
@@ -129,6 +165,78 @@ class tb_fw;
   function void release_aers();
     foreach (aer_tags[i]) xfer_q.push_back(make_cpl(aer_tags[i], 32'd0, 32'd0, STATUS_OK));
     aer_tags.delete();
+    aer_funcs.delete();
+  endfunction
+
+  // an event of the function completes its oldest asynchronous event request
+  function void aer_event(evt_t e);
+    logic [2:0] aetype;
+    foreach (aer_tags[i])
+    if (aer_funcs[i] == e.func) begin
+      case (e.etype)
+        EVT_SQ_DB_INVALID, EVT_CQ_DB_INVALID: aetype = 3'd0;
+        EVT_FATAL, EVT_MSIX_ERROR: aetype = 3'd1;
+        default: aetype = 3'd2;
+      endcase
+      xfer_q.push_back(make_cpl(aer_tags[i], {13'd0, 3'(e.etype), 8'(e.info), 5'd0, aetype}, 32'd0,
+                                STATUS_OK));
+      aer_tags.delete(i);
+      aer_funcs.delete(i);
+      aer_completed++;
+      return;
+    end
+  endfunction
+
+  function void release_admin(int func = -1);
+    adm_cmd_t keep[$];
+    if (func < 0) hold_func.delete();
+    else hold_func.delete(func);
+    foreach (held[i])
+    if (func < 0 || int'(held[i].func) == func)
+      xfer_q.push_back(make_cpl(held[i].tag, 32'd0, 32'd0, STATUS_OK));
+    else keep.push_back(held[i]);
+    held = keep;
+  endfunction
+
+  // firmware must complete every tag of a function in reset
+  function void flush(int func);
+    tag_t tags[$];
+    func_t funcs[$];
+    release_admin(func);
+    foreach (aer_tags[i])
+    if (int'(aer_funcs[i]) == func) xfer_q.push_back(make_cpl(aer_tags[i], 32'd0, 32'd0, STATUS_OK));
+    else begin
+      tags.push_back(aer_tags[i]);
+      funcs.push_back(aer_funcs[i]);
+    end
+    aer_tags  = tags;
+    aer_funcs = funcs;
+  endfunction
+
+  // the control requests behind Set Features, answered once all have responses
+  function bit set_features(int func, logic [31:0] cdw10, logic [31:0] cdw11);
+    case (cdw10[7:0])
+      8'h01: adm_ctls.push_back(make_ctl(CTL_ARB, func, 0, 64'(cdw11), 0));
+      8'h07: begin
+        int n = func_qcount.exists(func) ? func_qcount[func] : 0;
+        n = n > 0 ? n - 1 : 0;
+        adm_dw0 = {16'(n), 16'(n)};
+      end
+      8'h08: begin
+        int n = func_vcount.exists(func) ? func_vcount[func] : 0;
+        func_coal[func] = cdw11[15:0];
+        if (n > 64) n = 64;
+        for (int v = 1; v < n; v++)
+        adm_ctls.push_back(make_ctl(CTL_VEC_COAL, func, v, 64'(cdw11[15:0]), 0));
+      end
+      8'h09: begin
+        logic [15:0] coal = func_coal.exists(func) ? func_coal[func] : 16'd0;
+        adm_ctls.push_back(make_ctl(CTL_VEC_COAL, func, int'(cdw11[15:0]),
+                                    64'({cdw11[16], coal}), 0));
+      end
+      default: ;
+    endcase
+    return adm_ctls.size() > 0;
   endfunction
 
   function void start_admin();
@@ -137,6 +245,12 @@ class tb_fw;
     logic [31:0] cdw11 = adm_cur.sqe[383:352];
     logic [63:0] prp1 = adm_cur.sqe[255:192];
     adm_state = ADM_IDLE;
+    adm_dw0 = 32'd0;
+    adm_ctl_failed = 1'b0;
+    if (hold_opcode.exists(int'(opcode)) || hold_func.exists(int'(adm_cur.func))) begin
+      held.push_back(adm_cur);
+      return;
+    end
     case (opcode)
       8'h00: adm_ctl = make_ctl(CTL_SQ_DELETE, int'(adm_cur.func), int'(cdw10[15:0]), 0, 0);
       8'h01:
@@ -173,6 +287,34 @@ class tb_fw;
       end
       8'h0C: begin
         aer_tags.push_back(adm_cur.tag);
+        aer_funcs.push_back(adm_cur.func);
+        return;
+      end
+      8'h02: begin
+        // log page data in pieces of at most 4 KB
+        int total = (int'({cdw11[15:0], cdw10[31:16]}) + 1) * 4;
+        baddr_t addr;
+        if (total > 65536) total = 65536;
+        addr = buf_next + baddr_t'($urandom_range(31));
+        buf_next = (addr + baddr_t'(total) + 64) & ~32'd63;
+        if (buf_next > 32'hF000_0000) buf_next = 32'h8000_0000;
+        for (int i = 0; i < total; i++)
+        bufmem.sw_write(longint'(addr) + longint'(i), 8'(i * 11 + int'(adm_cur.tag)));
+        adm_xfers.delete();
+        adm_xfer_status = STATUS_OK;
+        for (int offset = 0; offset < total; offset += 4096)
+        adm_xfers.push_back(make_xfer(adm_cur.tag, DIR_B2H, offset,
+                                      total - offset < 4096 ? total - offset : 4096, total,
+                                      addr + baddr_t'(offset)));
+        xfer_q.push_back(adm_xfers.pop_front());
+        adm_state = ADM_DONE;
+        return;
+      end
+      8'h09: begin
+        if (set_features(int'(adm_cur.func), cdw10, cdw11)) begin
+          foreach (adm_ctls[i]) ctl_q.push_back(adm_ctls[i]);
+          adm_state = ADM_CTL;
+        end else xfer_q.push_back(make_cpl(adm_cur.tag, adm_dw0, 32'd0, STATUS_OK));
         return;
       end
       default: begin
@@ -180,6 +322,7 @@ class tb_fw;
         return;
       end
     endcase
+    adm_ctls.push_back(adm_ctl);
     ctl_q.push_back(adm_ctl);
     adm_state = ADM_CTL;
   endfunction
@@ -191,22 +334,33 @@ class tb_fw;
         adm_cur = adm_q.pop_front();
         start_admin();
       end
-      ADM_CTL:
-      foreach (rsp_log[i])
-      if (rsp_log[i].op == adm_ctl.op && rsp_log[i].func == adm_ctl.func && rsp_log[i].index == adm_ctl.index) begin
-        status_t status = rsp_log[i].rc == CR_OK ? STATUS_OK : mk_status(SCT_CMD_SPECIFIC, 8'h01);
-        xfer_q.push_back(make_cpl(adm_cur.tag, 32'd0, 32'd0, status));
-        rsp_log.delete(i);
-        adm_state = ADM_IDLE;
-        break;
+      ADM_CTL: begin
+        foreach (rsp_log[i])
+        if (adm_ctls.size() > 0 && rsp_log[i].op == adm_ctls[0].op &&
+            rsp_log[i].func == adm_ctls[0].func && rsp_log[i].index == adm_ctls[0].index) begin
+          if (rsp_log[i].rc != CR_OK) adm_ctl_failed = 1'b1;
+          rsp_log.delete(i);
+          void'(adm_ctls.pop_front());
+          break;
+        end
+        if (adm_ctls.size() == 0) begin
+          status_t status = adm_ctl_failed ? mk_status(SCT_CMD_SPECIFIC, 8'h01) : STATUS_OK;
+          xfer_q.push_back(make_cpl(adm_cur.tag, adm_dw0, 32'd0, status));
+          adm_state = ADM_IDLE;
+        end
       end
       ADM_DONE:
       foreach (done_log[i])
       if (done_log[i].tag == adm_cur.tag) begin
-        status_t status = done_log[i].code == XD_ERROR ? done_log[i].status : STATUS_OK;
-        xfer_q.push_back(make_cpl(adm_cur.tag, 32'd0, 32'd0, status));
+        if (done_log[i].code == XD_ERROR) adm_xfer_status = done_log[i].status;
+        if (done_log[i].code != XD_OK) adm_xfers.delete();
         done_log.delete(i);
-        adm_state = ADM_IDLE;
+        if (adm_xfers.size() > 0) begin
+          xfer_q.push_back(adm_xfers.pop_front());
+        end else begin
+          xfer_q.push_back(make_cpl(adm_cur.tag, 32'd0, 32'd0, adm_xfer_status));
+          adm_state = ADM_IDLE;
+        end
         break;
       end
       default: adm_state = ADM_IDLE;
@@ -219,13 +373,19 @@ class tb_fw;
       adm_cmd_t a = vif.adm;
       ocn_model_adm_cmd(cycle, a);
       adm_log.push_back(a);
-      if (a.kind == CM_FLUSH) adm_flush_count++;
-      else adm_q.push_back(a);
+      if (a.kind == CM_FLUSH) begin
+        adm_flush_count++;
+        flush(int'(a.func));
+      end else adm_q.push_back(a);
     end
 
     // control requests
     if (vif.ctl_valid && vif.ctl_ready) begin
       ocn_model_ctl_req(cycle, ctl_q[0]);
+      if (ctl_q[0].op == CTL_FUNC_RES) begin
+        func_qcount[int'(ctl_q[0].func)] = int'(ctl_q[0].arg0[26:16]);
+        func_vcount[int'(ctl_q[0].func)] = int'(ctl_q[0].arg0[58:48]);
+      end
       last_ctl_cycle = cycle;
       void'(ctl_q.pop_front());
     end
@@ -258,6 +418,7 @@ class tb_fw;
       evt_t e = vif.evt;
       ocn_model_evt(cycle, e);
       evt_log.push_back(e);
+      aer_event(e);
       if (auto_rearm) begin
         ctl_req_t r = make_ctl(CTL_EVT_REARM, int'(e.func), int'(e.etype), 0, 0);
         ctl_q.push_back(r);

@@ -8,6 +8,8 @@ class tb_sq;
 endclass
 
 class tb_cqe;
+  int func;
+  int cqid;
   int unsigned dw0;
   int unsigned dw1;
   int sqhd;
@@ -33,6 +35,8 @@ class tb_cq;
   longint next_poll;
   tb_cqe seen[$];
   int consumed;
+  // a CQ that is never drained keeps its CQEs unread
+  bit stopped;
 endclass
 
 // host driver: SQE posting, doorbells and CQ consumption
@@ -41,10 +45,18 @@ class tb_host_sw;
   tb_bar bar;
   tb_sq sqs[int];
   tb_cq cqs[int];
+  // long runs take every CQE from fresh instead of keeping it in its CQ
+  bit keep_seen;
+  bit collect;
+  tb_cqe fresh[$];
+  int default_poll;
 
   function new(tb_axi_mem host, tb_bar bar);
     this.host = host;
-    this.bar  = bar;
+    this.bar = bar;
+    this.keep_seen = 1'b1;
+    this.collect = 1'b0;
+    this.default_poll = 1;
   endfunction
 
   function int key(int func, int qid);
@@ -80,7 +92,8 @@ class tb_host_sw;
     c.rung = 0;
     c.next_poll = 0;
     c.consumed = 0;
-    c.poll_period = 1;
+    c.poll_period = default_poll;
+    c.stopped = 1'b0;
     host.sw_fill(base, 16 * size, 8'h00);
     cqs[key(func, qid)] = c;
     return c;
@@ -129,6 +142,8 @@ class tb_host_sw;
       logic [31:0] dw3 = host.peek32(slot + 12);
       if (dw3[16] != c.phase) break;
       e = new;
+      e.func = c.func;
+      e.cqid = c.qid;
       e.dw0 = host.peek32(slot);
       e.dw1 = host.peek32(slot + 4);
       e.sqhd = int'(host.peek32(slot + 8) & 32'hFFFF);
@@ -137,7 +152,8 @@ class tb_host_sw;
       e.phase = dw3[16];
       e.status = dw3[31:17];
       e.cycle = cycle;
-      c.seen.push_back(e);
+      if (keep_seen) c.seen.push_back(e);
+      if (collect) fresh.push_back(e);
       c.consumed++;
       c.head = (c.head + 1) % c.size;
       if (c.head == 0) c.phase = !c.phase;
@@ -153,7 +169,7 @@ class tb_host_sw;
   function void tick(longint cycle);
     foreach (cqs[k]) begin
       tb_cq c = cqs[k];
-      if (cycle < c.next_poll) continue;
+      if (cycle < c.next_poll || c.stopped) continue;
       c.next_poll = cycle + longint'(c.poll_period);
       poll(c, cycle);
     end

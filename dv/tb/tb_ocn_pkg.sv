@@ -155,5 +155,7 @@ package tb_ocn_pkg;
   `include "tb_ocn_host_sw.svh"
   `include "tb_ocn_env.svh"
   `include "tb_ocn_tests.svh"
+  `include "tb_ocn_traffic.svh"
+  `include "tb_ocn_tests_traffic.svh"
 
 endpackage

@@ -1,3 +1,5 @@
+typedef class tb_ocn_tests_traffic;
+
 // directed top-level tests, selected by name
 class tb_ocn_tests;
   tb_ocn_env env;
@@ -38,7 +40,11 @@ class tb_ocn_tests;
       "top_hw_reset": t_hw_reset();
       "top_latency": t_latency();
       "top_host_error": t_host_error();
-      default: tb_fail($sformatf("unknown test \"%s\"", name));
+      default: begin
+        tb_ocn_tests_traffic traffic = new(this);
+        if (traffic.known(name)) traffic.run(name);
+        else tb_fail($sformatf("unknown test \"%s\"", name));
+      end
     endcase
   endtask
 
