@@ -8,13 +8,19 @@ BUILDS := rtl/ocn.f rtl/ocn_lean.f
 export BUILD JOBS SEED TEST_TIMEOUT TOP_TB
 export TMPDIR := /tmp
 
-.PHONY: lint test elab model mutants mutants-ci clean
+.PHONY: lint test test-seeds elab model mutants mutants-ci clean
 
 lint:
 	@bash scripts/check.sh lint $(BUILDS)
 
 test:
 	@bash scripts/test.sh
+
+# random traffic on more seeds, outside CI
+SEEDS ?= 4 5 6 7 8 9
+test-seeds:
+	@bash scripts/run_test.sh --build-top
+	@for seed in $(SEEDS); do bash scripts/run_test.sh top_random_$$seed; done
 
 elab:
 	@bash scripts/check.sh elab $(BUILDS)

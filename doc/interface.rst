@@ -1395,8 +1395,11 @@ The operations have these further rules.
   would exceed the I/O tag pool (4,096 minus 6 per function, so 3,712 with
   64 functions).
   The overflow pool is the I/O pool less every reservation. A function may
-  hold its reserved tags plus at most the cap from the overflow pool. New
-  limits apply to later grants, and tags already held are kept.
+  hold its reserved tags plus at most the cap from the overflow pool. Its I/O
+  commands count against its reservation first, and only those beyond it
+  against the overflow pool, so a function without a reservation gets no I/O
+  tag while the overflow pool is empty. New limits apply to later grants,
+  and tags already held are kept.
 * ``CTL_ARB`` uses the layout of the Set Features Arbitration command. Class
   weights are the fields plus one, and AB gives an Arbitration Burst of
   2^AB commands, where 7 means no limit.
@@ -1954,7 +1957,10 @@ Fetch is granted in two levels.
 Across functions the arbiter runs deficit round robin in commands. Each
 function's quantum is its fetch weight, and every SQE fetched, admin or
 I/O, is charged to its function. With every function backlogged and none
-short of credits, each gets SQEs in proportion to its weight.
+short of credits, each gets SQEs in proportion to its weight. The limit of
+32 SQE reads for all functions together is not a credit of any one
+function, so when it paces the grants they still follow the fetch
+weights.
 
 Within a function, CC.AMS selects the NVMe arbitration. The admin SQ is
 always served first. With round robin, the I/O SQs that have entries are

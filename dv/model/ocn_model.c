@@ -5,7 +5,7 @@
 #include <stdlib.h>
 #include <string.h>
 
-enum { NF = 64, NIOQ = 1024, NQ = 1088, NV = 1024, NNS = 256, NTAG = 4096 };
+enum { NF = 64, NIOQ = 1024, NQ = 1088, NV = 1024, NNS = 256, NTAG = 4096, ADMIN_TAGS = 6 };
 
 #define MDTS_BYTES (2u * 1024u * 1024u)
 #define CAP_VALUE 0x0040002014030FFFull
@@ -262,7 +262,8 @@ typedef struct {
   unsigned mps;
   int flush_adm, flush_be;
   int msix_en, func_mask;
-  unsigned tag_reserved;
+  unsigned tag_reserved, tag_cap;
+  int tag_cap_set;
   int evt_state[8];
   int evt_has_kept[8];
   uint32_t evt_kept[8];
@@ -1296,8 +1297,11 @@ void ocn_model_ctl_req(long long cycle, const uint32_t *req) {
       for (g = 0; g < NF; g++) total += g == f ? reserved : fns[g].tag_reserved;
       if (total > (unsigned)(NTAG - 6 * (cfg_virt ? NF : 1)))
         rc = RC(CR_INVALID);
-      else
+      else {
         fn->tag_reserved = reserved;
+        fn->tag_cap = (unsigned)((arg0 >> 16) & 0x1FFF);
+        fn->tag_cap_set = 1;
+      }
       break;
     }
     case OP_FETCH_WEIGHT:
@@ -1485,6 +1489,20 @@ static int check_dispatch(long long cycle, const char *queue, int f, int q, unsi
   return id;
 }
 
+/* commands dispatched and not yet released hold tags within the function's limits */
+static void check_tag_limits(long long cycle, int f, int admin) {
+  int t, held = 0;
+  unsigned limit = admin ? ADMIN_TAGS : fns[f].tag_reserved + (fns[f].tag_cap_set ? fns[f].tag_cap : NTAG);
+  for (t = 0; t < NTAG; t++) {
+    int id = tag_cmd[t];
+    if (id >= 0 && cmds[id].live && cmds[id].dispatched && !cmds[id].released && cmds[id].func == f &&
+        cmds[id].admin == admin)
+      held++;
+  }
+  if ((unsigned)held > limit)
+    fail(cycle, "func %d holds %d %s tags at dispatch, limit %u", f, held, admin ? "admin" : "I/O", limit);
+}
+
 void ocn_model_adm_cmd(long long cycle, const uint32_t *msg) {
   int kind = (int)bits(msg, 530, 1);
   int f = (int)bits(msg, 524, 6);
@@ -1504,6 +1522,7 @@ void ocn_model_adm_cmd(long long cycle, const uint32_t *msg) {
   id = check_dispatch(cycle, "admin", f, NIOQ + f, tag, sqe);
   if (id < 0) return;
   cmds[id].source = OCN_SRC_FW;
+  check_tag_limits(cycle, f, 1);
   note(cycle, "admin command func %d cid %u opcode 0x%02x tag %u", f, cmds[id].cid, sqe[0], tag);
 }
 
@@ -1536,6 +1555,7 @@ void ocn_model_be_cmd(long long cycle, const uint32_t *msg) {
   if (id < 0) return;
   c = &cmds[id];
   c->source = OCN_SRC_BE;
+  check_tag_limits(cycle, f, 0);
   note(cycle, "I/O command func %d sqid %u cid %u opcode 0x%02x tag %u", f, sqid, c->cid, sqe[0], tag);
   if (nsidx != c->nsidx) fail(cycle, "I/O command cid %u nsidx %u, expected %u", c->cid, nsidx, c->nsidx);
   if (host_len != (c->len_known ? c->host_len : 0))

@@ -41,7 +41,9 @@ class tb_be;
   bit hold_key[longint];
   status_t err_key[longint];
   tb_be_job jobs[$];
+  tb_be_job parked[$];
   int held_count;
+  longint now;
 
   // buffer ring of random mode; an allocation never overlaps a live one
   baddr_t ring_base;
@@ -96,6 +98,7 @@ class tb_be;
     xfer_q.delete();
     wait_cpl.delete();
     jobs.delete();
+    parked.delete();
     live_start.delete();
     live_end.delete();
     held_count = 0;
@@ -110,7 +113,7 @@ class tb_be;
 
   // held commands do not count, so a test can wait for idle around them
   function bit idle();
-    return xfer_q.size() == 0 && wait_cpl.size() == 0 && jobs.size() == held_count;
+    return xfer_q.size() == 0 && wait_cpl.size() == 0 && jobs.size() == 0;
   endfunction
 
   static function longint cmd_key(int func, int sqid, int cid);
@@ -231,9 +234,8 @@ class tb_be;
     j.cpl = make_cpl(c);
     if (err_key.exists(j.key)) j.cpl.status = err_key[j.key];
     else if (chance(err_pct)) j.cpl.status = random_status();
-    j.ready = 0;
+    j.ready = now + longint'($urandom_range(delay_max));
     j.held = hold_func.exists(j.func) || hold_key.exists(j.key);
-    if (j.held) held_count++;
 
     // cut points at random bytes, pieces sent in random order
     pieces = j.total == 0 ? 0 : 1 + int'($urandom_range(split_max - 1));
@@ -259,7 +261,10 @@ class tb_be;
       end
     end
     j.reject_next = chance(reject_pct) && j.total > 0;
-    jobs.push_back(j);
+    if (j.held) begin
+      parked.push_back(j);
+      held_count++;
+    end else jobs.push_back(j);
   endfunction
 
   function status_t random_status();
@@ -280,24 +285,31 @@ class tb_be;
   endfunction
 
   function void release_func(int func);
+    tb_be_job keep[$];
     hold_func.delete(func);
-    foreach (jobs[i])
-    if (jobs[i].held && jobs[i].func == func) begin
-      jobs[i].held = 1'b0;
-      held_count--;
-    end
+    foreach (parked[i])
+    if (parked[i].func == func) begin
+      parked[i].held = 1'b0;
+      jobs.push_back(parked[i]);
+    end else keep.push_back(parked[i]);
+    parked = keep;
+    held_count = parked.size();
   endfunction
 
   function void release_all();
     hold_func.delete();
     hold_key.delete();
-    foreach (jobs[i]) jobs[i].held = 1'b0;
+    foreach (parked[i]) begin
+      parked[i].held = 1'b0;
+      jobs.push_back(parked[i]);
+    end
+    parked.delete();
     held_count = 0;
   endfunction
 
   function int held_of(int func);
     int n = 0;
-    foreach (jobs[i]) if (jobs[i].held && jobs[i].func == func) n++;
+    foreach (parked[i]) if (parked[i].func == func) n++;
     return n;
   endfunction
 
@@ -305,7 +317,7 @@ class tb_be;
   function void step_jobs(longint cycle);
     for (int i = 0; i < jobs.size(); i++) begin
       tb_be_job j = jobs[i];
-      if (j.held || j.waiting_done || cycle < j.ready) continue;
+      if (j.waiting_done || cycle < j.ready) continue;
       if (j.piece_offset.size() > 0) begin
         xfer_msg_t x = '0;
         int length = j.piece_length[0];
@@ -366,6 +378,8 @@ class tb_be;
   endfunction
 
   function void tick(longint cycle);
+    now = cycle;
+
     // commands, with the first cycle each one was offered
     if (vif.cmd_valid && !valid_seen) begin
       valid_seen  = 1'b1;
@@ -383,7 +397,6 @@ class tb_be;
         if (random) flush(int'(c.func));
       end else begin
         handle(c);
-        if (random) jobs[$].ready = cycle + longint'($urandom_range(delay_max));
       end
     end
 

@@ -247,6 +247,8 @@ class tb_fw;
     adm_state = ADM_IDLE;
     adm_dw0 = 32'd0;
     adm_ctl_failed = 1'b0;
+    adm_xfers.delete();
+    adm_xfer_status = STATUS_OK;
     if (hold_opcode.exists(int'(opcode)) || hold_func.exists(int'(adm_cur.func))) begin
       held.push_back(adm_cur);
       return;
@@ -300,8 +302,6 @@ class tb_fw;
         if (buf_next > 32'hF000_0000) buf_next = 32'h8000_0000;
         for (int i = 0; i < total; i++)
         bufmem.sw_write(longint'(addr) + longint'(i), 8'(i * 11 + int'(adm_cur.tag)));
-        adm_xfers.delete();
-        adm_xfer_status = STATUS_OK;
         for (int offset = 0; offset < total; offset += 4096)
         adm_xfers.push_back(make_xfer(adm_cur.tag, DIR_B2H, offset,
                                       total - offset < 4096 ? total - offset : 4096, total,

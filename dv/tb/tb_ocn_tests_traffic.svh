@@ -16,6 +16,7 @@ class tb_ocn_tests_traffic;
   longint posted;
   longint completed;
   int bring_up_left;
+  bit with_admin_data;
 
   // host memory map
   localparam longint unsigned ADM_BASE = 64'h0100_0000;
@@ -40,6 +41,7 @@ class tb_ocn_tests_traffic;
     this.rng = new(1);
     this.mon = new(env.host.vif, DATA_POOL, 64'h5000_0000);
     this.bad_lists = 0;
+    this.with_admin_data = 1'b0;
     this.posted = 0;
     this.completed = 0;
   endfunction
@@ -170,9 +172,26 @@ class tb_ocn_tests_traffic;
     ctl_ok(CTL_NS_FORMAT, 0, 3, 64'h1000, 64'h1);
   endtask
 
+  // Identify into one page, and a 12 KB log page through a PRP list
+  task automatic admin_data(int func);
+    longint unsigned pages[$];
+    longint unsigned lists[$];
+    longint unsigned prp1;
+    longint unsigned prp2;
+    if (free_pages.size() < 4 || free_lists.size() < 1) return;
+    repeat (4) pages.push_back(free_pages.pop_front());
+    lists.push_back(free_lists.pop_front() + 64'h10 * longint'(func));
+    base.admin_ok(func, base.sqe(8'h06, base.new_cid(), 0, pages[3], 0, 1));
+    void'(pages.pop_back());
+    base.make_prps(pages, 0, 12288, lists, prp1, prp2);
+    base.admin_ok(func, base.sqe(8'h02, base.new_cid(), 32'hFFFF_FFFF, prp1, prp2,
+                                 3071 << 16 | 2));
+  endtask
+
   // queues, vectors and settings of one function, as its driver would set them up
   task automatic bring_up(tb_func_cfg c);
     enable_func(c.func, c.wrr ? CC_WRR : CC_RR);
+    if (with_admin_data) admin_data(c.func);
     foreach (c.ns_attached[i]) ctl_ok(CTL_NS_ATTACH, c.func, c.ns_attached[i], 1);
     set_feature(c.func, 7, 32'h000F_000F);
     set_feature(c.func, 1, c.arb);
@@ -242,6 +261,7 @@ class tb_ocn_tests_traffic;
       func_res(c.func, c.qbase, c.qcount, c.vbase, c.vcount);
     end
     namespaces();
+    pools();
     bring_up_all();
   endtask
 
@@ -250,6 +270,8 @@ class tb_ocn_tests_traffic;
   function void pools();
     free_pages.delete();
     free_lists.delete();
+    env.host.add_error(BAD_READ_PAGE, 4096, 1'b1, 1'b0);
+    env.host.add_error(BAD_WRITE_PAGE, 4096, 1'b0, 1'b1);
     for (int i = 0; i < DATA_PAGES; i++) free_pages.push_back(DATA_POOL + 64'h1000 * longint'(i));
     for (int i = 0; i < LIST_PAGES; i++) free_lists.push_back(LIST_POOL + 64'h1000 * longint'(i));
   endfunction
@@ -392,7 +414,6 @@ class tb_ocn_tests_traffic;
   function void collect();
     env.sw.collect = 1'b1;
     env.sw.fresh.delete();
-    pools();
   endfunction
 
   task automatic finish();
@@ -596,6 +617,7 @@ class tb_ocn_tests_traffic;
     env.be.reject_pct = 2;
     env.be.gap_pct = 10;
     env.be.bad_buf_pct = 1;
+    with_admin_data = 1'b1;
     setup(list);
     if (tb_ocn_check_pkg::failed) return;
 
@@ -611,6 +633,8 @@ class tb_ocn_tests_traffic;
       env.sw.post(f, 0, base.sqe(8'h0C, base.new_cid(), 0, 0, 0));
     end
     if (rng.percent(30)) ctl_ok(CTL_HOST_LIMITS, 0, 0, rng.range(8, 80) | rng.range(1, 24) << 26);
+    // the host looks at each CQ at its own pace
+    foreach (env.sw.cqs[k]) env.sw.cqs[k].poll_period = rng.range(1, 120);
 
     collect();
     while ((posted < total || inflight.size() > held) && !tb_ocn_check_pkg::failed) begin
@@ -648,44 +672,713 @@ class tb_ocn_tests_traffic;
   endtask
 
 
+  // directed tests
+
+  task automatic expect_status(tb_io io, int cqid, status_t want, string what);
+    tb_cqe e;
+    if (io == null) begin
+      tb_fail($sformatf("%s: no pages left for the command", what));
+      return;
+    end
+    base.wait_cqe(io.func, cqid, io.sqid, io.cid, e);
+    if (e != null)
+      check(e.status == want, $sformatf(
+            "%s: function %0d cid %0d completed with status 0x%04h, expected 0x%04h",
+            what,
+            io.func,
+            io.cid,
+            e.status,
+            want
+            ));
+  endtask
+
+  // SQ of each back-end command from index first on, for one function
+  function void be_order(int func, int first, output int order[$]);
+    order.delete();
+    for (int i = first; i < env.be.cmd_log.size(); i++)
+    if (env.be.cmd_log[i].kind == CM_CMD && int'(env.be.cmd_log[i].func) == func)
+      order.push_back(int'(env.be.cmd_log[i].sqid));
+  endfunction
+
+  task automatic wait_dispatched(int count, int limit = 400000);
+    for (int n = 0; n < limit && env.be.cmd_log.size() < count && !tb_ocn_check_pkg::failed; n++)
+    begin
+      @(posedge env.sys.clk);
+      drain();
+    end
+    check(env.be.cmd_log.size() >= count, $sformatf(
+          "%0d commands reached the back end, expected at least %0d", env.be.cmd_log.size(), count));
+  endtask
+
+  function void check_share(string what, real got, real want, real tolerance);
+    $display("tb: %s share %.4f, expected %.4f +- %.4f", what, got, want, tolerance);
+    check(got >= want - tolerance && got <= want + tolerance, $sformatf(
+          "%s share %.4f, expected %.4f +- %.4f", what, got, want, tolerance));
+  endfunction
+
   task automatic t_func_views();
-    tb_fail("not written");
+    tb_func_cfg c;
+    int unsigned value;
+    longint unsigned wide;
+
+    // three functions with their own ranges; function 5 alone is enabled first
+    func_res(0, 0, 4, 0, 4);
+    func_res(5, 4, 4, 4, 4);
+    func_res(63, 1020, 4, 1020, 4);
+    namespaces();
+    pools();
+    env.write32(5, 32'h24, 32'h0007_0003);
+    env.read32(0, 32'h24, value);
+    check(value == 0, $sformatf("AQA of function 0 reads 0x%08h after a write to function 5", value));
+    enable_func(5);
+    env.read32(0, 32'h1C, value);
+    check(value == 0, "CSTS of function 0 changed by the enable of function 5");
+    env.read32(63, 32'h1C, value);
+    check(value == 0, "CSTS of function 63 changed by the enable of function 5");
+    enable_func(63);
+    enable_func(0);
+    for (int i = 0; i < 3; i++) begin
+      int f = i == 0 ? 0 : i == 1 ? 5 : 63;
+      c = simple_cfg(f, 2, 64, 16);
+      c.qbase = f == 0 ? 0 : f == 5 ? 4 : 1020;
+      c.qcount = 4;
+      c.vbase = c.qbase;
+      c.vcount = 4;
+      cfgs[f] = c;
+      ctl_ok(CTL_NS_ATTACH, f, 0, 1);
+      msix_entry(f, 3);
+      create_cq(f, 4, 16, 3);
+      create_sq(f, 1, 64, 4);
+      create_sq(f, 4, 64, 4);
+    end
+    collect();
+
+    // each function uses its own queue slots and its own vector 3
+    for (int i = 0; i < 24; i++) begin
+      int f = i % 3 == 0 ? 0 : i % 3 == 1 ? 5 : 63;
+      void'(rw(f, 1 + 3 * (i % 2), i % 4 < 2, 1, 64'(i * 16), 4, 512, 4 * i));
+    end
+    wait_done();
+    foreach (cfgs[f])
+    check(ocn_model_msix_sent(f, 3) == 8, $sformatf(
+          "function %0d sent %0d MSI-X writes on vector 3, expected 8", f, ocn_model_msix_sent(f, 3)));
+
+    // queues and vectors beyond the range of function 63
+    begin
+      tb_cqe e;
+      base.admin(63, base.sqe(8'h01, base.new_cid(), 0, iosq(63, 5), 0, 5 | 15 << 16, 1 | 4 << 16),
+                 e);
+      if (e != null) check(e.status != STATUS_OK, "SQ 5 created beyond the queue count of 4");
+      base.admin(63, base.sqe(8'h05, base.new_cid(), 0, iocq(63, 3), 0, 3 | 15 << 16, 3 | 4 << 16),
+                 e);
+      if (e != null) check(e.status != STATUS_OK, "CQ created on vector 4 beyond the vector count");
+    end
+    env.write32(63, 32'h1000 + 8 * 5, 1);
+    env.write32(63, 32'h1000 + 8 * 6 + 4, 1);
+    env.write32(63, 32'h8000 + 16 * 4 + 8, 32'hDEAD_BEEF);
+    env.read64(63, 32'h8000 + 16 * 4 + 8, wide);
+    check(wide == 0, $sformatf("MSI-X entry 4 of function 63 reads 0x%016h beyond its range", wide));
+    env.read64(63, 32'h8000 + 16 * 3 + 8, wide);
+    check(wide[31:0] == (63 << 16 | 3), $sformatf("MSI-X data of vector 3 reads 0x%08h", wide[31:0]));
+    env.wait_idle();
+    check(ocn_model_events_seen(63, int'(EVT_SQ_DB_INVALID)) == 1,
+          "no SQ doorbell event for a queue beyond the range");
+    check(ocn_model_events_seen(63, int'(EVT_CQ_DB_INVALID)) == 1,
+          "no CQ doorbell event for a queue beyond the range");
+    check(ocn_model_events_seen(0, int'(EVT_SQ_DB_INVALID)) == 0 &&
+              ocn_model_events_seen(5, int'(EVT_SQ_DB_INVALID)) == 0,
+          "a doorbell event raised for another function");
+
+    // function 5 is disabled while function 63 carries on
+    for (int i = 0; i < 20; i++) void'(rw(63, 1, i % 2 == 0, 1, 64'(i * 8), 8, 512));
+    env.write32(5, 32'h14, 0);
+    for (int n = 0; n < 2000; n++) begin
+      env.read32(5, 32'h1C, value);
+      if (!value[0]) break;
+    end
+    check(!value[0], "CSTS.RDY of function 5 did not clear after CC.EN was cleared");
+    env.read32(63, 32'h1C, value);
+    check(value[0], "CSTS.RDY of function 63 cleared by the reset of function 5");
+    env.read32(0, 32'h1C, value);
+    check(value[0], "CSTS.RDY of function 0 cleared by the reset of function 5");
+    wait_done();
+    check(ocn_model_events_seen(5, int'(EVT_RESET_DONE)) == 1, "no reset done event for function 5");
+
+    // and enabled again from nothing
+    env.sw.remove_sq(5, 1);
+    env.sw.remove_sq(5, 4);
+    env.sw.remove_cq(5, 4);
+    enable_func(5);
+    create_cq(5, 4, 16, 3);
+    create_sq(5, 1, 64, 4);
+    for (int i = 0; i < 6; i++) void'(rw(5, 1, i % 2 == 0, 1, 64'(i * 8), 2, 512));
+    finish();
   endtask
 
   task automatic t_ns_isolation();
-    tb_fail("not written");
+    tb_func_cfg list[$];
+    tb_func_cfg c;
+    int dispatched[2];
+    status_t bad_ns = mk_status(SCT_GENERIC, SC_INVALID_NAMESPACE);
+    status_t bad_lba = mk_status(SCT_GENERIC, SC_LBA_OUT_OF_RANGE);
+    status_t bad_len = mk_status(SCT_GENERIC, SC_INVALID_FIELD);
+
+    list.push_back(simple_cfg(1, 1, 64, 64));
+    list.push_back(simple_cfg(2, 1, 64, 64));
+    foreach (list[i]) list[i].ns_attached.delete();
+    setup(list);
+    collect();
+
+    // nsid 11 (1,000 blocks) to function 1, nsid 12 (1,000 blocks) to function 2,
+    // nsid 13 (4 KB blocks) to function 1
+    ctl_ok(CTL_NS_FORMAT, 0, 10, 1000, 64'h1);
+    ctl_ok(CTL_NS_FORMAT, 0, 11, 1000, 64'h1);
+    ctl_ok(CTL_NS_FORMAT, 0, 12, 64'h10_0000, 64'h3);
+    ctl_ok(CTL_NS_ATTACH, 1, 10, 1);
+    ctl_ok(CTL_NS_ATTACH, 2, 11, 1);
+    ctl_ok(CTL_NS_ATTACH, 1, 12, 1);
+
+    expect_status(rw(1, 1, 1'b0, 11, 999, 1, 512), 1, STATUS_OK, "last block");
+    expect_status(rw(2, 1, 1'b1, 12, 0, 4, 512), 1, STATUS_OK, "own namespace");
+    dispatched[0] = 1;
+    dispatched[1] = 1;
+    expect_status(plain(1, 1, 8'h02, 12, 0, 0, 0, 1'b1, DATA_POOL), 1, bad_ns,
+                  "namespace of another function");
+    expect_status(plain(2, 1, 8'h01, 11, 0, 0, 0, 1'b1, DATA_POOL), 1, bad_ns,
+                  "namespace of another function");
+    expect_status(plain(1, 1, 8'h02, 0, 0, 0, 0, 1'b1, DATA_POOL), 1, bad_ns, "nsid 0");
+    expect_status(plain(1, 1, 8'h02, 257, 0, 0, 0, 1'b1, DATA_POOL), 1, bad_ns, "nsid 257");
+    expect_status(plain(1, 1, 8'h02, 5, 0, 0, 0, 1'b1, DATA_POOL), 1, bad_ns, "unformatted nsid");
+    expect_status(plain(1, 1, 8'h02, 32'hFFFF_FFFF, 0, 0, 0, 1'b1, DATA_POOL), 1, bad_ns,
+                  "broadcast nsid on a read");
+    expect_status(plain(1, 1, 8'h00, 32'hFFFF_FFFF), 1, STATUS_OK, "broadcast flush");
+    dispatched[0]++;
+    expect_status(plain(1, 1, 8'h02, 11, 999, 0, 1, 1'b1, DATA_POOL), 1, bad_lba, "past the end");
+    expect_status(plain(1, 1, 8'h02, 11, 1000, 0, 0, 1'b1, DATA_POOL), 1, bad_lba, "at NSZE");
+    expect_status(plain(1, 1, 8'h02, 11, 32'hFFFF_FFF0, 32'hFFFF_FFFF, 31, 1'b1, DATA_POOL), 1,
+                  bad_lba, "SLBA wrapping 64 bits");
+    expect_status(plain(1, 1, 8'h08, 11, 990, 0, 20), 1, bad_lba, "write zeroes past the end");
+    expect_status(plain(1, 1, 8'h04, 11, 990, 0, 9), 1, STATUS_OK, "write uncorrectable to the end");
+    dispatched[0]++;
+    expect_status(plain(1, 1, 8'h02, 13, 0, 0, 512, 1'b1, DATA_POOL), 1, bad_len, "above MDTS");
+    expect_status(plain(2, 1, 8'h02, 12, 0, 0, 1000, 1'b1, DATA_POOL), 1, bad_lba,
+                  "past the end on function 2");
+
+    // detached, then attached again
+    ctl_ok(CTL_NS_ATTACH, 1, 10, 0);
+    expect_status(plain(1, 1, 8'h02, 11, 0, 0, 0, 1'b1, DATA_POOL), 1, bad_ns, "detached namespace");
+    ctl_ok(CTL_NS_ATTACH, 1, 10, 1);
+    expect_status(rw(1, 1, 1'b1, 11, 0, 2, 512), 1, STATUS_OK, "attached again");
+    dispatched[0]++;
+
+    finish();
+    check(be_count(1) == dispatched[0], $sformatf(
+          "%0d commands of function 1 reached the back end, expected %0d", be_count(1), dispatched[0]
+          ));
+    check(be_count(2) == dispatched[1], $sformatf(
+          "%0d commands of function 2 reached the back end, expected %0d", be_count(2), dispatched[1]
+          ));
   endtask
 
+  // SQEs granted to each function while all are backlogged, against their fetch weights
   task automatic t_fetch_drr();
-    tb_fail("not written");
+    tb_func_cfg list[$];
+    int weight[3] = '{1, 2, 4};
+    int count[3];
+    int first = 200;
+    int last = 1800;
+    env.set_stall(0);
+    for (int i = 0; i < 3; i++) begin
+      tb_func_cfg c = simple_cfg(i + 1, 1, 2048);
+      c.arb = 0;
+      list.push_back(c);
+    end
+    setup(list);
+    collect();
+    for (int i = 0; i < 3; i++) begin
+      ctl_ok(CTL_FETCH_WEIGHT, i + 1, 0, weight[i]);
+      ctl_ok(CTL_FETCH_LIMIT, i + 1, 0, 32);
+    end
+    for (int i = 0; i < 3; i++) repeat (1300) void'(plain(i + 1, 1, 8'h00, 1, 0, 0, 0, 1'b0));
+    for (int i = 0; i < 3; i++) ring(i + 1, 1);
+    wait_dispatched(last);
+    foreach (count[i]) count[i] = 0;
+    for (int i = first; i < last; i++) count[int'(env.be.cmd_log[i].func)-1]++;
+    for (int i = 0; i < 3; i++)
+    check_share($sformatf("function %0d at fetch weight %0d", i + 1, weight[i]),
+                real'(count[i]) / real'(last - first), real'(weight[i]) / 7.0, 0.03);
+    finish();
   endtask
+
+  // longest run of one SQ, and the share of each SQ, in a dispatch order
+  function void runs(int order[$], output int longest, output int full, output int total);
+    int run = 0;
+    longest = 0;
+    full = 0;
+    total = 0;
+    for (int i = 0; i < order.size(); i++) begin
+      run++;
+      if (i == order.size() - 1 || order[i+1] != order[i]) begin
+        if (run > longest) longest = run;
+        total++;
+        if (i != order.size() - 1) full += run;
+        run = 0;
+      end
+    end
+  endfunction
+
+  function real share_of(int order[$], int first, int last, int sqid);
+    int n = 0;
+    for (int i = first; i < last; i++) if (order[i] == sqid) n++;
+    return real'(n) / real'(last - first);
+  endfunction
 
   task automatic t_fetch_classes();
-    tb_fail("not written");
+    tb_func_cfg list[$];
+    tb_func_cfg c;
+    int order[$];
+    int start;
+    int first_urgent;
+    int last_urgent;
+    int others;
+    int longest;
+    int full;
+    int total;
+
+    // function 1 weighted round robin: urgent, high, medium and low SQs, weights 4, 2 and 1
+    c = simple_cfg(1, 4, 1024);
+    c.wrr = 1'b1;
+    c.arb = 32'h0301_0000;
+    for (int q = 1; q <= 4; q++) c.sq_class[q] = q - 1;
+    list.push_back(c);
+    // function 2 round robin over three SQs, with classes that round robin ignores
+    c = simple_cfg(2, 3, 1024);
+    c.arb = 32'h0301_0000;
+    for (int q = 1; q <= 3; q++) c.sq_class[q] = q;
+    list.push_back(c);
+    setup(list);
+    collect();
+
+    // urgent rung after the others is served before any of them
+    start = env.be.cmd_log.size();
+    for (int q = 2; q <= 4; q++) begin
+      repeat (400) void'(plain(1, q, 8'h00, 1, 0, 0, 0, 1'b0));
+      ring(1, q);
+    end
+    env.cycles(300);
+    repeat (60) void'(plain(1, 1, 8'h00, 1, 0, 0, 0, 1'b0));
+    ring(1, 1);
+    wait_dispatched(start + 600);
+    be_order(1, start, order);
+    first_urgent = -1;
+    last_urgent = -1;
+    foreach (order[i])
+    if (order[i] == 1) begin
+      if (first_urgent < 0) first_urgent = i;
+      last_urgent = i;
+    end
+    others = 0;
+    for (int i = first_urgent; i <= last_urgent; i++) if (order[i] != 1) others++;
+    $display("tb: urgent SQ dispatched from %0d to %0d with %0d others between", first_urgent,
+             last_urgent, others);
+    check(first_urgent >= 0 && last_urgent - first_urgent + 1 - others == 60,
+          "not every urgent command was dispatched");
+    check(others <= 1, $sformatf(
+          "%0d commands of other classes dispatched between urgent commands", others));
+
+    // high, medium and low by weight while all three are backlogged
+    check(order.size() >= last_urgent + 401, "too few commands after the urgent ones");
+    if (order.size() >= last_urgent + 401) begin
+      check_share("high class", share_of(order, last_urgent + 1, last_urgent + 401, 2), 4.0 / 7.0,
+                  0.04);
+      check_share("medium class", share_of(order, last_urgent + 1, last_urgent + 401, 3), 2.0 / 7.0,
+                  0.04);
+      check_share("low class", share_of(order, last_urgent + 1, last_urgent + 401, 4), 1.0 / 7.0,
+                  0.04);
+    end
+    wait_done();
+
+    // round robin: one SQE per turn, in turn
+    start = env.be.cmd_log.size();
+    for (int q = 1; q <= 3; q++) repeat (300) void'(plain(2, q, 8'h00, 1, 0, 0, 0, 1'b0));
+    for (int q = 1; q <= 3; q++) ring(2, q);
+    wait_dispatched(start + 700);
+    be_order(2, start, order);
+    if (order.size() < 630) return;
+    order = order[30:629];
+    runs(order, longest, full, total);
+    for (int q = 1; q <= 3; q++)
+    check_share($sformatf("round robin SQ %0d", q), share_of(order, 0, order.size(), q), 1.0 / 3.0,
+                0.03);
+    check(longest <= 2, $sformatf("round robin served one SQ %0d times in a row", longest));
+    finish();
   endtask
 
   task automatic t_arb_burst();
-    tb_fail("not written");
+    tb_func_cfg list[$];
+    tb_func_cfg c;
+    int order[$];
+    int start;
+    int longest;
+    int full;
+    int total;
+    int fours = 0;
+    int run = 0;
+
+    // Arbitration Burst of 4 over two SQs
+    c = simple_cfg(1, 2, 1024);
+    c.arb = 32'h0000_0002;
+    list.push_back(c);
+    setup(list);
+    collect();
+    start = env.be.cmd_log.size();
+    for (int q = 1; q <= 2; q++) repeat (400) void'(plain(1, q, 8'h00, 1, 0, 0, 0, 1'b0));
+    for (int q = 1; q <= 2; q++) ring(1, q);
+    wait_dispatched(start + 700);
+    be_order(1, start, order);
+    if (order.size() < 656) return;
+    order = order[16:655];
+    runs(order, longest, full, total);
+    for (int i = 0; i < order.size(); i++) begin
+      run++;
+      if (i == order.size() - 1 || order[i+1] != order[i]) begin
+        if (run == 4) fours++;
+        run = 0;
+      end
+    end
+    $display("tb: %0d turns, longest %0d, %0d of exactly 4", total, longest, fours);
+    check(longest <= 4, $sformatf("an SQ fetched %0d commands in one turn with a burst of 4", longest));
+    check(fours * 10 >= total * 9, $sformatf(
+          "only %0d of %0d turns fetched the whole burst of 4 while both SQs were backlogged",
+          fours,
+          total
+          ));
+    check_share("SQ 1", share_of(order, 0, order.size(), 1), 0.5, 0.02);
+    finish();
   endtask
 
+  // high SQs of two entries carry one SQE per grant and the low SQ eight, at
+  // equal weights: charged by SQEs the two classes get equal numbers
   task automatic t_wrr_charge();
-    tb_fail("not written");
+    tb_func_cfg list[$];
+    tb_func_cfg c = simple_cfg(1, 0, 2);
+    int order[$];
+    int start;
+    int window = 600;
+    int high = 0;
+    c.qbase = 32;
+    c.qcount = 32;
+    c.vbase = 32;
+    c.wrr = 1'b1;
+    c.arb = 32'h0000_0007;
+    c.sq_ids.push_back(1);
+    c.sq_size[1] = 4096;
+    c.sq_cq[1] = 1;
+    c.sq_class[1] = 3;
+    for (int q = 2; q <= 29; q++) begin
+      c.sq_ids.push_back(q);
+      c.sq_size[q] = 2;
+      c.sq_cq[q] = 1;
+      c.sq_class[q] = 1;
+    end
+    list.push_back(c);
+    setup(list);
+    collect();
+
+    start = env.be.cmd_log.size();
+    repeat (3000) void'(plain(1, 1, 8'h00, 1, 0, 0, 0, 1'b0));
+    ring(1, 1);
+    while (env.be.cmd_log.size() < start + 200 + window && !tb_ocn_check_pkg::failed) begin
+      @(posedge env.sys.clk);
+      drain();
+      for (int q = 2; q <= 29; q++) if (sq_out[key(1, q)] == 0) void'(plain(1, q, 8'h00, 1));
+      if (env.cycle > env.watchdog - 1000) break;
+    end
+    be_order(1, start, order);
+    check(order.size() >= 200 + window, "too few commands dispatched");
+    if (order.size() >= 200 + window) begin
+      for (int i = 200; i < 200 + window; i++) if (order[i] != 1) high++;
+      check_share("high class of one-entry grants", real'(high) / real'(window), 0.5, 0.1);
+    end
+    finish();
   endtask
 
   task automatic t_tag_partition();
-    tb_fail("not written");
+    tb_func_cfg list[$];
+    tb_io io;
+    int prior;
+    int admin_before;
+
+    list.push_back(simple_cfg(1, 1, 512));
+    list.push_back(simple_cfg(2, 1, 512));
+    list.push_back(simple_cfg(3, 4, 1024));
+    list.push_back(simple_cfg(4, 1, 64));
+    setup(list);
+    collect();
+    env.be.random = 1'b1;
+    env.be.delay_max = 20;
+    env.be.split_max = 1;
+    ctl_ok(CTL_TAG_PART, 1, 0, 100 | 50 << 16);
+    ctl_ok(CTL_TAG_PART, 2, 0, 200 | 3000 << 16);
+    ctl_ok(CTL_FETCH_LIMIT, 3, 0, 32);
+
+    // a stalled function holds its reservation plus its cap and no more
+    env.be.hold_func[1] = 1'b1;
+    repeat (300) void'(plain(1, 1, 8'h00, 1, 0, 0, 0, 1'b0));
+    ring(1, 1);
+    wait_settled();
+    check(be_count(1) == 150, $sformatf(
+          "function 1 with 100 reserved and a cap of 50 holds %0d commands", be_count(1)));
+
+    // and another function runs beside it
+    prior = be_count(2);
+    repeat (200) void'(plain(2, 1, 8'h00, 1, 0, 0, 0, 1'b0));
+    ring(2, 1);
+    while (sq_out[key(2, 1)] > 0 && !tb_ocn_check_pkg::failed) begin
+      @(posedge env.sys.clk);
+      drain();
+    end
+    check(be_count(2) == prior + 200, "function 2 did not complete beside the stalled function 1");
+
+    // a stalled function without a reservation takes what is left of the overflow pool
+    env.be.hold_func[3] = 1'b1;
+    for (int q = 1; q <= 4; q++) begin
+      repeat (850) void'(plain(3, q, 8'h00, 1, 0, 0, 0, 1'b0));
+      ring(3, q);
+    end
+    wait_settled(4000);
+    check(be_count(3) == IO_POOL - 300 - 50, $sformatf(
+          "function 3 holds %0d commands with an overflow pool of %0d, 50 of them held by function 1",
+          be_count(3),
+          IO_POOL - 300
+          ));
+
+    // function 4 has no reservation and waits; function 2 still has its own
+    prior = be_count(2);
+    repeat (10) void'(plain(4, 1, 8'h00, 1));
+    repeat (100) void'(plain(2, 1, 8'h00, 1, 0, 0, 0, 1'b0));
+    ring(2, 1);
+    while (sq_out[key(2, 1)] > 0 && !tb_ocn_check_pkg::failed) begin
+      @(posedge env.sys.clk);
+      drain();
+    end
+    check(be_count(2) == prior + 100, "function 2 starved by the overflow taken by function 3");
+    check(be_count(4) == 0, $sformatf(
+          "function 4 without a reservation got %0d tags from an empty overflow pool", be_count(4)));
+
+    // admin tags: four held event requests and one held command; the sixth admin tag
+    // still takes an Abort to firmware while every I/O tag of function 1 is held
+    admin_before = env.fw.adm_log.size();
+    env.fw.hold_opcode[8'h0A] = 1'b1;
+    repeat (4) env.sw.post(1, 0, base.sqe(8'h0C, base.new_cid(), 0, 0, 0));
+    env.sw.post(1, 0, base.sqe(8'h0A, base.new_cid(), 0, 0, 0, 32'h7));
+    base.admin_ok(1, base.sqe(8'h08, base.new_cid(), 0, 0, 0, 1 | 32'h1234 << 16));
+    // with all six held, a seventh admin command waits
+    env.sw.post(1, 0, base.sqe(8'h0A, base.new_cid(), 0, 0, 0, 32'h7));
+    env.sw.post(1, 0, base.sqe(8'h0A, base.new_cid(), 0, 0, 0, 32'h7));
+    env.cycles(4000);
+    check(env.fw.adm_log.size() - admin_before == 7, $sformatf(
+          "%0d admin commands of function 1 reached firmware with 6 admin tags, expected 7",
+          env.fw.adm_log.size() - admin_before
+          ));
+    env.fw.hold_opcode.delete();
+    env.fw.release_admin(1);
+    env.cycles(4000);
+    check(env.fw.adm_log.size() - admin_before == 8, "the admin commands did not follow the release");
+
+    // released, everything completes
+    env.be.release_func(3);
+    env.be.release_func(1);
+    finish();
+    check(be_count(4) == 10, "function 4 did not run once tags were free");
   endtask
 
   task automatic t_tag_full_depth();
-    tb_fail("not written");
+    tb_func_cfg list[$];
+    int per_func = IO_POOL / 8;
+    int admin_before;
+    env.watchdog = 5_000_000;
+    for (int f = 0; f < 64; f++) list.push_back(simple_cfg(f, f <= 8 ? 1 : 0, 1024, f <= 8 ? 1024 : 2));
+    setup(list);
+    collect();
+    env.be.random = 1'b1;
+    env.be.delay_max = 20;
+    env.be.split_max = 1;
+
+    // every I/O tag held at the back end, spread over eight functions
+    for (int f = 0; f <= 8; f++) begin
+      env.be.hold_func[f] = 1'b1;
+      ctl_ok(CTL_FETCH_LIMIT, f, 0, 32);
+    end
+    for (int f = 0; f < 8; f++) begin
+      repeat (per_func) void'(plain(f, 1, 8'h00, 1, 0, 0, 0, 1'b0));
+      ring(f, 1);
+    end
+    // and every admin tag held by firmware: four event requests and two commands per function
+    admin_before = env.fw.adm_log.size();
+    env.fw.hold_opcode[8'h0A] = 1'b1;
+    for (int f = 0; f < 64; f++) begin
+      repeat (4) env.sw.post(f, 0, base.sqe(8'h0C, base.new_cid(), 0, 0, 0));
+      repeat (2) env.sw.post(f, 0, base.sqe(8'h0A, base.new_cid(), 0, 0, 0, 32'h7));
+    end
+    wait_settled(5000, 2_000_000);
+    check(env.be.cmd_log.size() == 8 * per_func, $sformatf(
+          "%0d I/O commands held at the back end, expected %0d", env.be.cmd_log.size(), 8 * per_func));
+    check(env.fw.adm_log.size() - admin_before == 64 * 6, $sformatf(
+          "%0d admin commands held by firmware, expected %0d", env.fw.adm_log.size() - admin_before,
+          64 * 6));
+    $display("tb: %0d commands in flight", env.be.cmd_log.size() + env.fw.adm_log.size() -
+                                               admin_before);
+
+    // the next I/O and admin commands are refused by the credits
+    void'(plain(8, 1, 8'h00, 1));
+    env.sw.post(9, 0, base.sqe(8'h0A, base.new_cid(), 0, 0, 0, 32'h7));
+    env.cycles(6000);
+    check(be_count(8) == 0, "an I/O command dispatched with all 4,096 tags held");
+    check(env.fw.adm_log.size() - admin_before == 64 * 6,
+          "an admin command dispatched with all 4,096 tags held");
+
+    // nothing is lost once they are released
+    env.fw.hold_opcode.delete();
+    env.be.release_all();
+    env.fw.release_admin();
+    env.fw.release_aers();
+    finish();
+    check(be_count(8) == 1, "the refused I/O command never ran");
+  endtask
+
+  // bytes of each function through one direction of the data mover, against DMA weights
+  task automatic dma_phase(bit write, int weight[2]);
+    int depth = 12;
+    int blocks = 128;
+    int started = 0;
+    longint stop;
+    longint bytes[2];
+    longint sum;
+    mon.clear();
+    mon.on = 1'b0;
+    stop = env.cycle + 45000;
+    while (env.cycle < stop && !tb_ocn_check_pkg::failed) begin
+      @(posedge env.sys.clk);
+      drain();
+      if (env.cycle >= stop - 35000) mon.on = 1'b1;
+      for (int i = 0; i < 2; i++)
+      if (sq_out[key(i + 1, 1)] < depth) begin
+        tb_io io = rw(i + 1, 1, write, 1, 64'(started * blocks), blocks, 512);
+        if (io != null) started++;
+      end
+    end
+    mon.on = 1'b0;
+    for (int i = 0; i < 2; i++) bytes[i] = mon.bytes(write, i + 1);
+    sum = bytes[0] + bytes[1];
+    $display("tb: %s bytes %0d and %0d over 35,000 cycles", write ? "host-to-buffer" :
+                                                                    "buffer-to-host", bytes[0],
+             bytes[1]);
+    check(sum > 0, "no data moved in the window");
+    if (sum > 0)
+      for (int i = 0; i < 2; i++)
+      check_share($sformatf("%s function %0d at DMA weight %0d", write ? "write" : "read", i + 1,
+                            weight[i]), real'(bytes[i]) / real'(sum),
+                  real'(weight[i]) / real'(weight[0] + weight[1]), 0.03);
+    wait_done();
   endtask
 
   task automatic t_dma_drr();
-    tb_fail("not written");
+    tb_func_cfg list[$];
+    int weight[2] = '{4096, 8192};
+    env.watchdog = 5_000_000;
+    list.push_back(simple_cfg(1, 1, 64, 64));
+    list.push_back(simple_cfg(2, 1, 64, 64));
+    setup(list);
+    collect();
+    for (int i = 0; i < 2; i++) ctl_ok(CTL_DMA_WEIGHT, i + 1, 0, weight[i]);
+    dma_phase(1'b0, weight);
+    dma_phase(1'b1, weight);
+    finish();
   endtask
 
+  // a light function's dispatch latency and two flooding functions' shares, while a
+  // fourth function never drains its CQ
   task automatic t_isolation();
-    tb_fail("not written");
+    tb_func_cfg list[$];
+    tb_cq stuck;
+    int samples[$];
+    int started = 0;
+    int worst = 0;
+    int limit = env.host.latency + 600;
+    longint bytes[2][2];
+    longint stop;
+    env.watchdog = 5_000_000;
+    list.push_back(simple_cfg(1, 2, 64, 128));
+    list.push_back(simple_cfg(2, 1, 64, 16));
+    list.push_back(simple_cfg(3, 1, 16, 16));
+    list.push_back(simple_cfg(4, 2, 64, 128));
+    setup(list);
+    collect();
+
+    // function 2 stops draining its CQ of 16 and keeps 40 commands posted
+    stuck = env.sw.cqs[env.sw.key(2, 1)];
+    stuck.stopped = 1'b1;
+    repeat (40) void'(plain(2, 1, 8'h00, 1, 0, 0, 0, 1'b0));
+    ring(2, 1);
+
+    mon.clear();
+    stop = env.cycle + 60000;
+    while (env.cycle < stop && !tb_ocn_check_pkg::failed) begin
+      @(posedge env.sys.clk);
+      drain();
+      if (env.cycle >= stop - 50000) mon.on = 1'b1;
+      // functions 1 and 4 flood with 128 KB reads and writes
+      foreach (list[i])
+      if (list[i].func == 1 || list[i].func == 4)
+        for (int q = 1; q <= 2; q++)
+        if (sq_out[key(list[i].func, q)] < 6) begin
+          tb_io io = rw(list[i].func, q, q == 2, 1, 64'(started * 256), 256, 512);
+          if (io != null) started++;
+        end
+      // function 3 issues one command at a time
+      if (sq_out[key(3, 1)] == 0 && env.cycle < stop - 2000) begin
+        tb_bar_op op;
+        int logged = env.be.cmd_log.size();
+        tb_io io = plain(3, 1, 8'h00, 1, 0, 0, 0, 1'b0);
+        op = env.sw.ring_sq(3, 1);
+        while (!op.done && !tb_ocn_check_pkg::failed) begin
+          @(posedge env.sys.clk);
+          drain();
+        end
+        while (be_count(3, -1, op.w_cycle) == 0 && !tb_ocn_check_pkg::failed) begin
+          @(posedge env.sys.clk);
+          drain();
+        end
+        for (int i = logged; i < env.be.cmd_log.size(); i++)
+        if (int'(env.be.cmd_log[i].func) == 3) samples.push_back(
+            int'(env.be.cmd_first_valid[i] - op.w_cycle));
+      end
+    end
+    mon.on = 1'b0;
+    samples.sort();
+    if (samples.size() > 0) worst = samples[samples.size()-1];
+    $display("tb: light function: %0d samples, median %0d, worst %0d cycles, limit %0d",
+             samples.size(), samples.size() > 0 ? samples[samples.size()/2] : 0, worst, limit);
+    check(samples.size() >= 20, "too few light function samples");
+    check(worst <= limit, $sformatf(
+          "light function dispatch took %0d cycles beside the flood, limit %0d", worst, limit));
+    for (int d = 0; d < 2; d++) begin
+      longint sum;
+      bytes[d][0] = mon.bytes(d == 1, 1);
+      bytes[d][1] = mon.bytes(d == 1, 4);
+      sum = bytes[d][0] + bytes[d][1];
+      check(sum > 0, "no data moved in the window");
+      if (sum > 0)
+        check_share($sformatf("%s bytes of function 1 beside function 4", d == 0 ? "read" : "write"
+                    ), real'(bytes[d][0]) / real'(sum), 0.5, 0.06);
+    end
+    check(ocn_model_cq_peak(2, 1) == 15, $sformatf(
+          "the CQ that is never drained peaked at %0d entries", ocn_model_cq_peak(2, 1)));
+
+    // function 2 drains again, and its parked completions are written
+    stuck.stopped = 1'b0;
+    finish();
   endtask
 
 endclass

@@ -90,6 +90,12 @@ class tb_host_monitor;
     end
   endtask
 
+  // data bytes of a function: read by the host port for H2B, written for B2H
+  function longint bytes(bit h2b, int func);
+    if (h2b) return rbytes.exists(func) ? rbytes[func] : 0;
+    return wbytes.exists(func) ? wbytes[func] : 0;
+  endfunction
+
   function longint total(bit write);
     longint sum = 0;
     if (write) foreach (wbytes[f]) sum += wbytes[f];
