@@ -146,9 +146,9 @@ exist yet.
      - minor
      - Tags set aside for the admin SQ of every function (see row 21).
      - fetch_arb (credits: the admin SQ is fetched while every I/O tag of the
-       function is held). It covers the arbiter only.
-
-       planned: top_abort_tags_exhausted
+       function is held), and top_tag_partition (an Abort reaches firmware
+       and completes while the function holds its reservation plus its cap
+       of I/O tags at the back end)
    * - 13
      - The coalescing sweep needs both ports of the coalescing RAM while
        CQE events also use them.
@@ -246,7 +246,8 @@ exist yet.
        admin-only tags, the AER limit of 4 plus 2.
      - fetch_arb (credits: admin grants of one SQE from the admin-only pool,
        the admin SQ fetched with four admin commands held like AERs and every
-       I/O tag held, and admin waiting while all 6 admin tags are held). It
-       covers the arbiter only.
-
-       planned: top_abort_aer with four AERs held and the I/O tags exhausted
+       I/O tag held, and admin waiting while all 6 admin tags are held), and
+       top_tag_partition at the top level (four AERs and one further admin
+       command held by firmware with every I/O tag of the function held, an
+       Abort still fetched and completed, and a seventh admin command fetched
+       only after one of the six is released)

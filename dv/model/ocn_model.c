@@ -228,7 +228,7 @@ typedef struct {
   int on_read, on_write;
 } erange_t;
 
-#define MAX_ERANGE 32
+#define MAX_ERANGE 256
 static erange_t host_err[MAX_ERANGE];
 static int host_nerr;
 static erange_t buf_err[MAX_ERANGE];

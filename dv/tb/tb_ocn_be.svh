@@ -33,10 +33,10 @@ class tb_be;
   int err_pct;
   int reject_pct;
   int gap_pct;
-  // transfers placed in a buffer range that answers every access with an error
+  // transfers placed in buffer ranges that answer every access with an error
   int bad_buf_pct;
-  baddr_t bad_buf_addr;
-  bit bad_buf_set;
+  longint bad_next;
+  int bad_count;
   bit hold_func[int];
   bit hold_key[longint];
   status_t err_key[longint];
@@ -80,8 +80,8 @@ class tb_be;
     this.reject_pct = 0;
     this.gap_pct = 0;
     this.bad_buf_pct = 0;
-    this.bad_buf_addr = 32'h7F00_0000;
-    this.bad_buf_set = 1'b0;
+    this.bad_count = 0;
+    this.bad_next = longint'(32'h7F00_0000);
     this.ring_base = 32'h7800_0000;
     this.ring_size = 4 << 20;
     this.ring_next = longint'(32'h7800_0000);
@@ -321,10 +321,12 @@ class tb_be;
       if (j.piece_offset.size() > 0) begin
         xfer_msg_t x = '0;
         int length = j.piece_length[0];
-        if (length <= 65536 && chance(bad_buf_pct)) begin
-          if (!bad_buf_set) bufmem.add_error(longint'(bad_buf_addr), 65536 + 64, 1'b1, 1'b1);
-          bad_buf_set = 1'b1;
-          j.buf_addr  = bad_buf_addr + baddr_t'($urandom_range(31));
+        if (length <= 65536 && bad_count < 64 && chance(bad_buf_pct)) begin
+          // every erroring transfer gets buffer bytes of its own, never used again
+          j.buf_addr = baddr_t'(bad_next) + baddr_t'($urandom_range(31));
+          bad_next += 65536 + 128;
+          bad_count++;
+          bufmem.add_error(longint'(j.buf_addr), length, 1'b1, 1'b1);
         end else if (!ring_alloc(length, j.buf_addr)) continue;
         j.buf_length = length;
         x.kind = XM_XFER;

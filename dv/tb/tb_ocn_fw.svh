@@ -122,6 +122,12 @@ class tb_fw;
     ctl_q.push_back(r);
   endfunction
 
+  // a request whose response only the model checks
+  function void post_ctl(ctl_req_t r);
+    ctl_q.push_back(r);
+    internal_q.push_back(r);
+  endfunction
+
   // a request whose response the test waits for
   task automatic ctl(input ctl_op_e op, input int func, input int index,
                      input longint unsigned arg0, input longint unsigned arg1, output ctl_rc_e rc);

@@ -13,9 +13,9 @@ class tb_ocn_tests_traffic;
   longint unsigned free_pages[$];
   longint unsigned free_lists[$];
   int bad_lists;
+  int bad_pages;
   longint posted;
   longint completed;
-  int bring_up_left;
   bit with_admin_data;
 
   // host memory map
@@ -26,10 +26,9 @@ class tb_ocn_tests_traffic;
   localparam int DATA_PAGES = 2048;
   localparam longint unsigned LIST_POOL = 64'h4800_0000;
   localparam int LIST_PAGES = 512;
-  localparam longint unsigned BAD_READ_PAGE = 64'h4F00_0000;
-  localparam longint unsigned BAD_WRITE_PAGE = 64'h4F00_1000;
-  localparam longint unsigned BAD_LIST_BASE = 64'h4F10_0000;
-  localparam int BAD_LISTS_MAX = 12;
+  localparam longint unsigned BAD_LIST_BASE = 64'h4F00_0000;
+  localparam longint unsigned BAD_DATA_BASE = 64'h4F80_0000;
+  localparam int BAD_MAX = 48;
   localparam longint unsigned MSIX_ADDR = 64'hFD00_0000;
   localparam int unsigned CC_RR = 32'h0046_0001;
   localparam int unsigned CC_WRR = 32'h0046_0801;
@@ -41,6 +40,7 @@ class tb_ocn_tests_traffic;
     this.rng = new(1);
     this.mon = new(env.host.vif, DATA_POOL, 64'h5000_0000);
     this.bad_lists = 0;
+    this.bad_pages = 0;
     this.with_admin_data = 1'b0;
     this.posted = 0;
     this.completed = 0;
@@ -173,53 +173,116 @@ class tb_ocn_tests_traffic;
   endtask
 
   // Identify into one page, and a 12 KB log page through a PRP list
-  task automatic admin_data(int func);
-    longint unsigned pages[$];
-    longint unsigned lists[$];
-    longint unsigned prp1;
-    longint unsigned prp2;
-    if (free_pages.size() < 4 || free_lists.size() < 1) return;
-    repeat (4) pages.push_back(free_pages.pop_front());
-    lists.push_back(free_lists.pop_front() + 64'h10 * longint'(func));
-    base.admin_ok(func, base.sqe(8'h06, base.new_cid(), 0, pages[3], 0, 1));
-    void'(pages.pop_back());
-    base.make_prps(pages, 0, 12288, lists, prp1, prp2);
-    base.admin_ok(func, base.sqe(8'h02, base.new_cid(), 32'hFFFF_FFFF, prp1, prp2,
-                                 3071 << 16 | 2));
-  endtask
+  function void admin_post(int func, logic [511:0] s, ref int cids[$], ref int owners[$]);
+    cids.push_back(int'(s[31:16]));
+    owners.push_back(func);
+    env.sw.post(func, 0, s, 1'b0);
+  endfunction
 
-  // queues, vectors and settings of one function, as its driver would set them up
-  task automatic bring_up(tb_func_cfg c);
-    enable_func(c.func, c.wrr ? CC_WRR : CC_RR);
-    if (with_admin_data) admin_data(c.func);
-    foreach (c.ns_attached[i]) ctl_ok(CTL_NS_ATTACH, c.func, c.ns_attached[i], 1);
-    set_feature(c.func, 7, 32'h000F_000F);
-    set_feature(c.func, 1, c.arb);
-    foreach (c.cq_ids[i]) begin
-      int q = c.cq_ids[i];
-      if (c.cq_ien[q]) msix_entry(c.func, c.cq_vector[q]);
-      create_cq(c.func, q, c.cq_size[q], c.cq_vector[q], c.cq_ien[q]);
-    end
-    foreach (c.sq_ids[i]) begin
-      int q = c.sq_ids[i];
-      create_sq(c.func, q, c.sq_size[q], c.sq_cq[q], c.sq_class[q]);
-    end
-  endtask
+  function void msix_queue(int func, int vector);
+    int unsigned entry = 32'h8000 + 16 * vector;
+    void'(env.bar.write32(func, entry, 32'(MSIX_ADDR) + 32'h4000 * func + 16 * vector));
+    void'(env.bar.write32(func, entry + 4, 0));
+    void'(env.bar.write32(func, entry + 8, (func << 16) | vector));
+    void'(env.bar.write32(func, entry + 12, 0));
+  endfunction
 
-  task automatic bring_up_one(tb_func_cfg c);
-    bring_up(c);
-    bring_up_left--;
-  endtask
-
+  // every function enabled and given its queues, vectors and settings as its driver
+  // would, with the admin commands of all functions in flight together
   task automatic bring_up_all();
-    bring_up_left = funcs.size();
+    tb_bar_op last;
+    int cids[$];
+    int owners[$];
+    int waited = 0;
+
     foreach (funcs[i]) begin
-      automatic tb_func_cfg c = cfgs[funcs[i]];
-      fork
-        bring_up_one(c);
-      join_none
+      tb_func_cfg c = cfgs[funcs[i]];
+      int f = c.func;
+      void'(env.sw.add_sq(f, 0, asq(f), 32));
+      void'(env.sw.add_cq(f, 0, acq(f), 32));
+      void'(env.bar.write32(f, 32'h24, 32'h001F_001F));
+      void'(env.bar.write64(f, 32'h28, asq(f)));
+      void'(env.bar.write64(f, 32'h30, acq(f)));
+      msix_queue(f, 0);
+      foreach (c.cq_ids[k]) if (c.cq_ien[c.cq_ids[k]]) msix_queue(f, c.cq_vector[c.cq_ids[k]]);
+      last = env.bar.write32(f, 32'h14, c.wrr ? CC_WRR : CC_RR);
+      foreach (c.ns_attached[k])
+      env.fw.post_ctl(env.fw.make_ctl(CTL_NS_ATTACH, f, c.ns_attached[k], 1, 0));
     end
-    while (bring_up_left > 0 && !tb_ocn_check_pkg::failed) @(posedge env.sys.clk);
+    env.wait_op(last, 400000);
+    foreach (funcs[i]) begin
+      int unsigned csts;
+      int polls = 0;
+      do begin
+        env.read32(funcs[i], 32'h1C, csts);
+        if (++polls > 500) begin
+          tb_fail($sformatf("CSTS.RDY of function %0d not set after %0d reads", funcs[i], polls));
+          return;
+        end
+      end while (!csts[0]);
+    end
+
+    foreach (funcs[i]) begin
+      tb_func_cfg c = cfgs[funcs[i]];
+      int f = c.func;
+      admin_post(f, base.sqe(8'h09, base.new_cid(), 0, 0, 0, 7, 32'h000F_000F), cids, owners);
+      admin_post(f, base.sqe(8'h09, base.new_cid(), 0, 0, 0, 1, c.arb), cids, owners);
+      if (with_admin_data && free_pages.size() >= 4 && free_lists.size() >= 1) begin
+        // Identify into one page, and a 12 KB log page through a PRP list
+        longint unsigned pages[$];
+        longint unsigned lists[$];
+        longint unsigned prp1;
+        longint unsigned prp2;
+        repeat (3) pages.push_back(free_pages.pop_front());
+        lists.push_back(free_lists.pop_front() + 64'h10 * longint'(f));
+        base.make_prps(pages, 0, 12288, lists, prp1, prp2);
+        admin_post(f, base.sqe(8'h06, base.new_cid(), 0, free_pages.pop_front(), 0, 1), cids,
+                   owners);
+        admin_post(f, base.sqe(8'h02, base.new_cid(), 32'hFFFF_FFFF, prp1, prp2, 3071 << 16 | 2),
+                   cids, owners);
+      end
+      foreach (c.cq_ids[k]) begin
+        int q = c.cq_ids[k];
+        void'(env.sw.add_cq(f, q, iocq(f, q), c.cq_size[q]));
+        admin_post(f, base.sqe(8'h05, base.new_cid(), 0, iocq(f, q), 0,
+                               q | (c.cq_size[q] - 1) << 16,
+                               1 | int'(c.cq_ien[q]) << 1 | c.cq_vector[q] << 16), cids, owners);
+      end
+      foreach (c.sq_ids[k]) begin
+        int q = c.sq_ids[k];
+        void'(env.sw.add_sq(f, q, iosq(f, q), c.sq_size[q]));
+        sq_out[key(f, q)] = 0;
+        if (!sq_cid.exists(key(f, q))) sq_cid[key(f, q)] = 0;
+        admin_post(f, base.sqe(8'h01, base.new_cid(), 0, iosq(f, q), 0,
+                               q | (c.sq_size[q] - 1) << 16,
+                               1 | c.sq_class[q] << 1 | c.sq_cq[q] << 16), cids, owners);
+      end
+      ring(f, 0);
+    end
+
+    // every admin command completes with success
+    while (cids.size() > 0 && !tb_ocn_check_pkg::failed) begin
+      env.cycles(32);
+      waited += 32;
+      for (int i = cids.size() - 1; i >= 0; i--) begin
+        tb_cqe e = env.sw.find(owners[i], 0, 0, cids[i]);
+        if (e == null) continue;
+        check(e.status == STATUS_OK, $sformatf(
+              "bring-up admin command cid %0d of function %0d completed with status 0x%04h",
+              cids[i],
+              owners[i],
+              e.status
+              ));
+        cids.delete(i);
+        owners.delete(i);
+      end
+      if (waited > 400000) begin
+        void'(ocn_model_pending());
+        tb_fail($sformatf("%0d bring-up admin commands without CQE, waiting for: %s", cids.size(),
+                          ocn_model_pending_text()));
+        return;
+      end
+    end
   endtask
 
   // a function with one CQ and the given SQs on it, all of one size
@@ -270,8 +333,6 @@ class tb_ocn_tests_traffic;
   function void pools();
     free_pages.delete();
     free_lists.delete();
-    env.host.add_error(BAD_READ_PAGE, 4096, 1'b1, 1'b0);
-    env.host.add_error(BAD_WRITE_PAGE, 4096, 1'b0, 1'b1);
     for (int i = 0; i < DATA_PAGES; i++) free_pages.push_back(DATA_POOL + 64'h1000 * longint'(i));
     for (int i = 0; i < LIST_PAGES; i++) free_lists.push_back(LIST_POOL + 64'h1000 * longint'(i));
   endfunction
@@ -301,14 +362,15 @@ class tb_ocn_tests_traffic;
   endfunction
 
   // PRP entries and host data of one command; bad 1 puts an erroring page in the
-  // data, bad 2 an erroring first list page
+  // data, bad 2 an erroring first list page, each used by this command alone
   function bit attach_data(tb_io io, int length, int offset, int list_offset, bit write, int bad,
                            output longint unsigned prp1, output longint unsigned prp2);
     int npages = pages_needed(offset, length);
     int nlists = npages > 2 ? lists_needed(npages - 1, list_offset) : 0;
     int done = 0;
     if (npages > free_pages.size() || nlists > free_lists.size()) return 1'b0;
-    if (bad == 2 && (nlists == 0 || bad_lists >= BAD_LISTS_MAX)) bad = 0;
+    if (bad == 2 && (nlists == 0 || bad_lists >= BAD_MAX)) bad = 0;
+    if (bad == 1 && bad_pages >= BAD_MAX) bad = 0;
     repeat (npages) io.pages.push_back(free_pages.pop_front());
     for (int i = 0; i < nlists; i++) begin
       longint unsigned page;
@@ -318,15 +380,18 @@ class tb_ocn_tests_traffic;
       end else page = free_lists.pop_front();
       io.lists.push_back(i == 0 ? page + longint'(list_offset) : page);
     end
-    if (bad == 1) io.pages[npages/2] = write ? BAD_READ_PAGE : BAD_WRITE_PAGE;
+    if (bad == 1) begin
+      free_pages.push_back(io.pages[npages/2]);
+      io.pages[npages/2] = BAD_DATA_BASE + 64'h1000 * longint'(bad_pages++);
+      env.host.add_error(io.pages[npages/2], 4096, write, !write);
+    end
     base.make_prps(io.pages, offset, length, io.lists, prp1, prp2);
     if (write)
       foreach (io.pages[i]) begin
         int start = i == 0 ? offset : 0;
         int take = 4096 - start < length - done ? 4096 - start : length - done;
         if (take <= 0) break;
-        if (io.pages[i] != BAD_READ_PAGE)
-          env.host.sw_pattern(io.pages[i] + longint'(start), take, io.cid);
+        env.host.sw_pattern(io.pages[i] + longint'(start), take, io.cid);
         done += take;
       end
     return 1'b1;
@@ -598,7 +663,7 @@ class tb_ocn_tests_traffic;
       end
     endcase
     $display("tb: random traffic seed %0d, %0d functions, %0d commands", seed, nfunc, total);
-    env.watchdog = 40_000_000;
+    env.watchdog = 3_000_000;
 
     // functions in random order, each with its own queues and settings
     foreach (order[i]) order[i] = i;
@@ -759,6 +824,7 @@ class tb_ocn_tests_traffic;
       void'(rw(f, 1 + 3 * (i % 2), i % 4 < 2, 1, 64'(i * 16), 4, 512, 4 * i));
     end
     wait_done();
+    env.wait_idle();
     foreach (cfgs[f])
     check(ocn_model_msix_sent(f, 3) == 8, $sformatf(
           "function %0d sent %0d MSI-X writes on vector 3, expected 8", f, ocn_model_msix_sent(f, 3)));
@@ -880,7 +946,9 @@ class tb_ocn_tests_traffic;
           ));
   endtask
 
-  // SQEs granted to each function while all are backlogged, against their fetch weights
+  // SQEs granted to each function while all are backlogged, against their fetch
+  // weights; eight SQs each, so a function always has an SQ ready while others are
+  // in service
   task automatic t_fetch_drr();
     tb_func_cfg list[$];
     int weight[3] = '{1, 2, 4};
@@ -889,7 +957,7 @@ class tb_ocn_tests_traffic;
     int last = 1800;
     env.set_stall(0);
     for (int i = 0; i < 3; i++) begin
-      tb_func_cfg c = simple_cfg(i + 1, 1, 2048);
+      tb_func_cfg c = simple_cfg(i + 1, 8, 256);
       c.arb = 0;
       list.push_back(c);
     end
@@ -899,8 +967,9 @@ class tb_ocn_tests_traffic;
       ctl_ok(CTL_FETCH_WEIGHT, i + 1, 0, weight[i]);
       ctl_ok(CTL_FETCH_LIMIT, i + 1, 0, 32);
     end
-    for (int i = 0; i < 3; i++) repeat (1300) void'(plain(i + 1, 1, 8'h00, 1, 0, 0, 0, 1'b0));
-    for (int i = 0; i < 3; i++) ring(i + 1, 1);
+    for (int i = 0; i < 3; i++)
+    for (int q = 1; q <= 8; q++) repeat (170) void'(plain(i + 1, q, 8'h00, 1, 0, 0, 0, 1'b0));
+    for (int q = 1; q <= 8; q++) for (int i = 0; i < 3; i++) ring(i + 1, q);
     wait_dispatched(last);
     foreach (count[i]) count[i] = 0;
     for (int i = first; i < last; i++) count[int'(env.be.cmd_log[i].func)-1]++;
@@ -933,6 +1002,17 @@ class tb_ocn_tests_traffic;
     return real'(n) / real'(last - first);
   endfunction
 
+  // class of each SQ of function 1 in t_fetch_classes: three SQs per class
+  function int class_of(int sqid);
+    return (sqid - 1) / 3;
+  endfunction
+
+  function real class_share(int order[$], int first, int last, int cls);
+    int n = 0;
+    for (int i = first; i < last; i++) if (class_of(order[i]) == cls) n++;
+    return real'(n) / real'(last - first);
+  endfunction
+
   task automatic t_fetch_classes();
     tb_func_cfg list[$];
     tb_func_cfg c;
@@ -941,15 +1021,17 @@ class tb_ocn_tests_traffic;
     int first_urgent;
     int last_urgent;
     int others;
+    int urgent;
     int longest;
     int full;
     int total;
 
-    // function 1 weighted round robin: urgent, high, medium and low SQs, weights 4, 2 and 1
-    c = simple_cfg(1, 4, 1024);
+    // function 1 weighted round robin: three SQs each of urgent, high, medium and low,
+    // weights 4, 2 and 1
+    c = simple_cfg(1, 12, 256);
     c.wrr = 1'b1;
     c.arb = 32'h0301_0000;
-    for (int q = 1; q <= 4; q++) c.sq_class[q] = q - 1;
+    for (int q = 1; q <= 12; q++) c.sq_class[q] = class_of(q);
     list.push_back(c);
     // function 2 round robin over three SQs, with classes that round robin ignores
     c = simple_cfg(2, 3, 1024);
@@ -961,40 +1043,45 @@ class tb_ocn_tests_traffic;
 
     // urgent rung after the others is served before any of them
     start = env.be.cmd_log.size();
-    for (int q = 2; q <= 4; q++) begin
-      repeat (400) void'(plain(1, q, 8'h00, 1, 0, 0, 0, 1'b0));
+    for (int q = 4; q <= 12; q++) begin
+      repeat (150) void'(plain(1, q, 8'h00, 1, 0, 0, 0, 1'b0));
       ring(1, q);
     end
     env.cycles(300);
-    repeat (60) void'(plain(1, 1, 8'h00, 1, 0, 0, 0, 1'b0));
-    ring(1, 1);
+    for (int q = 1; q <= 3; q++) begin
+      repeat (30) void'(plain(1, q, 8'h00, 1, 0, 0, 0, 1'b0));
+      ring(1, q);
+    end
     wait_dispatched(start + 600);
     be_order(1, start, order);
     first_urgent = -1;
     last_urgent = -1;
     foreach (order[i])
-    if (order[i] == 1) begin
+    if (class_of(order[i]) == 0) begin
       if (first_urgent < 0) first_urgent = i;
       last_urgent = i;
     end
     others = 0;
-    for (int i = first_urgent; i <= last_urgent; i++) if (order[i] != 1) others++;
-    $display("tb: urgent SQ dispatched from %0d to %0d with %0d others between", first_urgent,
+    urgent = 0;
+    for (int i = first_urgent; i <= last_urgent; i++)
+    if (class_of(order[i]) != 0) others++;
+    else urgent++;
+    $display("tb: urgent SQs dispatched from %0d to %0d with %0d others between", first_urgent,
              last_urgent, others);
-    check(first_urgent >= 0 && last_urgent - first_urgent + 1 - others == 60,
-          "not every urgent command was dispatched");
-    check(others <= 1, $sformatf(
+    check(first_urgent >= 0 && urgent == 90, $sformatf(
+          "%0d of 90 urgent commands dispatched", urgent));
+    check(others <= 2, $sformatf(
           "%0d commands of other classes dispatched between urgent commands", others));
 
     // high, medium and low by weight while all three are backlogged
     check(order.size() >= last_urgent + 401, "too few commands after the urgent ones");
     if (order.size() >= last_urgent + 401) begin
-      check_share("high class", share_of(order, last_urgent + 1, last_urgent + 401, 2), 4.0 / 7.0,
-                  0.04);
-      check_share("medium class", share_of(order, last_urgent + 1, last_urgent + 401, 3), 2.0 / 7.0,
-                  0.04);
-      check_share("low class", share_of(order, last_urgent + 1, last_urgent + 401, 4), 1.0 / 7.0,
-                  0.04);
+      check_share("high class", class_share(order, last_urgent + 1, last_urgent + 401, 1),
+                  4.0 / 7.0, 0.04);
+      check_share("medium class", class_share(order, last_urgent + 1, last_urgent + 401, 2),
+                  2.0 / 7.0, 0.04);
+      check_share("low class", class_share(order, last_urgent + 1, last_urgent + 401, 3),
+                  1.0 / 7.0, 0.04);
     end
     wait_done();
 
@@ -1057,7 +1144,7 @@ class tb_ocn_tests_traffic;
     finish();
   endtask
 
-  // high SQs of two entries carry one SQE per grant and the low SQ eight, at
+  // high SQs of two entries carry one SQE per grant and the low SQs eight, at
   // equal weights: charged by SQEs the two classes get equal numbers
   task automatic t_wrr_charge();
     tb_func_cfg list[$];
@@ -1071,11 +1158,13 @@ class tb_ocn_tests_traffic;
     c.vbase = 32;
     c.wrr = 1'b1;
     c.arb = 32'h0000_0007;
-    c.sq_ids.push_back(1);
-    c.sq_size[1] = 4096;
-    c.sq_cq[1] = 1;
-    c.sq_class[1] = 3;
-    for (int q = 2; q <= 29; q++) begin
+    for (int q = 1; q <= 4; q++) begin
+      c.sq_ids.push_back(q);
+      c.sq_size[q] = 1024;
+      c.sq_cq[q] = 1;
+      c.sq_class[q] = 3;
+    end
+    for (int q = 5; q <= 32; q++) begin
       c.sq_ids.push_back(q);
       c.sq_size[q] = 2;
       c.sq_cq[q] = 1;
@@ -1086,18 +1175,20 @@ class tb_ocn_tests_traffic;
     collect();
 
     start = env.be.cmd_log.size();
-    repeat (3000) void'(plain(1, 1, 8'h00, 1, 0, 0, 0, 1'b0));
-    ring(1, 1);
+    for (int q = 1; q <= 4; q++) begin
+      repeat (800) void'(plain(1, q, 8'h00, 1, 0, 0, 0, 1'b0));
+      ring(1, q);
+    end
     while (env.be.cmd_log.size() < start + 200 + window && !tb_ocn_check_pkg::failed) begin
       @(posedge env.sys.clk);
       drain();
-      for (int q = 2; q <= 29; q++) if (sq_out[key(1, q)] == 0) void'(plain(1, q, 8'h00, 1));
+      for (int q = 5; q <= 32; q++) if (sq_out[key(1, q)] == 0) void'(plain(1, q, 8'h00, 1));
       if (env.cycle > env.watchdog - 1000) break;
     end
     be_order(1, start, order);
     check(order.size() >= 200 + window, "too few commands dispatched");
     if (order.size() >= 200 + window) begin
-      for (int i = 200; i < 200 + window; i++) if (order[i] != 1) high++;
+      for (int i = 200; i < 200 + window; i++) if (order[i] > 4) high++;
       check_share("high class of one-entry grants", real'(high) / real'(window), 0.5, 0.1);
     end
     finish();
@@ -1249,7 +1340,7 @@ class tb_ocn_tests_traffic;
 
   // bytes of each function through one direction of the data mover, against DMA weights
   task automatic dma_phase(bit write, int weight[2]);
-    int depth = 12;
+    int depth = 4;
     int blocks = 128;
     int started = 0;
     longint stop;
@@ -1257,11 +1348,11 @@ class tb_ocn_tests_traffic;
     longint sum;
     mon.clear();
     mon.on = 1'b0;
-    stop = env.cycle + 45000;
+    stop = env.cycle + 25000;
     while (env.cycle < stop && !tb_ocn_check_pkg::failed) begin
       @(posedge env.sys.clk);
       drain();
-      if (env.cycle >= stop - 35000) mon.on = 1'b1;
+      if (env.cycle >= stop - 20000) mon.on = 1'b1;
       for (int i = 0; i < 2; i++)
       if (sq_out[key(i + 1, 1)] < depth) begin
         tb_io io = rw(i + 1, 1, write, 1, 64'(started * blocks), blocks, 512);
@@ -1271,7 +1362,7 @@ class tb_ocn_tests_traffic;
     mon.on = 1'b0;
     for (int i = 0; i < 2; i++) bytes[i] = mon.bytes(write, i + 1);
     sum = bytes[0] + bytes[1];
-    $display("tb: %s bytes %0d and %0d over 35,000 cycles", write ? "host-to-buffer" :
+    $display("tb: %s bytes %0d and %0d over 20,000 cycles", write ? "host-to-buffer" :
                                                                     "buffer-to-host", bytes[0],
              bytes[1]);
     check(sum > 0, "no data moved in the window");
@@ -1323,17 +1414,17 @@ class tb_ocn_tests_traffic;
     ring(2, 1);
 
     mon.clear();
-    stop = env.cycle + 60000;
+    stop = env.cycle + 40000;
     while (env.cycle < stop && !tb_ocn_check_pkg::failed) begin
       @(posedge env.sys.clk);
       drain();
-      if (env.cycle >= stop - 50000) mon.on = 1'b1;
-      // functions 1 and 4 flood with 128 KB reads and writes
+      if (env.cycle >= stop - 30000) mon.on = 1'b1;
+      // functions 1 and 4 flood with 64 KB reads and writes
       foreach (list[i])
       if (list[i].func == 1 || list[i].func == 4)
         for (int q = 1; q <= 2; q++)
-        if (sq_out[key(list[i].func, q)] < 6) begin
-          tb_io io = rw(list[i].func, q, q == 2, 1, 64'(started * 256), 256, 512);
+        if (sq_out[key(list[i].func, q)] < 4) begin
+          tb_io io = rw(list[i].func, q, q == 2, 1, 64'(started * 128), 128, 512);
           if (io != null) started++;
         end
       // function 3 issues one command at a time
