@@ -221,6 +221,14 @@ static void img_dont_care(image_t *img, uint64_t addr) {
   p->owner[o] = -1;
 }
 
+/* a failing transfer gives up its bytes, and writes of their earlier owners no longer count */
+static void img_give_up(image_t *img, uint64_t addr) {
+  page_t *p = img_page(img, addr, 1);
+  unsigned o = (unsigned)(addr & (PAGE_SIZE - 1));
+  p->flag[o] = (uint8_t)((p->flag[o] & ~(BF_DUT | BF_WRITTEN)) | BF_DC);
+  p->owner[o] = -1;
+}
+
 /* injected error ranges */
 
 typedef struct {
@@ -1770,9 +1778,9 @@ static void xfer_request(long long cycle, int source, const uint32_t *msg) {
     }
     for (s = 0; s < dones[i].nsegs; s++)
       for (j = 0; j < segs[s].length; j++)
-        if (dir == DIR_B2H) img_dont_care(&host_img, segs[s].addr + j);
+        if (dir == DIR_B2H) img_give_up(&host_img, segs[s].addr + j);
     for (j = 0; j < length; j++)
-      if (dir == DIR_H2B) img_dont_care(&buf_img, (uint64_t)buf_addr + j);
+      if (dir == DIR_H2B) img_give_up(&buf_img, (uint64_t)buf_addr + j);
     return;
   }
 

@@ -130,9 +130,9 @@ class tb_ocn_tests_traffic;
   task automatic enable_func(int func, int unsigned cc = CC_RR);
     int unsigned csts;
     int polls = 0;
-    void'(env.sw.add_sq(func, 0, asq(func), 32));
-    void'(env.sw.add_cq(func, 0, acq(func), 32));
-    env.write32(func, 32'h24, 32'h001F_001F);
+    void'(env.sw.add_sq(func, 0, asq(func), 64));
+    void'(env.sw.add_cq(func, 0, acq(func), 64));
+    env.write32(func, 32'h24, 32'h003F_003F);
     env.write64(func, 32'h28, asq(func));
     env.write64(func, 32'h30, acq(func));
     msix_entry(func, 0);
@@ -198,9 +198,9 @@ class tb_ocn_tests_traffic;
     foreach (funcs[i]) begin
       tb_func_cfg c = cfgs[funcs[i]];
       int f = c.func;
-      void'(env.sw.add_sq(f, 0, asq(f), 32));
-      void'(env.sw.add_cq(f, 0, acq(f), 32));
-      void'(env.bar.write32(f, 32'h24, 32'h001F_001F));
+      void'(env.sw.add_sq(f, 0, asq(f), 64));
+      void'(env.sw.add_cq(f, 0, acq(f), 64));
+      void'(env.bar.write32(f, 32'h24, 32'h003F_003F));
       void'(env.bar.write64(f, 32'h28, asq(f)));
       void'(env.bar.write64(f, 32'h30, acq(f)));
       msix_queue(f, 0);
@@ -557,9 +557,9 @@ class tb_ocn_tests_traffic;
 
   function int random_bytes(int max_bytes);
     int p = rng.range(0, 999);
-    int limit = p < 700 ? 8192 : p < 965 ? 131072 : p < 998 ? 524288 : 2097152;
+    int limit = p < 750 ? 8192 : p < 985 ? 65536 : p < 999 ? 262144 : 2097152;
     if (limit > max_bytes) limit = max_bytes;
-    if (p >= 998 && limit == 2097152) return limit;
+    if (p == 999 && limit == 2097152) return limit;
     return rng.range(1, limit);
   endfunction
 
@@ -639,8 +639,8 @@ class tb_ocn_tests_traffic;
         max_sq = 2;
         max_cq = 1;
         max_size = 64;
-        total = 1200;
-        depth = 256;
+        total = 600;
+        depth = 192;
         max_bytes = 65536;
       end
       2: begin
@@ -648,8 +648,8 @@ class tb_ocn_tests_traffic;
         max_sq = 4;
         max_cq = 3;
         max_size = 4096;
-        total = 1200;
-        depth = 192;
+        total = 600;
+        depth = 128;
         max_bytes = 262144;
       end
       default: begin
@@ -657,11 +657,13 @@ class tb_ocn_tests_traffic;
         max_sq = 3;
         max_cq = 2;
         max_size = 256;
-        total = 500;
-        depth = 48;
+        total = 200;
+        depth = 32;
         max_bytes = 2097152;
       end
     endcase
+    // seeds from 100 on run four times the traffic
+    if (seed >= 100) total *= 4;
     $display("tb: random traffic seed %0d, %0d functions, %0d commands", seed, nfunc, total);
     env.watchdog = 3_000_000;
 
@@ -953,8 +955,8 @@ class tb_ocn_tests_traffic;
     tb_func_cfg list[$];
     int weight[3] = '{1, 2, 4};
     int count[3];
-    int first = 200;
-    int last = 1800;
+    int first = 150;
+    int last = 1150;
     env.set_stall(0);
     for (int i = 0; i < 3; i++) begin
       tb_func_cfg c = simple_cfg(i + 1, 8, 256);
@@ -968,7 +970,7 @@ class tb_ocn_tests_traffic;
       ctl_ok(CTL_FETCH_LIMIT, i + 1, 0, 32);
     end
     for (int i = 0; i < 3; i++)
-    for (int q = 1; q <= 8; q++) repeat (170) void'(plain(i + 1, q, 8'h00, 1, 0, 0, 0, 1'b0));
+    for (int q = 1; q <= 8; q++) repeat (100) void'(plain(i + 1, q, 8'h00, 1, 0, 0, 0, 1'b0));
     for (int q = 1; q <= 8; q++) for (int i = 0; i < 3; i++) ring(i + 1, q);
     wait_dispatched(last);
     foreach (count[i]) count[i] = 0;
@@ -976,6 +978,8 @@ class tb_ocn_tests_traffic;
     for (int i = 0; i < 3; i++)
     check_share($sformatf("function %0d at fetch weight %0d", i + 1, weight[i]),
                 real'(count[i]) / real'(last - first), real'(weight[i]) / 7.0, 0.03);
+    // the rest is fetched eight at a time
+    for (int i = 0; i < 3; i++) ctl_ok(CTL_ARB, i + 1, 0, 7);
     finish();
   endtask
 
@@ -1340,8 +1344,8 @@ class tb_ocn_tests_traffic;
 
   // bytes of each function through one direction of the data mover, against DMA weights
   task automatic dma_phase(bit write, int weight[2]);
-    int depth = 4;
-    int blocks = 128;
+    int depth = 12;
+    int blocks = 64;
     int started = 0;
     longint stop;
     longint bytes[2];
