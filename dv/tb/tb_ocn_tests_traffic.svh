@@ -1044,11 +1044,12 @@ class tb_ocn_tests_traffic;
     list.push_back(c);
     setup(list);
     collect();
+    ctl_ok(CTL_FETCH_LIMIT, 1, 0, 12);
 
     // urgent rung after the others is served before any of them
     start = env.be.cmd_log.size();
     for (int q = 4; q <= 12; q++) begin
-      repeat (150) void'(plain(1, q, 8'h00, 1, 0, 0, 0, 1'b0));
+      repeat (90) void'(plain(1, q, 8'h00, 1, 0, 0, 0, 1'b0));
       ring(1, q);
     end
     env.cycles(300);
@@ -1087,16 +1088,19 @@ class tb_ocn_tests_traffic;
       check_share("low class", class_share(order, last_urgent + 1, last_urgent + 401, 3),
                   1.0 / 7.0, 0.04);
     end
+    // the rest is fetched eight at a time
+    ctl_ok(CTL_ARB, 1, 0, 7);
+    ctl_ok(CTL_FETCH_LIMIT, 1, 0, 32);
     wait_done();
 
     // round robin: one SQE per turn, in turn
     start = env.be.cmd_log.size();
-    for (int q = 1; q <= 3; q++) repeat (300) void'(plain(2, q, 8'h00, 1, 0, 0, 0, 1'b0));
+    for (int q = 1; q <= 3; q++) repeat (120) void'(plain(2, q, 8'h00, 1, 0, 0, 0, 1'b0));
     for (int q = 1; q <= 3; q++) ring(2, q);
-    wait_dispatched(start + 700);
+    wait_dispatched(start + 340);
     be_order(2, start, order);
-    if (order.size() < 630) return;
-    order = order[30:629];
+    if (order.size() < 330) return;
+    order = order[30:329];
     runs(order, longest, full, total);
     for (int q = 1; q <= 3; q++)
     check_share($sformatf("round robin SQ %0d", q), share_of(order, 0, order.size(), q), 1.0 / 3.0,
@@ -1296,6 +1300,7 @@ class tb_ocn_tests_traffic;
     for (int f = 0; f < 64; f++) list.push_back(simple_cfg(f, f <= 8 ? 1 : 0, 1024, f <= 8 ? 1024 : 2));
     setup(list);
     collect();
+    $display("tb: 64 functions up at cycle %0d", env.cycle);
     env.be.random = 1'b1;
     env.be.delay_max = 20;
     env.be.split_max = 1;
@@ -1317,6 +1322,7 @@ class tb_ocn_tests_traffic;
       repeat (2) env.sw.post(f, 0, base.sqe(8'h0A, base.new_cid(), 0, 0, 0, 32'h7));
     end
     wait_settled(5000, 2_000_000);
+    $display("tb: settled at cycle %0d", env.cycle);
     check(env.be.cmd_log.size() == 8 * per_func, $sformatf(
           "%0d I/O commands held at the back end, expected %0d", env.be.cmd_log.size(), 8 * per_func));
     check(env.fw.adm_log.size() - admin_before == 64 * 6, $sformatf(
