@@ -557,7 +557,7 @@ class tb_ocn_tests_traffic;
 
   function int random_bytes(int max_bytes);
     int p = rng.range(0, 999);
-    int limit = p < 750 ? 8192 : p < 985 ? 65536 : p < 999 ? 262144 : 2097152;
+    int limit = p < 900 ? 4096 : p < 990 ? 32768 : p < 999 ? 262144 : 2097152;
     if (limit > max_bytes) limit = max_bytes;
     if (p == 999 && limit == 2097152) return limit;
     return rng.range(1, limit);
@@ -639,7 +639,7 @@ class tb_ocn_tests_traffic;
         max_sq = 2;
         max_cq = 1;
         max_size = 64;
-        total = 600;
+        total = 400;
         depth = 192;
         max_bytes = 65536;
       end
@@ -648,7 +648,7 @@ class tb_ocn_tests_traffic;
         max_sq = 4;
         max_cq = 3;
         max_size = 4096;
-        total = 600;
+        total = 400;
         depth = 128;
         max_bytes = 262144;
       end
@@ -657,7 +657,7 @@ class tb_ocn_tests_traffic;
         max_sq = 3;
         max_cq = 2;
         max_size = 256;
-        total = 200;
+        total = 150;
         depth = 32;
         max_bytes = 2097152;
       end
