@@ -50,6 +50,7 @@ class tb_host_sw;
   bit collect;
   tb_cqe fresh[$];
   int default_poll;
+  longint next_any;
 
   function new(tb_axi_mem host, tb_bar bar);
     this.host = host;
@@ -57,6 +58,7 @@ class tb_host_sw;
     this.keep_seen = 1'b1;
     this.collect = 1'b0;
     this.default_poll = 1;
+    this.next_any = 0;
   endfunction
 
   function int key(int func, int qid);
@@ -94,6 +96,7 @@ class tb_host_sw;
     c.consumed = 0;
     c.poll_period = default_poll;
     c.stopped = 1'b0;
+    next_any = 0;
     host.sw_fill(base, 16 * size, 8'h00);
     cqs[key(func, qid)] = c;
     return c;
@@ -139,8 +142,10 @@ class tb_host_sw;
     forever begin
       longint unsigned slot = c.base + 16 * longint'(c.head);
       tb_cqe e;
-      logic [31:0] dw3 = host.peek32(slot + 12);
-      if (dw3[16] != c.phase) break;
+      logic [31:0] dw3;
+      byte unsigned phase_byte = host.peek(slot + 14);
+      if (phase_byte[0] != c.phase) break;
+      dw3 = host.peek32(slot + 12);
       e = new;
       e.func = c.func;
       e.cqid = c.qid;
@@ -166,13 +171,21 @@ class tb_host_sw;
     end
   endfunction
 
+  // a CQ whose poll period changes is looked at no later than its old due
+  // cycle, and one that starts again after a stop needs next_any cleared
   function void tick(longint cycle);
+    longint soonest = cycle + 1_000_000;
+    if (cycle < next_any) return;
     foreach (cqs[k]) begin
       tb_cq c = cqs[k];
-      if (cycle < c.next_poll || c.stopped) continue;
-      c.next_poll = cycle + longint'(c.poll_period);
-      poll(c, cycle);
+      if (c.stopped) continue;
+      if (cycle >= c.next_poll) begin
+        c.next_poll = cycle + longint'(c.poll_period);
+        poll(c, cycle);
+      end
+      if (c.next_poll < soonest) soonest = c.next_poll;
     end
+    next_any = soonest;
   endfunction
 
 endclass

@@ -666,6 +666,7 @@ class tb_ocn_tests_traffic;
     if (seed >= 100) total *= 4;
     $display("tb: random traffic seed %0d, %0d functions, %0d commands", seed, nfunc, total);
     env.watchdog = 3_000_000;
+    env.sw.default_poll = 16;
 
     // functions in random order, each with its own queues and settings
     foreach (order[i]) order[i] = i;
@@ -1297,6 +1298,7 @@ class tb_ocn_tests_traffic;
     int per_func = IO_POOL / 8;
     int admin_before;
     env.watchdog = 5_000_000;
+    env.sw.default_poll = 16;
     for (int f = 0; f < 64; f++) list.push_back(simple_cfg(f, f <= 8 ? 1 : 0, 1024, f <= 8 ? 1024 : 2));
     setup(list);
     collect();
@@ -1479,6 +1481,7 @@ class tb_ocn_tests_traffic;
 
     // function 2 drains again, and its parked completions are written
     stuck.stopped = 1'b0;
+    env.sw.next_any = 0;
     finish();
   endtask
 
