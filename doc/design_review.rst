@@ -91,7 +91,10 @@ exist yet.
      - major
      - 32 fetch slots, with a default limit of 6 per function.
      - fetch_arb (limits) checks the per-function fetch limit and the 32 reads
-       in all. The throughput is not measured yet.
+       in all. At the top level top_fetch_drr runs three functions with a
+       fetch limit of 32 each and one SQE per read, paced by the 32 reads in
+       all, and top_fetch_classes one function at limits of 12 and 6. The
+       throughput is not measured by these tests.
 
        planned: top_throughput with one function, 64 SQs and AB 0
    * - 8

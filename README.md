@@ -81,12 +81,25 @@ compared), for one function:
 | Host read error on data, reported as Data Transfer Error | top_host_error |
 | Unloaded doorbell-to-dispatch latency | top_latency |
 
+Shown the same way with many functions and queues:
+
+| Feature | Test |
+|---|---|
+| Per-function register views, queue and vector ranges, doorbells and MSI-X entries beyond a range, one function disabled and enabled while others run | top_func_views |
+| Namespace attachment, NSID and LBA range checks, and MDTS, with failing commands kept from the back end | top_ns_isolation |
+| Deficit round robin across functions by fetch weight | top_fetch_drr |
+| Urgent served first, weighted round robin by class, round robin within a function | top_fetch_classes |
+| Arbitration Burst | top_arb_burst |
+| Weighted round robin classes charged by SQEs fetched | top_wrr_charge |
+| Tag partition with shared overflow and cap, a stalled function starving only itself, admin-only tags | top_tag_partition |
+| Data mover deficit round robin in bytes by DMA weight, both directions | top_dma_drr |
+| A flooding function and one never draining its CQ beside a light function | top_isolation |
+| Constrained-random traffic on 3 to 64 functions against the model | top_random_1 to top_random_3 |
+
 Built at full size and tested at unit level only (dv/unit/), not yet
-exercised end to end: arbitration across functions (deficit round robin)
-and within a function (round robin, weighted round robin with urgent),
-credits and admin-only tags, SQ and CQ deletion with commands outstanding,
-abort, controller reset and FLR drains, interrupt coalescing, CQ park lists
-and their flush, the SGL engine and the PI unit.
+exercised end to end: SQ and CQ deletion with commands outstanding, abort,
+controller reset and FLR drains, interrupt coalescing, CQ park list flush,
+the SGL engine and the PI unit.
 
 ## Measured results
 
@@ -107,6 +120,7 @@ the targets below and closes with one line `N passed, N failed`.
 | make lint | Verilator -Wall and slang on the default build and on the build with SGL, PI and virtualization left out (rtl/ocn_lean.f); waivers with reasons in rtl/lint_waivers.vlt |
 | make test | every unit test and every top-level test in dv/tb/tests.list, Verilator with assertions on, random initial state, fixed seed |
 | make elab | Yosys (read_slang) on both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| make test-seeds SEEDS="4 5 6" | the random traffic test on further seeds, outside CI |
 | make mutants-ci | the drawn RTL mutants of the units listed in dv/mutants/enabled.txt (deliberate test bugs, applied only to copies) |
 | make model | the two Murphi models in dv/murphi (outside CI; needs the rumur package) |
 
@@ -143,10 +157,10 @@ met or measured.
   in-flight doorbells and delete markers, notifications ignored for SQs of a
   function in reset or being deleted, no delete response during a reset)
   have not been checked against the RTL.
-- Only one function is exercised at the top level. Multi-function traffic,
-  FLR, controller reset under traffic, SQ deletion, abort, coalescing and
+- FLR, controller reset under traffic, SQ deletion, abort, coalescing and
   the throughput, fairness, light-function latency and weighted round robin
-  targets are not tested or measured end to end.
+  targets are not tested or measured end to end. The random traffic keeps
+  the memory page size at 4 KB and runs no SGL, PI, deletes or resets.
 - Coverage, formal proofs, synthesis and place and route have not been run.
 - Two mutants survive and are waived with their reasons in
   dv/mutants/waivers.txt: m012 (a reset value that is never observed) and
