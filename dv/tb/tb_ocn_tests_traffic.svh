@@ -227,7 +227,8 @@ class tb_ocn_tests_traffic;
       int f = c.func;
       admin_post(f, base.sqe(8'h09, base.new_cid(), 0, 0, 0, 7, 32'h000F_000F), cids, owners);
       admin_post(f, base.sqe(8'h09, base.new_cid(), 0, 0, 0, 1, c.arb), cids, owners);
-      if (with_admin_data && free_pages.size() >= 4 && free_lists.size() >= 1) begin
+      // firmware serves admin data one command at a time, so only four functions ask
+      if (with_admin_data && i < 4 && free_pages.size() >= 4 && free_lists.size() >= 1) begin
         // Identify into one page, and a 12 KB log page through a PRP list
         longint unsigned pages[$];
         longint unsigned lists[$];
