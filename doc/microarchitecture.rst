@@ -32,11 +32,10 @@ Module             Role
 ``ocn_be_if``      back-end queues
 =================  ===========================================================
 
-The SGL engine and the PI unit are built and have unit tests, but they are
-not yet instantiated in ``ocn_top``. Until they are, the top level builds the
-parser and the data mover with SGL and PI support off, whatever ``SGL_EN`` and
-``PI_EN`` are set to. A command with PSDT 01b therefore completes with Invalid
-Field in Command, and a namespace format with PI is refused.
+With ``SGL_EN`` = 0 the SGL engine is not instantiated, the data mover has no
+SGL queues and the parser refuses PSDT 01b. With ``PI_EN`` = 0 the PI unit
+and the PI setup queues are not instantiated, each pipe has a register stage
+in place of the PI unit, and the parser refuses namespace formats with PI.
 
 A flop in ``ocn_top`` sets at the first edge that samples ``i_rst_n`` high.
 Until it is set, the valid of each input handshake below is masked and its
@@ -229,6 +228,29 @@ The completion engine reads the function ranges for the flush walk of a
 function in reset. The tag pool answers a transfer request of a function in
 reset with ``XD_ABORT``.
 
+Reset drain
+~~~~~~~~~~~
+
+``ocn_rst_err`` leaves the drain step once ``tags_zero``, ``rd_idle``,
+``wr_idle`` and ``dma_idle`` of the function are all high, and also
+``fetch_idle`` from ``ocn_fetch_arb``, which is high while no SQ of the
+function is in service (granted, with its grant done not yet handled).
+The queue walk in ``ocn_qctx`` then waits until every SQ delete of the
+function has finished, which also means that its delete marker has left the
+parser. A delete that finishes while its function is in reset is not
+answered at once. Its response is queued and sent once ``func_rst`` of the
+function is low again. The interrupt clear step ends only when the function
+has no MSI-X write queued in ``ocn_intr`` or awaiting its response.
+
+The drain does not wait explicitly for an SQ tail or CQ head doorbell that
+passed the register checks before the reset, nor for an SQE between the read
+reorder RAM and the parser. These paths are a few cycles long, while the
+completion flush, the queue walk and the interrupt walk after the drain step
+take far longer.
+
+``fetch_fatal`` and ``cpl_fatal`` also carry the local QID of the SQ or CQ. An
+``EVT_FATAL`` still pending keeps the QID of the first error behind it.
+
 Unit details
 ------------
 
@@ -271,6 +293,137 @@ Stage  Work
 Parked completions replay through a chain queue of 16 entries, at one
 completion every 3 cycles for each CQ. A global count of active chains
 stalls head doorbells and flush operations while 16 chains are active.
+
+Data mover
+~~~~~~~~~~
+
+``ocn_dma`` has one scheduler (``ocn_dma_sched``) and one pipe per direction.
+A scheduler keeps a descriptor (offset, bytes left, buffer address, PI flags)
+for every tag in RAM, links the transfers of each function into a list, and
+runs the byte DRR over the lists. It pops the head transfer of the function
+in turn, cuts one chunk from it, charges the chunk's bytes and gives the
+chunk one of its 16 chunk ids. The transfer goes back to the tail of its
+list only when the chunk's translation has ended, so a transfer has at most
+one chunk in translation and its chunks reach the pipe in order.
+
+Chunks of both directions share one command context lookup. The PSDT of the
+context sends a chunk to the PRP or the SGL queue (4 entries each), and the
+PI setup of the chunk is written to a table by chunk id. The block index of
+the setup is the chunk offset divided by the host block size. For 520 and
+4104 byte blocks the offset is a whole number of blocks, so the divide is a
+multiply by the inverse of 65 or 513 modulo 2^16, which is two or one adds.
+
+Segments come back into a queue of 64 entries per engine and direction. A
+PRP chunk is ready for the pipe when its last segment is queued. An SGL chunk
+is ready once the scheduler has settled its length, five cycles after its
+last segment, because the SGL engine may have ended it at 16 host bursts.
+The data mover sums the segment lengths of every SGL chunk. A sum below the
+chunk length marks a cut chunk, for which the scheduler reads the chunk as it
+was cut and builds, over three stages:
+
+* the transfer's descriptor for the rest of the chunk, with the offset and
+  buffer address after the cut and the place of the cut inside its block,
+  so that the next pop cuts exactly the rest, and
+* the chunk table entry of the cut chunk, with the bytes translated, the
+  buffer bytes (with PRACT, 8 more for every block that ends in the chunk)
+  and the bytes to refund.
+
+These writes take the descriptor and chunk table write ports ahead of a new
+cut or an intake, which wait one cycle.
+
+The pipe front takes one ready chunk at a time, PRP, SGL and terminators in
+turn. It reads the chunk table, issues the chunk's buffer job, and splits the
+segments into host bursts within 512-byte blocks. When the chunk is done it
+charges the function the shortfall of every burst under 256 bytes, less the
+refund of a cut chunk, and frees the chunk id.
+
+==============  ==========================================================
+Pipe            Stages after the front
+==============  ==========================================================
+H2B             host reads, normalize to lane 0, PI unit, align to the
+                buffer address, buffer writes
+B2H             buffer reads, normalize to lane 0, PI unit, align to the
+                host address, host writes
+==============  ==========================================================
+
+Each pipe queues the PI setup of every data chunk (32 entries) as its buffer
+job is issued, so setups reach the PI unit in the order of the chunks'
+beats. A chunk that does not carry PI gets a pass setup. A PI setup carries
+the tag and a resume flag, set when the chunk starts inside a block after a
+cut, and the PI unit then continues the block from the state it kept under
+that tag.
+
+SGL engine
+~~~~~~~~~~
+
+``ocn_sgl`` keeps 32 cursor slots. A chunk takes the slot of its tag when one
+is valid and idle, else a free slot, else an idle victim. A chunk that does
+not continue where its slot stopped, or that finds no slot, walks again from
+SGL1. Each slot holds its cursor (offset, place in the current data block,
+current list address and descriptors left), a window of up to 16 descriptors
+read ahead, and a ring of 16 segments.
+
+One walker serves the runnable slots in turn. A segment takes it five cycles,
+and a descriptor taken from the window three more. When the window is empty
+and the list has descriptors left, the walker issues a list read of up to 16
+descriptors (split where it crosses 512 bytes, at most 4 reads out per
+function) and parks the slot, so a slot waiting on host memory holds back no
+other.
+Reads return through ``ocn_host_rd`` in issue order for the list client. The
+emitter sends the ring of a finished walk as the chunk's segments, back to
+back, and an error as one final segment.
+
+The walker counts the host bursts of the chunk as it takes each segment and
+ends the chunk as the specification gives it. Every cut falls on an 8-byte
+boundary of host data. The count never passes 16, so a chunk never has more
+segments than its ring holds. The slot keeps its cursor at the cut, so the
+rest of the chunk, which the data mover sends next, resumes there.
+
+Protection information
+~~~~~~~~~~~~~~~~~~~~~~
+
+``ocn_pi`` sees beats with the chunk's first byte on lane 0 and works on
+qwords, because every block, PI and chunk boundary of a PI transfer falls on
+8 bytes. One instance sits in each pipe. Every chunk, with or without PI, is
+announced by a setup (``pi_chunk_t``) that names its tag, mode, block size,
+PI type, PRCHK, ILBRT, block index, LBAT and LBATM.
+
+=====  ============================================================
+Stage  Work
+=====  ============================================================
+0      qword position in the block, PI or insertion point in the beat, reference tag of the block
+1      CRC of each qword alone
+2      qwords combined into the part before the cut and the part after it
+3      running guard, shifted by the qwords of the beat
+4      PI checks, first error of the chunk, repacking for insert and strip
+=====  ============================================================
+
+Each of stages 1 to 3 holds one XOR tree and a mux. The trees take at most
+64 inputs in stages 1 and 2 and 17 in stage 3. A setup passes a 2-entry
+FIFO and is registered before its chunk's first beat enters stage 0, so it
+must arrive at least two cycles ahead of that beat to cost no cycle. The
+first block's reference tag (ILBRT plus the block index, or ILBRT for type
+3) is added as the setup is registered. All stages move together, and a beat
+is taken every cycle unless the repacker needs an extra output cycle. The
+repacker drops the PI qword for strip and puts the tuple in after the
+block's last data qword for insert. An insert beat that overflows by 4
+qwords, or a chunk end that leaves qwords over, takes that extra cycle.
+
+A chunk may start and end inside a block when the data mover cuts it at 16
+host bursts. At every chunk end the unit saves, under the chunk's tag, the
+qword position, the reference tag of the open block and the guard carried so
+far. Position and reference tag are written at stage 0 and the guard at
+stage 3, so they sit in two ``ocn_ram_1r1w`` of 4,096 entries. A chunk with
+``resume`` set reads the position and reference tag as its setup is
+registered, and the guard as its first beat enters stage 3. The chunk just
+before it writes in those same cycles, so when that chunk has the same tag
+the unit takes the values from its own registers instead of the RAMs. Any
+earlier chunk has written by then. The PI tuple is never split, so no
+application tag state is kept. The RAMs are never cleared, and an entry is
+read only by a later chunk of the transfer that wrote it.
+
+A chunk's check failures are reported on its last beat. A block split by a
+cut is checked in the chunk that holds its PI.
 
 Host and buffer ports
 ~~~~~~~~~~~~~~~~~~~~~
