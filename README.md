@@ -100,7 +100,6 @@ Shown the same way with many functions and queues:
 | Tag partition with shared overflow and cap, a stalled function starving only itself, admin-only tags | top_tag_partition |
 | Data mover deficit round robin in bytes by DMA weight, both directions | top_dma_drr |
 | A flooding function and one never draining its CQ beside a light function | top_isolation |
-| Constrained-random traffic on 3 to 64 functions against the model | top_random_1 to top_random_3 |
 
 Built at full size and tested at unit level only (dv/unit/), not yet
 exercised end to end: SQ and CQ deletion with commands outstanding, abort,
