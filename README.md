@@ -164,6 +164,12 @@ met or measured.
   the throughput, fairness, light-function latency and weighted round robin
   targets are not tested or measured end to end. The random traffic keeps
   the memory page size at 4 KB and runs no SGL, PI, deletes or resets.
+- top_random_1 to top_random_3 fail since SGL and PI were wired into the
+  data mover: buffer-to-host data of transfers cut at random byte offsets is
+  written wrong, or the align stage asserts that chunk bytes are left over.
+  top_tag_full_depth reaches 4,096 commands in flight and the credits refuse
+  the next ones, but its drain after the release has not been seen to
+  finish. Both are listed in dv/known_issues.txt.
 - Coverage, formal proofs, synthesis and place and route have not been run.
 - Found by reading the RTL against rules 4 and 10 of the protocol models
   (Rules for the RTL): neither the SQ delete marker nor the end of a reset
