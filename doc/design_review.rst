@@ -91,7 +91,10 @@ exist yet.
      - 32 fetch slots, with a default limit of 6 per function.
      - fetch_arb (limits) checks the per-function fetch limit and the 32 reads
        in all. top_throughput (one function, 64 SQs at depth 32, AB 0, the
-       default fetch limit) measures 129.9 cycles per command.
+       default fetch limit) measures 129.9 cycles per command. At the top
+       level top_fetch_drr also runs three functions with a fetch limit of 32
+       each and one SQE per read, paced by the 32 reads in all, and
+       top_fetch_classes one function at limits of 12 and 6.
    * - 8
      - A saturating H2B function with 96 data reads keeps about 1,000 beats
        queued ahead of a light function's SQE fetch, which then waits about
@@ -144,9 +147,11 @@ exist yet.
      - minor
      - Tags set aside for the admin SQ of every function (see row 21).
      - fetch_arb (credits: the admin SQ is fetched while every I/O tag of the
-       function is held) and top_abort_tags_exhausted (an admin Abort
+       function is held), top_abort_tags_exhausted (an admin Abort
        fetched and run while every I/O tag of the function is held at the
-       back end)
+       back end), and top_tag_partition (an Abort reaches firmware and
+       completes while the function holds its reservation plus its cap of I/O
+       tags at the back end)
    * - 13
      - The coalescing sweep needs both ports of the coalescing RAM while
        CQE events also use them.
@@ -242,6 +247,10 @@ exist yet.
        admin-only tags, the AER limit of 4 plus 2.
      - fetch_arb (credits: admin grants of one SQE from the admin-only pool,
        the admin SQ fetched with four admin commands held like AERs and every
-       I/O tag held, and admin waiting while all 6 admin tags are held) and
+       I/O tag held, and admin waiting while all 6 admin tags are held),
        top_abort_aer (an admin Abort fetched and run with four AERs held by
-       firmware and every I/O tag held at the back end)
+       firmware and every I/O tag held at the back end), and
+       top_tag_partition at the top level (four AERs and one further admin
+       command held by firmware with every I/O tag of the function held, an
+       Abort still fetched and completed, and a seventh admin command fetched
+       only after one of the six is released)

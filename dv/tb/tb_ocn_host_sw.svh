@@ -8,6 +8,8 @@ class tb_sq;
 endclass
 
 class tb_cqe;
+  int func;
+  int cqid;
   int unsigned dw0;
   int unsigned dw1;
   int sqhd;
@@ -33,6 +35,8 @@ class tb_cq;
   longint next_poll;
   tb_cqe seen[$];
   int consumed;
+  // a CQ that is never drained keeps its CQEs unread
+  bit stopped;
 endclass
 
 // host driver: SQE posting, doorbells and CQ consumption
@@ -41,10 +45,20 @@ class tb_host_sw;
   tb_bar bar;
   tb_sq sqs[int];
   tb_cq cqs[int];
+  // long runs take every CQE from fresh instead of keeping it in its CQ
+  bit keep_seen;
+  bit collect;
+  tb_cqe fresh[$];
+  int default_poll;
+  longint next_any;
 
   function new(tb_axi_mem host, tb_bar bar);
     this.host = host;
-    this.bar  = bar;
+    this.bar = bar;
+    this.keep_seen = 1'b1;
+    this.collect = 1'b0;
+    this.default_poll = 1;
+    this.next_any = 0;
   endfunction
 
   function int key(int func, int qid);
@@ -80,7 +94,9 @@ class tb_host_sw;
     c.rung = 0;
     c.next_poll = 0;
     c.consumed = 0;
-    c.poll_period = 1;
+    c.poll_period = default_poll;
+    c.stopped = 1'b0;
+    next_any = 0;
     host.sw_fill(base, 16 * size, 8'h00);
     cqs[key(func, qid)] = c;
     return c;
@@ -126,9 +142,13 @@ class tb_host_sw;
     forever begin
       longint unsigned slot = c.base + 16 * longint'(c.head);
       tb_cqe e;
-      logic [31:0] dw3 = host.peek32(slot + 12);
-      if (dw3[16] != c.phase) break;
+      logic [31:0] dw3;
+      byte unsigned phase_byte = host.peek(slot + 14);
+      if (phase_byte[0] != c.phase) break;
+      dw3 = host.peek32(slot + 12);
       e = new;
+      e.func = c.func;
+      e.cqid = c.qid;
       e.dw0 = host.peek32(slot);
       e.dw1 = host.peek32(slot + 4);
       e.sqhd = int'(host.peek32(slot + 8) & 32'hFFFF);
@@ -137,7 +157,8 @@ class tb_host_sw;
       e.phase = dw3[16];
       e.status = dw3[31:17];
       e.cycle = cycle;
-      c.seen.push_back(e);
+      if (keep_seen) c.seen.push_back(e);
+      if (collect) fresh.push_back(e);
       c.consumed++;
       c.head = (c.head + 1) % c.size;
       if (c.head == 0) c.phase = !c.phase;
@@ -150,13 +171,21 @@ class tb_host_sw;
     end
   endfunction
 
+  // a CQ whose poll period changes is looked at no later than its old due
+  // cycle, and one that starts again after a stop needs next_any cleared
   function void tick(longint cycle);
+    longint soonest = cycle + 1_000_000;
+    if (cycle < next_any) return;
     foreach (cqs[k]) begin
       tb_cq c = cqs[k];
-      if (cycle < c.next_poll) continue;
-      c.next_poll = cycle + longint'(c.poll_period);
-      poll(c, cycle);
+      if (c.stopped) continue;
+      if (cycle >= c.next_poll) begin
+        c.next_poll = cycle + longint'(c.poll_period);
+        poll(c, cycle);
+      end
+      if (c.next_poll < soonest) soonest = c.next_poll;
     end
+    next_any = soonest;
   endfunction
 
 endclass

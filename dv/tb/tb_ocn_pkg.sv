@@ -156,5 +156,7 @@ package tb_ocn_pkg;
   `include "tb_ocn_env.svh"
   `include "tb_ocn_tests.svh"
   `include "tb_ocn_tests_sgl_pi.svh"
+  `include "tb_ocn_traffic.svh"
+  `include "tb_ocn_tests_traffic.svh"
 
 endpackage

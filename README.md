@@ -106,12 +106,31 @@ compared), for one function unless the row says otherwise:
 | SGL commands and PI formats taken or refused as SGL_EN and PI_EN give, in the default and the lean build | top_sgl_pi_switches, lean/top_sgl_pi_switches |
 | Lean build: enable, PRP read and write | lean/top_enable, lean/top_prp_page |
 
+Shown the same way with many functions and queues:
+
+| Feature | Test |
+|---|---|
+| Per-function register views, queue and vector ranges, doorbells and MSI-X entries beyond a range, one function disabled and enabled while others run | top_func_views |
+| Namespace attachment, NSID and LBA range checks, and MDTS, with failing commands kept from the back end | top_ns_isolation |
+| Deficit round robin across functions by fetch weight | top_fetch_drr |
+| Urgent served first, weighted round robin by class, round robin within a function | top_fetch_classes |
+| Arbitration Burst | top_arb_burst |
+| Weighted round robin classes charged by SQEs fetched | top_wrr_charge |
+| Tag partition with shared overflow and cap, a stalled function starving only itself, admin-only tags | top_tag_partition |
+| Data mover deficit round robin in bytes by DMA weight, both directions | top_dma_drr |
+| A flooding function and one never draining its CQ beside a light function | top_isolation |
+
 Built at full size and tested at unit level only (dv/unit/), not yet
 exercised end to end: arbitration across functions (deficit round robin)
 and within a function (round robin, weighted round robin with urgent),
 credits. The data mover unit test (dv/unit/dma) runs SGL chunks cut at
 16 host bursts and PI transfers of both block sizes and both PRACT settings
 through the PI unit, including blocks split between chunks.
+exercised end to end: SQ and CQ deletion with commands outstanding, abort,
+controller reset and FLR drains, interrupt coalescing and CQ park list flush.
+The data mover unit test (dv/unit/dma) runs SGL chunks cut at 16 host bursts
+and PI transfers of both block sizes and both PRACT settings through the PI
+unit, including blocks split between chunks.
 
 ## Measured results
 
@@ -180,6 +199,7 @@ the targets below and closes with one line `N passed, N failed`.
 | make lint | Verilator -Wall and slang on the default build and on the build with SGL, PI and virtualization left out (rtl/ocn_lean.f); waivers with reasons in rtl/lint_waivers.vlt |
 | make test | every unit test and every top-level test in dv/tb/tests.list, Verilator with assertions on, random initial state, fixed seed, and the reference model on its own cases in dv/cases (model_cases) |
 | make elab | Yosys (read_slang) on both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| make test-seeds SEEDS="4 5 6" | the random traffic test on further seeds, outside CI |
 | make mutants-ci | the drawn RTL mutants of the units listed in dv/mutants/enabled.txt (deliberate test bugs, applied only to copies) |
 | make model | the two Murphi models in dv/murphi (outside CI; needs the rumur package) |
 | make synth | synthesis of the full-size default build for ASAP7 in the stock OpenROAD flow, then OpenSTA at 533 MHz at the slow corner (outside CI; needs the flow in FLOW_HOME) |
@@ -211,8 +231,7 @@ met or measured.
   in-flight doorbells and delete markers, notifications ignored for SQs of a
   function in reset or being deleted, no delete response during a reset)
   have not been checked against the RTL.
-- Only one function is exercised at the top level. Multi-function traffic,
-  FLR, controller reset under traffic, SQ deletion, abort, coalescing and
+- FLR, controller reset under traffic, SQ deletion, abort, coalescing and
   the throughput, fairness, light-function latency and weighted round robin
   targets are not tested or measured end to end.
 - Coverage, formal proofs and place and route have not been run.
@@ -244,6 +263,14 @@ met or measured.
   tests, with two or three functions. The throughput, fairness,
   light-function latency and weighted round robin targets are not measured
   end to end.
+  targets are not tested or measured end to end. The random traffic keeps
+  the memory page size at 4 KB and runs no SGL, PI, deletes or resets.
+- top_random_1 to top_random_3 fail since SGL and PI were wired into the
+  data mover: buffer-to-host data of transfers cut at random byte offsets is
+  written wrong, or the align stage asserts that chunk bytes are left over.
+  top_tag_full_depth reaches 4,096 commands in flight and the credits refuse
+  the next ones, but its drain after the release has not been seen to
+  finish. Both are listed in dv/known_issues.txt.
 - Coverage, formal proofs, synthesis and place and route have not been run.
 - Found by reading the RTL against rules 4 and 10 of the protocol models
   (Rules for the RTL): neither the SQ delete marker nor the end of a reset
