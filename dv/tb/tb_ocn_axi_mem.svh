@@ -72,6 +72,23 @@ class tb_axi_mem;
   longint write_beats;
   longint last_read_latency;
 
+  // written bytes per function within [count_lo, count_hi)
+  longint data_bytes[int];
+  longint unsigned count_lo;
+  longint unsigned count_hi;
+  // AW and B cycles of the writes of one function, by write sequence number
+  int watch_func;
+  longint watch_aw[int];
+  longint unsigned watch_addr[int];
+  longint watch_b[int];
+  // reads outstanding within [list_lo, list_hi) per function, and their peaks
+  longint unsigned list_lo;
+  longint unsigned list_hi;
+  int list_out[int];
+  int list_peak[int];
+  int list_total;
+  int list_total_peak;
+
   function new(virtual tb_ocn_axi_if vif, bit host, int latency, int jitter_pct);
     this.vif = vif;
     this.host = host;
@@ -86,6 +103,13 @@ class tb_axi_mem;
     this.read_beats = 0;
     this.write_beats = 0;
     this.last_read_latency = 0;
+    this.count_lo = 0;
+    this.count_hi = 0;
+    this.watch_func = -1;
+    this.list_lo = 0;
+    this.list_hi = 0;
+    this.list_total = 0;
+    this.list_total_peak = 0;
     reset();
   endfunction
 
@@ -188,6 +212,12 @@ class tb_axi_mem;
       r.err = in_error(r.addr, longint'(r.beats) * 32, 1'b0);
       rd_wait.push_back(r);
       reads++;
+      if (r.addr >= list_lo && r.addr < list_hi) begin
+        list_out[r.func]++;
+        list_total++;
+        if (list_out[r.func] > list_peak[r.func]) list_peak[r.func] = list_out[r.func];
+        if (list_total > list_total_peak) list_total_peak = list_total;
+      end
       if (trace)
         $display(
             "%0s: %0d AR id %0d addr 0x%0h beats %0d func %0d%0s",
@@ -206,7 +236,13 @@ class tb_axi_mem;
       if (rd_beat == 0) last_read_latency = cycle - rd_cur.ar_cycle;
       rd_beat++;
       read_beats++;
-      if (rd_beat == rd_cur.beats) rd_active = 1'b0;
+      if (rd_beat == rd_cur.beats) begin
+        rd_active = 1'b0;
+        if (rd_cur.addr >= list_lo && rd_cur.addr < list_hi) begin
+          list_out[rd_cur.func]--;
+          list_total--;
+        end
+      end
     end
     if (!rd_active && rd_wait.size() > 0 && !chance(gap_pct)) begin
       int pick = -1;
@@ -241,6 +277,10 @@ class tb_axi_mem;
       a.seq = seq_next++;
       a.err = in_error(a.addr, longint'(a.beats) * 32, 1'b1);
       aw_q.push_back(a);
+      if (a.func == watch_func) begin
+        watch_aw[a.seq]   = cycle;
+        watch_addr[a.seq] = vif.awaddr;
+      end
       writes++;
       if (trace)
         $display(
@@ -269,6 +309,7 @@ class tb_axi_mem;
       longint unsigned addr = a.addr + 32 * longint'(w_beat);
       if (!a.err)
         for (int b = 0; b < 32; b++) if (w.strb[b]) mem[addr+longint'(b)] = w.data[8*b+:8];
+      if (addr >= count_lo && addr < count_hi) data_bytes[a.func] += longint'($countones(w.strb));
       if (host)
         ocn_model_host_wbeat(w.cycle, a.seq, a.aw_cycle, longint'(addr), a.func, w.data, w.strb,
                              int'(w.last));
@@ -290,6 +331,7 @@ class tb_axi_mem;
 
     // write responses in order of readiness
     if (vif.bvalid && vif.bready) begin
+      if (watch_aw.exists(b_cur.seq)) watch_b[b_cur.seq] = cycle;
       if (host) ocn_model_host_b(cycle, b_cur.seq, b_cur.err ? 2 : 0);
       else ocn_model_buf_b(cycle, b_cur.seq, b_cur.err ? 2 : 0);
       b_active = 1'b0;
