@@ -56,7 +56,8 @@ module ocn_intr
     // levels
     input func_res_t [FUNCS-1:0] i_func_res,
     input logic      [FUNCS-1:0] i_msix_en,
-    input logic      [FUNCS-1:0] i_func_mask
+    input logic      [FUNCS-1:0] i_func_mask,
+    input logic      [FUNCS-1:0] i_func_rst
 );
 
   localparam int FIDX_W = (FUNCS > 1) ? $clog2(FUNCS) : 1;
@@ -73,6 +74,7 @@ module ocn_intr
   logic                           cqe_in_pop;
   logic        [         VEC_W:0] cqe_local;
   logic                           cqe_owned;
+  logic                           cqe_func_rst;
   logic                           cqe_valid;
   intr_evt_t                      cqe;
   logic                           acc_valid;
@@ -206,17 +208,20 @@ module ocn_intr
   );
 
   // The admin CQ of a function without vectors still reports its CQEs, and
-  // they are dropped here.
+  // they are dropped here. So are CQE events of a function in reset, which
+  // could otherwise reach a vector after the clear walk has passed it and
+  // leave a count or a PBA bit behind the reset.
   assign cqe_local  = {1'b0, cqe_in.vector - i_func_res[FIDX_W'(cqe_in.func)].vbase};
   assign cqe_owned  = cqe_local < i_func_res[FIDX_W'(cqe_in.func)].vcount;
-  assign cqe_in_pop = cqe_in_valid && (!cqe_valid || pick_cqe);
+  assign cqe_in_pop = cqe_in_valid && (!cqe_valid || pick_cqe || cqe_func_rst);
+  assign cqe_func_rst = i_func_rst[FIDX_W'(cqe.func)];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cqe_valid <= 1'b0;
     end else if (cqe_in_pop) begin
-      cqe_valid <= cqe_owned;
-    end else if (pick_cqe) begin
+      cqe_valid <= cqe_owned && !i_func_rst[FIDX_W'(cqe_in.func)];
+    end else if (pick_cqe || cqe_func_rst) begin
       cqe_valid <= 1'b0;
     end
   end
@@ -347,7 +352,7 @@ module ocn_intr
       pick_bar = 1'b1;
     end else if (clear_valid) begin
       pick_clear = 1'b1;
-    end else if (cqe_valid && room) begin
+    end else if (cqe_valid && !cqe_func_rst && room) begin
       pick_cqe = 1'b1;
     end else if (room) begin
       pick_sweep = 1'b1;

@@ -1188,7 +1188,8 @@ module ocn_top
       .o_intr_clear_done      (intr_clear_done),
       .i_func_res             (func_res),
       .i_msix_en              (i_msix_en[FUNCS-1:0]),
-      .i_func_mask            (i_func_mask[FUNCS-1:0])
+      .i_func_mask            (i_func_mask[FUNCS-1:0]),
+      .i_func_rst             (func_rst)
   );
 
   ocn_rst_err #(

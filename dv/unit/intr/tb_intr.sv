@@ -42,6 +42,7 @@ module tb_intr;
   func_res_t [FUNCS-1:0] func_res;
   logic [FUNCS-1:0] msix_en;
   logic [FUNCS-1:0] func_mask;
+  logic [FUNCS-1:0] func_rst = '0;
 
   ocn_intr #(
       .FUNCS(FUNCS)
@@ -81,7 +82,8 @@ module tb_intr;
       .o_intr_clear_done      (clear_done),
       .i_func_res             (func_res),
       .i_msix_en              (msix_en),
-      .i_func_mask            (func_mask)
+      .i_func_mask            (func_mask),
+      .i_func_rst             (func_rst)
   );
 
   // reference model of the specification
@@ -165,6 +167,8 @@ module tb_intr;
     int v, f;
     v = int'(e.vector);
     f = int'(e.func);
+    // a function in reset has its CQE events dropped
+    if (func_rst[f]) return;
     // vectors outside the function's range are not its own
     if (v - int'(func_res[f].vbase) >= int'(func_res[f].vcount) || v < int'(func_res[f].vbase)) begin
       unowned++;
@@ -893,6 +897,21 @@ module tb_intr;
     join
     drain(10000);
     check_no_pending("clear with writes out");
+
+    // CQE events of a function in reset raise nothing, masked or not
+    func_rst[1] = 1'b1;
+    for (int e = 0; e < 7; e++) cqe(1, e, 1'b1);
+    bar_write(1, 2, 1'b1, {31'd0, 1'b1, 32'hda7a_0000 + 32'(gvec(1, 2))}, 8'hf0);
+    drain(10000);
+    for (int e = 0; e < 7; e++) cqe(1, e, e % 2 == 0);
+    drain(10000);
+    pba_read(1, 0);
+    func_rst[1] = 1'b0;
+    bar_write(1, 2, 1'b1, {31'd0, 1'b0, 32'hda7a_0000 + 32'(gvec(1, 2))}, 8'hf0);
+    drain(10000);
+    for (int e = 0; e < 7; e++) cqe(1, e, 1'b1);
+    drain(10000);
+    check_no_pending("CQE events in a reset");
 
     // a function without vectors
     intr_clear(3, 1'b1);
