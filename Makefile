@@ -8,7 +8,7 @@ BUILDS := rtl/ocn.f rtl/ocn_lean.f
 export BUILD JOBS SEED TEST_TIMEOUT TOP_TB
 export TMPDIR := /tmp
 
-.PHONY: lint test elab model mutants mutants-ci clean
+.PHONY: lint test elab coverage model mutants mutants-ci clean
 
 lint:
 	@bash scripts/check.sh lint $(BUILDS)
@@ -18,6 +18,9 @@ test:
 
 elab:
 	@bash scripts/check.sh elab $(BUILDS)
+
+coverage:
+	@bash scripts/coverage.sh
 
 # protocol models, outside CI
 model:

@@ -7,6 +7,10 @@ build=$(realpath -m "${BUILD:-build}")/test
 seed=${SEED:-1}
 flags=(--binary --assert --timing -Wall -Wno-fatal --x-assign unique --x-initial unique
   --build-jobs 1 rtl/lint_waivers.vlt -f rtl/ocn.f)
+coverage=()
+if [ -n "${COVERAGE:-}" ]; then
+  flags+=(--coverage-line --coverage-user)
+fi
 # the top-level testbench is one large build, so it takes every core
 top_jobs=${JOBS:-$(nproc)}
 
@@ -20,7 +24,8 @@ fi
 name=$1
 out=$build/$name
 mkdir -p "$out"
-rm -f "$out/result" "$out/run.log"
+rm -f "$out/result" "$out/run.log" "$out/coverage.dat"
+[ -n "${COVERAGE:-}" ] && coverage=("+verilator+coverage+file+$out/coverage.dat")
 
 finish() {
   echo "$1" >"$out/result"
@@ -45,7 +50,7 @@ else
 fi
 
 timeout "${TEST_TIMEOUT:-600}" "$binary" +verilator+rand+reset+2 "+verilator+seed+$seed" \
-  "${plusargs[@]}" >"$out/run.log" 2>&1
+  "${plusargs[@]}" "${coverage[@]}" >"$out/run.log" 2>&1
 status=$?
 
 if [ $status -eq 0 ] && grep -qx 'TEST PASSED' "$out/run.log"; then
