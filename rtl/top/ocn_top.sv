@@ -142,13 +142,6 @@ module ocn_top
 
   localparam int FUNCS = VIRT_EN ? NUM_FUNC : 1;
 
-  // the sgl engine and the pi unit are not built yet, so the parser refuses
-  // commands that need them in every build
-  localparam bit SGL_UNIT = 1'b0;
-  localparam bit PI_UNIT = 1'b0;
-  localparam bit SGL_ON = SGL_EN && SGL_UNIT;
-  localparam bit PI_ON = PI_EN && PI_UNIT;
-
   // input handshakes held off until the first cycle after reset
   logic active_r;
   logic port_bar_aw_valid;
@@ -183,6 +176,7 @@ module ocn_top
   logic      [    FUNCS-1:0] rd_idle;
   logic      [    FUNCS-1:0] wr_idle;
   logic      [    FUNCS-1:0] dma_idle;
+  logic      [    FUNCS-1:0] fetch_idle;
 
   // doorbells
   logic sq_db_valid;
@@ -245,6 +239,7 @@ module ocn_top
   func_t fetch_slot_free;
   logic fetch_fatal_valid;
   func_t fetch_fatal;
+  qid_t fetch_fatal_qid;
   logic fetch_rd_valid;
   logic fetch_rd_ready;
   host_req_t fetch_rd;
@@ -314,6 +309,18 @@ module ocn_top
   logic prp_list_rdata_valid;
   logic prp_list_rdata_ready;
   rd_beat_t prp_list_rdata;
+  logic sgl_chunk_valid;
+  logic sgl_chunk_ready;
+  chunk_t sgl_chunk;
+  logic sgl_seg_valid;
+  logic sgl_seg_ready;
+  host_seg_t sgl_seg;
+  logic sgl_list_rd_valid;
+  logic sgl_list_rd_ready;
+  host_req_t sgl_list_rd;
+  logic sgl_list_rdata_valid;
+  logic sgl_list_rdata_ready;
+  rd_beat_t sgl_list_rdata;
   logic data_rd_valid;
   logic data_rd_ready;
   host_req_t data_rd;
@@ -402,6 +409,7 @@ module ocn_top
   func_t intr_clear_done;
   logic cpl_fatal_valid;
   func_t cpl_fatal;
+  qid_t cpl_fatal_qid;
 
   // control requests
   logic qctx_ctl_valid;
@@ -660,6 +668,7 @@ module ocn_top
       .i_oq_ret               (oq_ret),
       .i_func_cfg             (func_cfg),
       .i_func_rst             (func_rst),
+      .o_func_idle            (fetch_idle),
       .i_ctl_valid            (fetch_arb_ctl_valid),
       .o_ctl_ready            (fetch_arb_ctl_ready),
       .i_ctl                  (fetch_arb_ctl),
@@ -704,6 +713,7 @@ module ocn_top
       .o_sq_head              (sq_head),
       .o_fetch_fatal_valid    (fetch_fatal_valid),
       .o_fetch_fatal          (fetch_fatal),
+      .o_fetch_fatal_qid      (fetch_fatal_qid),
       .i_qbcast_valid         (qbcast_valid && qbcast_ready),
       .o_qbcast_ready         (qbcast_ready_fetch),
       .i_qbcast               (qbcast),
@@ -719,8 +729,8 @@ module ocn_top
 
   ocn_cmd_parse #(
       .FUNCS (FUNCS),
-      .SGL_EN(SGL_ON),
-      .PI_EN (PI_ON)
+      .SGL_EN(SGL_EN),
+      .PI_EN (PI_EN)
   ) u_cmd_parse (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -815,8 +825,8 @@ module ocn_top
 
   ocn_dma #(
       .FUNCS (FUNCS),
-      .SGL_EN(SGL_ON),
-      .PI_EN (PI_ON)
+      .SGL_EN(SGL_EN),
+      .PI_EN (PI_EN)
   ) u_dma (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -841,12 +851,12 @@ module ocn_top
       .i_prp_seg_valid   (prp_seg_valid),
       .o_prp_seg_ready   (prp_seg_ready),
       .i_prp_seg         (prp_seg),
-      .o_sgl_chunk_valid (),
-      .i_sgl_chunk_ready (1'b0),
-      .o_sgl_chunk       (),
-      .i_sgl_seg_valid   (1'b0),
-      .o_sgl_seg_ready   (),
-      .i_sgl_seg         ('0),
+      .o_sgl_chunk_valid (sgl_chunk_valid),
+      .i_sgl_chunk_ready (sgl_chunk_ready),
+      .o_sgl_chunk       (sgl_chunk),
+      .i_sgl_seg_valid   (sgl_seg_valid),
+      .o_sgl_seg_ready   (sgl_seg_ready),
+      .i_sgl_seg         (sgl_seg),
       .o_data_rd_valid   (data_rd_valid),
       .i_data_rd_ready   (data_rd_ready),
       .o_data_rd         (data_rd),
@@ -901,6 +911,42 @@ module ocn_top
       .i_func_rst            (func_rst)
   );
 
+  if (SGL_EN) begin : g_sgl
+    ocn_sgl #(
+        .FUNCS(FUNCS)
+    ) u_sgl (
+        .i_clk                 (i_clk),
+        .i_rst_n               (i_rst_n),
+        .i_sgl_chunk_valid     (sgl_chunk_valid),
+        .o_sgl_chunk_ready     (sgl_chunk_ready),
+        .i_sgl_chunk           (sgl_chunk),
+        .o_sgl_seg_valid       (sgl_seg_valid),
+        .i_sgl_seg_ready       (sgl_seg_ready),
+        .o_sgl_seg             (sgl_seg),
+        .o_sgl_list_rd_valid   (sgl_list_rd_valid),
+        .i_sgl_list_rd_ready   (sgl_list_rd_ready),
+        .o_sgl_list_rd         (sgl_list_rd),
+        .i_sgl_list_rdata_valid(sgl_list_rdata_valid),
+        .o_sgl_list_rdata_ready(sgl_list_rdata_ready),
+        .i_sgl_list_rdata      (sgl_list_rdata),
+        .i_func_rst            (func_rst)
+    );
+  end else begin : g_no_sgl
+    // without SGL the data mover sends no chunk here and the list client stays idle
+    assign sgl_chunk_ready = 1'b0;
+    assign sgl_seg_valid = 1'b0;
+    assign sgl_seg = '0;
+    assign sgl_list_rd_valid = 1'b0;
+    assign sgl_list_rd = '0;
+    assign sgl_list_rdata_ready = 1'b1;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic sgl_unused;
+    assign sgl_unused = ^{sgl_chunk_valid, sgl_chunk, sgl_seg_ready, sgl_list_rd_ready,
+                          sgl_list_rdata_valid, sgl_list_rdata};
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
+
   ocn_host_rd #(
       .FUNCS(FUNCS)
   ) u_host_rd (
@@ -924,12 +970,12 @@ module ocn_top
       .o_prp_list_rdata_valid(prp_list_rdata_valid),
       .i_prp_list_rdata_ready(prp_list_rdata_ready),
       .o_prp_list_rdata      (prp_list_rdata),
-      .i_sgl_list_rd_valid   (1'b0),
-      .o_sgl_list_rd_ready   (),
-      .i_sgl_list_rd         ('0),
-      .o_sgl_list_rdata_valid(),
-      .i_sgl_list_rdata_ready(1'b1),
-      .o_sgl_list_rdata      (),
+      .i_sgl_list_rd_valid   (sgl_list_rd_valid),
+      .o_sgl_list_rd_ready   (sgl_list_rd_ready),
+      .i_sgl_list_rd         (sgl_list_rd),
+      .o_sgl_list_rdata_valid(sgl_list_rdata_valid),
+      .i_sgl_list_rdata_ready(sgl_list_rdata_ready),
+      .o_sgl_list_rdata      (sgl_list_rdata),
       .i_data_rd_valid       (data_rd_valid),
       .o_data_rd_ready       (data_rd_ready),
       .i_data_rd             (data_rd),
@@ -1099,6 +1145,7 @@ module ocn_top
       .o_cpl_flush_done      (cpl_flush_done),
       .o_cpl_fatal_valid     (cpl_fatal_valid),
       .o_cpl_fatal           (cpl_fatal),
+      .o_cpl_fatal_qid       (cpl_fatal_qid),
       .i_func_res            (func_res),
       .i_func_rst            (func_rst)
   );
@@ -1172,6 +1219,7 @@ module ocn_top
       .i_rd_idle              (rd_idle),
       .i_wr_idle              (wr_idle),
       .i_dma_idle             (dma_idle),
+      .i_fetch_idle           (fetch_idle),
       .o_q_inval_valid        (q_inval_valid),
       .i_q_inval_ready        (q_inval_ready),
       .o_q_inval              (q_inval),
@@ -1184,8 +1232,10 @@ module ocn_top
       .i_intr_clear_done      (intr_clear_done),
       .i_fetch_fatal_valid    (fetch_fatal_valid),
       .i_fetch_fatal          (fetch_fatal),
+      .i_fetch_fatal_qid      (fetch_fatal_qid),
       .i_cpl_fatal_valid      (cpl_fatal_valid),
       .i_cpl_fatal            (cpl_fatal),
+      .i_cpl_fatal_qid        (cpl_fatal_qid),
       .o_evt_valid            (rst_err_evt_valid),
       .i_evt_ready            (rst_err_evt_ready),
       .o_evt                  (rst_err_evt),

@@ -53,15 +53,15 @@ register header for software is in sw/include/ocn_regs.h.
 
 ## Status
 
-The default build instantiates every unit below except the SGL engine and
-the protection-information unit, which exist as modules with their own unit
-tests but are not yet placed in the top level. Until they are, the top level
-refuses SGL commands (PSDT 01b) with Invalid Field in Command and refuses
-namespace formats with protection information, in every build.
+The default build instantiates every unit below, with the SGL engine and
+the protection-information unit in the data path. The build with SGL, PI and
+virtualization left out (rtl/ocn_lean.f) serves one function and
+instantiates neither unit. It completes a command with PSDT 01b with Invalid
+Field in Command and refuses namespace formats with protection information.
 
 Shown end to end by the top-level tests against the C reference model (every
 CQE, every byte in host memory and in the buffer, and interrupt counts are
-compared), for one function:
+compared), for one function unless the row says otherwise:
 
 | Feature | Test |
 |---|---|
@@ -80,19 +80,28 @@ compared), for one function:
 | Hardware reset in mid-traffic, access in the first cycle after | top_hw_reset |
 | Host read error on data, reported as Data Transfer Error | top_host_error |
 | Unloaded doorbell-to-dispatch latency | top_latency |
+| SGL data blocks of odd address and length, segments ending in a last segment, bit buckets on reads, every SGL error status, commands moved in several transfers | top_sgl |
+| SGL segment linked to itself failing with its status, and an FLR of that function with walks in flight while a second function runs | top_sgl_loop |
+| One-byte SGL data blocks against 64 KB PRP reads at equal weight, and the CQE and MSI-X writes of a third, light function | top_sgl_fairness |
+| PI types 1 to 3, 512 and 4096-byte blocks, PRACT 0 and 1 in both directions, each PRCHK bit, blocks spanning pages and split between SGL chunks, injected guard, application tag and reference tag errors | top_pi_formats |
+| SGL commands and PI formats taken or refused as SGL_EN and PI_EN give, in the default and the lean build | top_sgl_pi_switches, lean/top_sgl_pi_switches |
+| Lean build: enable, PRP read and write | lean/top_enable, lean/top_prp_page |
 
 Built at full size and tested at unit level only (dv/unit/), not yet
 exercised end to end: arbitration across functions (deficit round robin)
 and within a function (round robin, weighted round robin with urgent),
 credits and admin-only tags, SQ and CQ deletion with commands outstanding,
 abort, controller reset and FLR drains, interrupt coalescing, CQ park lists
-and their flush, the SGL engine and the PI unit.
+and their flush. The data mover unit test (dv/unit/dma) runs SGL chunks cut at
+16 host bursts and PI transfers of both block sizes and both PRACT settings
+through the PI unit, including blocks split between chunks.
 
 ## Measured results
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Unloaded doorbell-to-dispatch latency, host latency 533 cycles | at most 581 cycles | 568 cycles | make test (top_latency) |
+| Host data bytes of a PRP function against a one-byte-SGL function at equal weight, 30,000 cycles | the share in doc/interface.rst (Transfers) | 454,752 against 1,662 bytes (99.6%) | make test (top_sgl_fairness) |
 
 The throughput, fairness, light-function latency and weighted round robin
 targets have not been measured at the top level yet.
@@ -105,10 +114,11 @@ the targets below and closes with one line `N passed, N failed`.
 | Target | What it does |
 |---|---|
 | make lint | Verilator -Wall and slang on the default build and on the build with SGL, PI and virtualization left out (rtl/ocn_lean.f); waivers with reasons in rtl/lint_waivers.vlt |
-| make test | every unit test and every top-level test in dv/tb/tests.list, Verilator with assertions on, random initial state, fixed seed |
+| make test | every unit test and every top-level test in dv/tb/tests.list, Verilator with assertions on, random initial state, fixed seed, and the reference model on its own cases in dv/cases (model_cases) |
 | make elab | Yosys (read_slang) on both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | make mutants-ci | the drawn RTL mutants of the units listed in dv/mutants/enabled.txt (deliberate test bugs, applied only to copies) |
 | make model | the two Murphi models in dv/murphi (outside CI; needs the rumur package) |
+| make synth | synthesis of the full-size default build for ASAP7 in the stock OpenROAD flow, then OpenSTA at 533 MHz at the slow corner (outside CI; needs the flow in FLOW_HOME) |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, and rumur from
 Debian. Coverage, formal proofs and the layout flow are not set up yet.
@@ -132,12 +142,6 @@ Debian. Coverage, formal proofs and the layout flow are not set up yet.
 Each line is a failing test, a feature not yet built, or a target not yet
 met or measured.
 
-- The SGL engine and the PI unit are not placed in the top level, so SGL
-  commands and PI formats are refused. The data mover does not cap an SGL
-  chunk at 16 host bursts, so fragmented SGLs are not yet limited in their
-  use of write and read slots.
-- The PI unit compares the type 3 reference tag against ILBRT when PRCHK
-  bit 0 is set, where the specification does not compare it.
 - EVT_FATAL carries local QID 0 for SQE fetch and CQE write errors.
 - Rules 1, 4, 5 and 10 of doc/protocol_models.rst (the drain waiting for
   in-flight doorbells and delete markers, notifications ignored for SQs of a
@@ -148,9 +152,19 @@ met or measured.
   the throughput, fairness, light-function latency and weighted round robin
   targets are not tested or measured end to end.
 - Coverage, formal proofs, synthesis and place and route have not been run.
+- Found by reading the RTL against rules 4 and 10 of the protocol models
+  (Rules for the RTL): neither the SQ delete marker nor the end of a reset
+  drain waits for an SQ tail or CQ head doorbell already past the register
+  checks, or for an SQE between the read reorder RAM and the parser. These
+  paths are a few cycles long against the much longer steps that follow, so
+  the order holds by margin and is not enforced.
 - Two mutants survive and are waived with their reasons in
   dv/mutants/waivers.txt: m012 (a reset value that is never observed) and
   m022 (a PRP engine stall case that the unit test at the CI seed does not
-  reach, so a test for it is still missing). Of the 30 drawn mutants only 4
-  sit on data lines, short of the half that should, because the drawing
-  script does not balance control and data lines.
+  reach, so a test for it is still missing).
+- The mutant table holds 41 rows, of which 15 sit on data lines (the first
+  30 were drawn without regard to kind, the last 11 with
+  `scripts/mutant_draw.sh --kind data`). That is short of half of the table.
+  Mutant m037 survives the sgl unit test and is proved equivalent by eqy
+  (dv/mutants/m037.eqy), which the mutant run repeats and which takes several
+  minutes.
