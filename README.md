@@ -118,10 +118,19 @@ the targets below and closes with one line `N passed, N failed`.
 | make elab | Yosys (read_slang) on both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | make mutants-ci | the drawn RTL mutants of the units listed in dv/mutants/enabled.txt (deliberate test bugs, applied only to copies) |
 | make model | the two Murphi models in dv/murphi (outside CI; needs the rumur package) |
+| make coverage | every test of make test rebuilt with Verilator line and branch coverage and run at its CI seed, the data merged with verilator_coverage, and the figures of rtl/ printed per unit; fails below 90% of lines or of branches, on a failed test or on missing data (outside CI) |
 | make synth | synthesis of the full-size default build for ASAP7 in the stock OpenROAD flow, then OpenSTA at 533 MHz at the slow corner (outside CI; needs the flow in FLOW_HOME) |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, and rumur from
-Debian. Coverage, formal proofs and the layout flow are not set up yet.
+Debian. Formal proofs and the layout flow are not set up yet. make coverage
+is not part of .ci/run.
+
+Coverage counts Verilator's line and branch points in rtl/ only. A line
+point is a block of statements, which includes every case item and every arm
+of an if and else-if chain. A branch point is one arm of a two-way if or of
+a conditional operator. Exclusions are listed with their reasons in
+dv/coverage_exclusions.txt, and an exclusion that matches no point fails the
+run.
 
 ## Layout
 
