@@ -66,8 +66,9 @@ while IFS='|' read -r pattern text reason; do
   done
 done <"$exclusions"
 
-# report per unit
-awk -v target="$target" -v entries="$entry" -v uncovered="$BUILD/uncovered.txt" '
+# report per unit, and every unit with a module must report
+expected=$(ls rtl/*/*.sv | grep -v '_pkg.sv$' | cut -d/ -f2 | sort -u | xargs)
+awk -v target="$target" -v expected="$expected" -v entries="$entry" -v uncovered="$BUILD/uncovered.txt" '
   FILENAME ~ /excluded.txt$/ {
     excluded[$2 ":" $3] = $1
     next
@@ -144,6 +145,9 @@ awk -v target="$target" -v entries="$entry" -v uncovered="$BUILD/uncovered.txt" 
       }
       print line
     }
+    split(expected, wanted, " ")
+    for (i in wanted)
+      if (!(wanted[i] in units)) { print "no coverage points from rtl/" wanted[i]; bad++ }
     printf "excluded: %d points\n", skipped
     printf "cover points: %d of %d hit\n", users_hit, users
     for (i = 1; i <= entries; i++)
