@@ -102,6 +102,7 @@ through the PI unit, including blocks split between chunks.
 |---|---|---|---|
 | Unloaded doorbell-to-dispatch latency, host latency 533 cycles | at most 581 cycles | 568 cycles | make test (top_latency) |
 | Host data bytes of a PRP function against a one-byte-SGL function at equal weight, 30,000 cycles | the share in doc/interface.rst (Transfers) | 454,752 against 1,662 bytes (99.6%) | make test (top_sgl_fairness) |
+| Line and branch coverage of rtl/ | at least 90% of each | not yet measured over the full suite (see known issues) | make coverage |
 
 The throughput, fairness, light-function latency and weighted round robin
 targets have not been measured at the top level yet.
@@ -160,7 +161,14 @@ met or measured.
   FLR, controller reset under traffic, SQ deletion, abort, coalescing and
   the throughput, fairness, light-function latency and weighted round robin
   targets are not tested or measured end to end.
-- Coverage, formal proofs, synthesis and place and route have not been run.
+- Formal proofs, synthesis and place and route have not been run.
+- make coverage has not completed a run. Its build of the top-level
+  testbench took over 40 minutes on a loaded machine. A partial report over
+  the three lean top-level tests and the cmd_parse, cpl and dma unit tests
+  gave 86.1% of lines and 85.5% of branches of rtl/, below the 90% target,
+  with the SGL engine not reached. The largest gaps were in qctx, rst_err,
+  fetch_arb, regs and intr, whose unit tests were not in that report. The
+  test plan has no cover points yet.
 - Found by reading the RTL against rules 4 and 10 of the protocol models
   (Rules for the RTL): neither the SQ delete marker nor the end of a reset
   drain waits for an SQ tail or CQ head doorbell already past the register
