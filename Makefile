@@ -8,7 +8,7 @@ BUILDS := rtl/ocn.f rtl/ocn_lean.f
 export BUILD JOBS SEED TEST_TIMEOUT TOP_TB
 export TMPDIR := /tmp
 
-.PHONY: lint test test-seeds elab model synth mutants mutants-ci clean
+.PHONY: lint test test-seeds elab coverage model synth mutants mutants-ci clean
 
 lint:
 	@bash scripts/check.sh lint $(BUILDS)
@@ -24,6 +24,9 @@ test-seeds:
 
 elab:
 	@bash scripts/check.sh elab $(BUILDS)
+
+coverage:
+	@bash scripts/coverage.sh
 
 # protocol models, outside CI
 model:

@@ -151,6 +151,7 @@ data byte and interrupt of them is checked against the reference model.
 | Host data bytes per function, eight functions at equal DMA weight, four with 4 KB and four with 128 KB reads, 200,000 cycles | 12.5% plus or minus 1.5% each | 12.3% to 12.7% | make test (top_fairness) |
 | Weighted round robin classes over 20,000 SQEs, weights 4, 2 and 1, share over weight share | 0.98 to 1.02 | high 1.000, medium 1.000, low 1.000 | make test (top_wrr) |
 | Host data bytes of a PRP function against a one-byte-SGL function at equal weight, 30,000 cycles | the share in doc/interface.rst (Transfers) | 454,752 against 1,662 bytes (99.6%) | make test (top_sgl_fairness) |
+| Line and branch coverage of rtl/ | at least 90% of each | not yet measured over the full suite (see known issues) | make coverage |
 
 The throughput window is 40,000 cycles after 10,000 of warm-up. The
 light-function figures come from 300 samples each, so their 99.9th
@@ -202,10 +203,19 @@ the targets below and closes with one line `N passed, N failed`.
 | make test-seeds SEEDS="4 5 6" | the random traffic test on further seeds, outside CI |
 | make mutants-ci | the drawn RTL mutants of the units listed in dv/mutants/enabled.txt (deliberate test bugs, applied only to copies) |
 | make model | the two Murphi models in dv/murphi (outside CI; needs the rumur package) |
+| make coverage | every test of make test rebuilt with Verilator line and branch coverage and run at its CI seed, the data merged with verilator_coverage, and the figures of rtl/ printed per unit; fails below 90% of lines or of branches, on a failed test or on missing data (outside CI) |
 | make synth | synthesis of the full-size default build for ASAP7 in the stock OpenROAD flow, then OpenSTA at 533 MHz at the slow corner (outside CI; needs the flow in FLOW_HOME) |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, and rumur from
-Debian. Coverage, formal proofs and the layout flow are not set up yet.
+Debian. Formal proofs and the layout flow are not set up yet. make coverage
+is not part of .ci/run.
+
+Coverage counts Verilator's line and branch points in rtl/ only. A line
+point is a block of statements, which includes every case item and every arm
+of an if and else-if chain. A branch point is one arm of a two-way if or of
+a conditional operator. Exclusions are listed with their reasons in
+dv/coverage_exclusions.txt, and an exclusion that matches no point fails the
+run.
 
 ## Layout
 
@@ -272,6 +282,14 @@ met or measured.
   the next ones, but its drain after the release has not been seen to
   finish. Both are listed in dv/known_issues.txt.
 - Coverage, formal proofs, synthesis and place and route have not been run.
+- Formal proofs, synthesis and place and route have not been run.
+- make coverage has not completed a run. Its build of the top-level
+  testbench took over 40 minutes on a loaded machine. A partial report over
+  the three lean top-level tests and the cmd_parse, cpl and dma unit tests
+  gave 86.1% of lines and 85.5% of branches of rtl/, below the 90% target,
+  with the SGL engine not reached. The largest gaps were in qctx, rst_err,
+  fetch_arb, regs and intr, whose unit tests were not in that report. The
+  test plan has no cover points yet.
 - Found by reading the RTL against rules 4 and 10 of the protocol models
   (Rules for the RTL): neither the SQ delete marker nor the end of a reset
   drain waits for an SQ tail or CQ head doorbell already past the register
