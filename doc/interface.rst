@@ -2371,7 +2371,10 @@ MSI-X write follows the CQE's B response, each by at most L + 600 cycles.
 Known issues
 ------------
 
-This differs from the specification above in the current build.
+These differ from the specification above in the current build.
 
-* A firing for a CQE posted just before an FLR can reach its vector after
-  the FLR has set the mask, and leaves the PBA bit set at the end of the FLR.
+* In top_flr an MSI-X write of a vector of a function in FLR is seen
+  without a CQE write response before it that the model can match. Whether
+  the block or the model departs from this specification is not settled.
+* With transfers cut at random byte offsets, buffer-to-host data can be
+  written wrong (top_random_1 to top_random_3).

@@ -17,11 +17,19 @@ mapfile -t tops < <(names dv/tb/tests.list)
 tests=("${units[@]}" "${tops[@]}")
 
 mkdir -p "$build"
+# the top-level builds run beside the unit tests
+builds=()
 if [ ${#tops[@]} -gt 0 ]; then
-  bash scripts/run_test.sh --build-top
+  bash scripts/run_test.sh --build-top &
+  builds+=($!)
 fi
-printf '%s\n' "${tops[@]}" | grep -q '^lean/' && bash scripts/run_test.sh --build-lean
-printf '%s\n' "${tests[@]}" | xargs -r -P "${JOBS:-2}" -I{} bash scripts/run_test.sh {}
+if printf '%s\n' "${tops[@]}" | grep -q '^lean/'; then
+  bash scripts/run_test.sh --build-lean &
+  builds+=($!)
+fi
+printf '%s\n' "${units[@]}" | xargs -r -P "${JOBS:-2}" -I{} bash scripts/run_test.sh {}
+for pid in "${builds[@]}"; do wait "$pid"; done
+printf '%s\n' "${tops[@]}" | xargs -r -P "${JOBS:-2}" -I{} bash scripts/run_test.sh {}
 
 # reference model on its own cases
 out=$build/model_cases

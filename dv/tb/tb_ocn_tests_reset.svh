@@ -737,7 +737,7 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     env.cycles(1000);
     check(!del_done, "the delete answered before the held commands completed");
     env.be.hold[0] = 1'b0;
-    env.be.release_func(0);
+    env.be.release_held(0);
     ctl_ok(CTL_TAG_PART, 0, 0, 64'd0 | 64'd4000 << 16);
     wait_cycles_until(del_done, 200000, "SQ delete response");
     check(rc == CR_OK, $sformatf("SQ delete answered %s", rc.name()));
@@ -845,7 +845,7 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     check(rc == CR_NOT_FOUND, $sformatf("abort of a command at the back end answered %s", rc.name()
           ));
     env.be.hold[0] = 1'b0;
-    env.be.release_func(0);
+    env.be.release_held(0);
     wait_cqe(0, 1, 1, at_be, e);
     if (e != null) check(e.status == STATUS_OK, "the command at the back end was aborted");
 
@@ -946,7 +946,7 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
       join_none
       env.cycles(500);
       env.be.hold[0] = 1'b0;
-      env.be.release_func(0);
+      env.be.release_held(0);
       ctl_ok(CTL_TAG_PART, 0, 0, 64'd4000 << 16);
       wait_cycles_until(answered, 100000, "abort response");
       check(rc == CR_ABORTED, $sformatf("abort of the blocked command answered %s", rc.name()));

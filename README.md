@@ -4,8 +4,8 @@ Oconto-NVMe is the hardware command and data path of an enterprise NVMe SSD
 controller, written in SystemVerilog. It sits between the PCIe controller's
 AXI bridge, the firmware cores and the flash back end. The hardware owns the
 NVMe queue mechanics: doorbells, submission queue fetch and arbitration, PRP
-walking, data movement between host memory and the on-chip data buffer,
-completions and MSI-X interrupts. Firmware owns admin command semantics and
+and SGL walking, data movement between host memory and the on-chip data
+buffer with protection information, completions and MSI-X interrupts. Firmware owns admin command semantics and
 the back end owns the media.
 
 The block is sized for 64 controllers (one physical function and 63 virtual
@@ -43,6 +43,7 @@ functions in ranges, 256 namespaces and 4,096 commands in flight, on a
    +----------+
    ocn_qctx: queue contexts   ocn_rst_err: controller reset, FLR, CFS
    ocn_fw_if, ocn_be_if: firmware and back-end queues
+   ocn_sgl: SGL walks beside ocn_prp   ocn_pi: PI stage in both ocn_dma pipes
 ```
 
 The units, their channels and the internal contracts are described in
@@ -53,15 +54,16 @@ register header for software is in sw/include/ocn_regs.h.
 
 ## Status
 
-The default build instantiates every unit below, with the SGL engine and
-the protection-information unit in the data path. The build with SGL, PI and
+The default build instantiates every unit, with the SGL engine and the
+protection-information unit in the data path. The build with SGL, PI and
 virtualization left out (rtl/ocn_lean.f) serves one function and
 instantiates neither unit. It completes a command with PSDT 01b with Invalid
 Field in Command and refuses namespace formats with protection information.
 
-Shown end to end by the top-level tests against the C reference model (every
-CQE, every byte in host memory and in the buffer, and interrupt counts are
-compared), for one function unless the row says otherwise:
+Every feature below is shown end to end by a top-level test against the C
+reference model, which compares every CQE, every byte in host memory and in
+the buffer, and the interrupt counts. Unless a row says otherwise, one
+function is used.
 
 | Feature | Test |
 |---|---|
@@ -106,7 +108,7 @@ compared), for one function unless the row says otherwise:
 | SGL commands and PI formats taken or refused as SGL_EN and PI_EN give, in the default and the lean build | top_sgl_pi_switches, lean/top_sgl_pi_switches |
 | Lean build: enable, PRP read and write | lean/top_enable, lean/top_prp_page |
 
-Shown the same way with many functions and queues:
+With two or more functions:
 
 | Feature | Test |
 |---|---|
@@ -120,17 +122,8 @@ Shown the same way with many functions and queues:
 | Data mover deficit round robin in bytes by DMA weight, both directions | top_dma_drr |
 | A flooding function and one never draining its CQ beside a light function | top_isolation |
 
-Built at full size and tested at unit level only (dv/unit/), not yet
-exercised end to end: arbitration across functions (deficit round robin)
-and within a function (round robin, weighted round robin with urgent),
-credits. The data mover unit test (dv/unit/dma) runs SGL chunks cut at
-16 host bursts and PI transfers of both block sizes and both PRACT settings
-through the PI unit, including blocks split between chunks.
-exercised end to end: SQ and CQ deletion with commands outstanding, abort,
-controller reset and FLR drains, interrupt coalescing and CQ park list flush.
-The data mover unit test (dv/unit/dma) runs SGL chunks cut at 16 host bursts
-and PI transfers of both block sizes and both PRACT settings through the PI
-unit, including blocks split between chunks.
+Tests that fail are listed in dv/known_issues.txt and under Known issues
+below. Every unit also has its own testbench in dv/unit.
 
 ## Measured results
 
@@ -150,7 +143,6 @@ data byte and interrupt of them is checked against the reference model.
 | the same, another function saturating writes | at most 1,133 cycles | 818 cycles | make test (top_light_latency_writes) |
 | Host data bytes per function, eight functions at equal DMA weight, four with 4 KB and four with 128 KB reads, 200,000 cycles | 12.5% plus or minus 1.5% each | 12.3% to 12.7% | make test (top_fairness) |
 | Weighted round robin classes over 20,000 SQEs, weights 4, 2 and 1, share over weight share | 0.98 to 1.02 | high 1.000, medium 1.000, low 1.000 | make test (top_wrr) |
-| Host data bytes of a PRP function against a one-byte-SGL function at equal weight, 30,000 cycles | the share in doc/interface.rst (Transfers) | 454,752 against 1,662 bytes (99.6%) | make test (top_sgl_fairness) |
 | Line and branch coverage of rtl/ | at least 90% of each | not yet measured over the full suite (see known issues) | make coverage |
 
 The throughput window is 40,000 cycles after 10,000 of warm-up. The
@@ -207,8 +199,8 @@ the targets below and closes with one line `N passed, N failed`.
 | make synth | synthesis of the full-size default build for ASAP7 in the stock OpenROAD flow, then OpenSTA at 533 MHz at the slow corner (outside CI; needs the flow in FLOW_HOME) |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, and rumur from
-Debian. Formal proofs and the layout flow are not set up yet. make coverage
-is not part of .ci/run.
+Debian. Formal proofs and the layout flow are not set up yet, and make
+coverage is not part of .ci/run.
 
 Coverage counts Verilator's line and branch points in rtl/ only. A line
 point is a block of statements, which includes every case item and every arm
@@ -225,87 +217,77 @@ run.
 | dv/unit/ | unit testbenches |
 | dv/tb/, dv/model/ | top-level testbench and the C reference model |
 | dv/cases/ | hand-written cases for the reference model |
+| dv/coverage_exclusions.txt | coverage exclusions with their reasons |
 | dv/murphi/ | protocol models |
 | dv/mutants/ | mutant table, enabled units and waivers |
 | doc/ | specification and design documents (reStructuredText) |
 | sw/include/ | register header |
+| syn/ | synthesis config, SDC, timing script and the simulation models of the platform's RAM macros |
 | scripts/ | the scripts behind the make targets |
 
 ## Known issues
 
-Each line is a failing test, a feature not yet built, or a target not yet
-met or measured.
+Each line is a failing test, a feature not yet built, a target not yet met
+or measured, or a weakness found by a test or by reading the RTL.
 
-- EVT_FATAL carries local QID 0 for SQE fetch and CQE write errors.
-- Rules 1, 4, 5 and 10 of doc/protocol_models.rst (the drain waiting for
-  in-flight doorbells and delete markers, notifications ignored for SQs of a
-  function in reset or being deleted, no delete response during a reset)
-  have not been checked against the RTL.
-- FLR, controller reset under traffic, SQ deletion, abort, coalescing and
-  the throughput, fairness, light-function latency and weighted round robin
-  targets are not tested or measured end to end.
-- Coverage, formal proofs and place and route have not been run.
-- make synth has not yet completed on the full-size build. Its technology
-  mapping (ABC on the flattened design) ran for more than an hour on a
-  shared machine without finishing, so the cell count, area, macro count and
-  slack are not reported yet, and no failing path has been fixed from it.
-- The synthesized netlist has no buffer trees, which are only built at
-  placement. In unit-level runs of ocn_intr and ocn_tag_pool, synthesized
-  alone with the flow's mapping script and timed with syn/constraint.sdc
-  outside make synth, the worst paths start on nets of several hundred
-  loads (a flop driving about 500 loads, and an inverter driving the write
-  mask pins of 432 register-file bits). They show up to 13.2 ns (ocn_intr)
-  and 26.1 ns (ocn_tag_pool) of negative slack until placement buffers them.
-  ocn_fw_if, with the 448-way event arm multiplexer, met timing in the same
-  kind of run with 688 ps of slack.
-- Only one function is exercised at the top level apart from the measured
-  targets. Multi-function traffic, FLR, controller reset under traffic, SQ
-  deletion, abort and coalescing are not tested end to end.
+- top_random_1 to top_random_3 fail since the SGL engine and the PI unit
+  were placed in the data mover: with transfers cut at random byte offsets,
+  buffer-to-host data is written wrong, or the align stage asserts that chunk
+  bytes are left over. This is data corruption on plain PRP traffic and
+  blocks a release.
+- top_tag_full_depth reaches 4,096 commands in flight and the credits
+  refuse the next I/O and admin command, but after the release 3,696
+  commands still have no CQE after 2,000,000 cycles. Whether the block, the
+  back-end model's release or the test is at fault is not yet found.
+- top_flr fails: an MSI-X write of a vector of the function in FLR is issued
+  without a CQE write response before it that the model can match. An
+  earlier form of this failure (a PBA bit left set at the end of the FLR) was
+  fixed in the interrupt unit, and whether the RTL or the model is wrong now
+  is not settled.
+- make synth has not completed on the full-size build. Its technology
+  mapping ran for about three hours on a shared machine without finishing,
+  so no cell count, area, macro count or slack is reported, and no path has
+  been fixed from it. In unit-level runs outside make synth (ocn_intr and
+  ocn_tag_pool synthesized alone), the worst paths start on nets of several
+  hundred loads that only placement buffers (up to 13.2 ns and 26.1 ns of
+  negative slack before buffering). ocn_fw_if met timing in such a run with
+  688 ps to spare. The SGL walker's burst limit stage and the data mover's
+  cut settling, added with the 16-burst cut, have not been synthesized.
+- make coverage has not completed a run over the whole suite. A partial
+  report over three lean top-level tests and the cmd_parse, cpl and dma unit
+  tests gave 86.1% of lines and 85.5% of branches of rtl/, below the 90%
+  target. The test plan has no cover points yet, and coverage is not part of
+  .ci/run.
+- Formal proofs (the three invariants at four queues and eight tags, and
+  bounded service) are not set up. The queue sizes are package constants, so
+  small-size proofs need a reduced package first. Place and route has not
+  been run.
+- By reading the RTL against rules 4 and 10 of the protocol models: neither
+  the SQ delete marker nor the end of a reset drain waits for an SQ tail or
+  CQ head doorbell already past the register checks, or for an SQE between
+  the read reorder RAM and the parser. These paths are a few cycles long
+  against the much longer steps that follow, so the order holds by margin
+  and is not enforced. Rule 6 (no SQE behind its delete marker) is checked
+  by the sqe_fetch unit test but not asserted in the RTL.
+- MSI-X writes of one vector were seen leaving about one per host write
+  round trip (roughly 250 cycles) in an FLR trace. This has not been
+  investigated against the throughput of interrupts per vector.
+- top_sgl_fairness has not been run against a planted fault, so it is not
+  shown that it would catch a missing per-burst charge, because the SGL
+  function is also held back by its limit of 4 list reads.
+- The reference model cannot predict which status wins when one transfer
+  meets two errors of different kinds, and reports a host read error on SGL
+  descriptors read ahead but never used as a model limit. No test does
+  either. The random traffic keeps the memory page size at 4 KB and runs no
+  SGL, PI, deletes or resets. An FLR in the last two cycles of a controller
+  reset is not covered.
 - top_wrr (about 140 s) and top_throughput (about 120 s of CPU time) run
-  longer than two minutes. The 20,000 SQEs of top_wrr take about 500,000 cycles, because at
-  most 24 CQE writes are outstanding and each waits about 533 cycles for its
-  response. top_throughput drains the 2,048 commands of its queues before its
-  final checks, which takes about 270,000 cycles and 1 GB of memory.
-- A firing for a CQE posted just before an FLR can reach its vector after
-  the FLR has masked it, so the PBA bit is left set at the end of the FLR
-  (top_flr fails at seed 1 with the SGL and PI units wired in).
-- Multi-function traffic is exercised only by the reset tests and the SGL
-  tests, with two or three functions. The throughput, fairness,
-  light-function latency and weighted round robin targets are not measured
-  end to end.
-  targets are not tested or measured end to end. The random traffic keeps
-  the memory page size at 4 KB and runs no SGL, PI, deletes or resets.
-- top_random_1 to top_random_3 fail since SGL and PI were wired into the
-  data mover: buffer-to-host data of transfers cut at random byte offsets is
-  written wrong, or the align stage asserts that chunk bytes are left over.
-  top_tag_full_depth reaches 4,096 commands in flight and the credits refuse
-  the next ones, but its drain after the release has not been seen to
-  finish. Both are listed in dv/known_issues.txt.
-- Coverage, formal proofs, synthesis and place and route have not been run.
-- Formal proofs, synthesis and place and route have not been run.
-- make coverage has not completed a run. Its build of the top-level
-  testbench took over 40 minutes on a loaded machine. A partial report over
-  the three lean top-level tests and the cmd_parse, cpl and dma unit tests
-  gave 86.1% of lines and 85.5% of branches of rtl/, below the 90% target,
-  with the SGL engine not reached. The largest gaps were in qctx, rst_err,
-  fetch_arb, regs and intr, whose unit tests were not in that report. The
-  test plan has no cover points yet.
-- Found by reading the RTL against rules 4 and 10 of the protocol models
-  (Rules for the RTL): neither the SQ delete marker nor the end of a reset
-  drain waits for an SQ tail or CQ head doorbell already past the register
-  checks, or for an SQE between the read reorder RAM and the parser. These
-  paths are a few cycles long against the much longer steps that follow, so
-  the order holds by margin and is not enforced.
-- Two mutants survive and are waived with their reasons in
-  dv/mutants/waivers.txt: m012 (a reset value that is never observed) and
-  m022 (a PRP engine stall case that the unit test at the CI seed does not
-  reach, so a test for it is still missing).
-- The mutant table holds 41 rows, of which 15 sit on data lines (m009,
-  m014, m016 and m030 among the rows drawn without regard to kind, and m031
-  to m041 and m043 drawn with `scripts/mutant_draw.sh --kind data`, less
-  m036, whose line is gone). That is short of half of the table. Mutant m037 survives
-  the sgl unit test and is proved equivalent by eqy (dv/mutants/m037.eqy),
-  which the mutant run repeats and which takes several minutes. Mutant m043
-  (a wider cast before an add that cannot overflow) also survives the
-  sqe_fetch unit test. Its eqy proof (dv/mutants/m043.eqy) had not finished
-  on the full module, so m043 fails make mutants-ci until it does.
+  longer than the two minutes aimed at for a top-level test. The 20,000 SQEs
+  of top_wrr take about 500,000 cycles because at most 24 CQE writes are
+  outstanding, and top_throughput drains the 2,048 commands of its queues
+  before its final checks, which takes about 270,000 cycles and 1 GB.
+- Mutants m012 and m043 survive and are waived as equivalent, with their
+  reasons in dv/mutants/waivers.txt. Mutant m037 survives its unit test and
+  is proved equivalent by eqy (dv/mutants/m037.eqy), which the mutant run
+  repeats. The table holds 41 rows, of which 15 sit on data lines, short of
+  half, because the first 30 were drawn without regard to kind.
