@@ -156,7 +156,9 @@ module ocn_dma_b2h
   );
 
   // buffer reads of each chunk
-  // PI setups of data chunks, in the order their beats reach the PI stage
+  // PI setups of data chunks, in the order their beats reach the PI stage.
+  // A job enters its queue only with room for its setup too, because the front
+  // holds a job that was not taken and a lone push would repeat it.
   assign job_ready = job_in_ready && pi_in_ready;
   assign pi_push   = job_valid && job_ready;
 
@@ -166,7 +168,7 @@ module ocn_dma_b2h
   ) u_job (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_in_valid (job_valid),
+      .i_in_valid (job_valid && pi_in_ready),
       .o_in_ready (job_in_ready),
       .i_in_data  (job),
       .o_out_valid(bjob_valid),

@@ -214,7 +214,7 @@ module ocn_dma_h2b
   ) u_job (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_in_valid (job_valid),
+      .i_in_valid (job_valid && (job.marker || pi_in_ready)),
       .o_in_ready (job_in_ready),
       .i_in_data  (job),
       .o_out_valid(bjob_valid),
