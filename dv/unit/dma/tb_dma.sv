@@ -272,6 +272,7 @@ module tb_dma;
   int wr_lat;
   bit xfer_gap;
   bit prp_only;
+  bit w_slow;
 
   // measurements
   bit measure;
@@ -908,7 +909,7 @@ module tb_dma;
       hb_q.delete();
     end else begin
       data_aw_ready <= bp_ready();
-      data_w_ready  <= bp_ready();
+      data_w_ready  <= bp_ready() && (!w_slow || $urandom_range(0, 15) == 0);
       if (data_aw_valid && data_aw_ready) begin
         wreq_t w;
         w.addr = data_aw.addr;
@@ -1472,6 +1473,21 @@ module tb_dma;
     prp_only = 1'b0;
   endtask
 
+  // small B2H transfers behind a slow write channel, so PI setups back up
+  // while buffer jobs still drain
+  task automatic slow_write_phase(int count);
+    prp_only = 1'b1;
+    xfer_gap = 1'b0;
+    w_slow = 1'b1;
+    for (int n = 0; n < count; n++) begin
+      send_q.push_back(new_xfer($urandom_range(0, 3), DIR_B2H, $urandom_range(1, 96), X_NONE));
+    end
+    wait_idle(200000);
+    w_slow = 1'b0;
+    xfer_gap = 1'b1;
+    prp_only = 1'b0;
+  endtask
+
   // function reset with transfers queued and in flight
   task automatic reset_phase();
     int f;
@@ -1560,6 +1576,7 @@ module tb_dma;
     wr_lat = 40;
     xfer_gap = 1'b1;
     prp_only = 1'b0;
+    w_slow = 1'b0;
     measure = 1'b0;
     for (int f = 0; f < FUNCS; f++) begin
       tb_active[f] = 0;
@@ -1587,6 +1604,9 @@ module tb_dma;
       if (crc16(check) != 16'hD0DB) fail($sformatf("guard model gives %h", crc16(check)));
     end
     pi_phase(120);
+
+    slow_write_phase(80);
+    $display("[%0d] slow write: ok %0d, errors %0d", cycle, ends_ok, fails);
 
     random_phase(300, 40000, 12);
     $display("[%0d] random: ok %0d, error ends %0d, abort %0d", cycle, ends_ok, ends_err,
