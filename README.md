@@ -230,11 +230,6 @@ run.
 Each line is a failing test, a feature not yet built, a target not yet met
 or measured, or a weakness found by a test or by reading the RTL.
 
-- top_random_1 to top_random_3 fail since the SGL engine and the PI unit
-  were placed in the data mover: with transfers cut at random byte offsets,
-  buffer-to-host data is written wrong, or the align stage asserts that chunk
-  bytes are left over. This is data corruption on plain PRP traffic and
-  blocks a release.
 - top_tag_full_depth reaches 4,096 commands in flight and the credits
   refuse the next I/O and admin command, but after the release 3,696
   commands still have no CQE after 2,000,000 cycles. Whether the block, the
