@@ -121,6 +121,7 @@ With two or more functions:
 | Tag partition with shared overflow and cap, a stalled function starving only itself, admin-only tags | top_tag_partition |
 | Data mover deficit round robin in bytes by DMA weight, both directions | top_dma_drr |
 | A flooding function and one never draining its CQ beside a light function | top_isolation |
+| Constrained-random traffic on fixed seeds: many functions and queues, queue sizes from 2 entries, lengths up to MDTS, PRP lists, random host latency, back-end completions out of order with transfers cut at random byte offsets, error statuses and back-pressure | top_random_1, top_random_2, top_random_3 |
 
 Tests that fail are listed in dv/known_issues.txt and under Known issues
 below. Every unit also has its own testbench in dv/unit.
