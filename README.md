@@ -282,6 +282,10 @@ or measured, or a weakness found by a test or by reading the RTL.
   of top_wrr take about 500,000 cycles because at most 24 CQE writes are
   outstanding, and top_throughput drains the 2,048 commands of its queues
   before its final checks, which takes about 270,000 cycles and 1 GB.
+- A full .ci/run on a clean clone took 33 minutes on eight cores (155
+  minutes of CPU time: two top-level testbench builds, 24 unit testbench
+  builds, 41 mutant builds and the eqy proof of m037), far above the ten
+  minutes aimed at. On a two-core machine it would take well over an hour.
 - Mutants m012 and m043 survive and are waived as equivalent, with their
   reasons in dv/mutants/waivers.txt. Mutant m037 survives its unit test and
   is proved equivalent by eqy (dv/mutants/m037.eqy), which the mutant run
