@@ -41,9 +41,10 @@ model:
 	  $(BUILD)/model/$$name; \
 	done
 
-# full-size synthesis and timing for ASAP7, outside CI
+# full-size synthesis and timing for ASAP7, outside CI; TOP=<module> for one unit
+TOP ?= ocn_top
 synth:
-	@bash scripts/synth.sh
+	@bash scripts/synth.sh $(TOP)
 
 mutants:
 	@bash scripts/mutant_run.sh --all

@@ -1,9 +1,11 @@
 #!/bin/bash
-# usage: scripts/synth.sh
+# usage: scripts/synth.sh [module]
 set -u
 root=$(pwd)
-work=$(realpath -m "${BUILD:-build}")/synth
-flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" NUM_CORES="$(nproc)")
+top=${1:-ocn_top}
+work=$(realpath -m "${BUILD:-build}")/synth/$top
+flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work"
+  NUM_CORES="$(nproc)" OCN_TOP="$top")
 export TMPDIR=/tmp
 mkdir -p "$work"
 cd "$work" || exit 1
@@ -15,12 +17,16 @@ if ! "${flow[@]}" synth >"$work/synth.log" 2>&1; then
   exit 1
 fi
 
-libs=$("${flow[@]}" --no-print-directory print-LIB_FILES | sed -n 's/^LIB_FILES[:=] *//p')
-results=$work/results/asap7/ocn_top/base
-OCN_LIBS=$libs OCN_NETLIST=$results/1_2_yosys.v OCN_SDC=$root/syn/constraint.sdc \
-  OCN_STAT=$work/reports/asap7/ocn_top/base/synth_stat.txt OCN_REPORT=$work/timing.rpt \
-  sta -no_init -no_splash -exit "$root/syn/sta.tcl" 2>&1 | tee "$work/sta.log"
+value() {
+  "${flow[@]}" --no-print-directory "print-$1" | sed -n "s/^$1[:=] *//p"
+}
+results=$work/results/asap7/$top/base
+OCN_TOP=$top OCN_LIBS=$(value LIB_FILES) OCN_LEFS="$(value TECH_LEF) $(value SC_LEF) $(value ADDITIONAL_LEFS)" \
+  OCN_NETLIST=$results/1_2_yosys.v OCN_SDC=$root/syn/constraint.sdc OCN_REPORT=$work/timing.rpt \
+  openroad -no_init -no_splash -exit "$root/syn/sta.tcl" 2>&1 | tee "$work/sta.log"
 status=${PIPESTATUS[0]}
-grep -q '^worst setup slack' "$work/sta.log" || status=1
+for line in '^cells ' '^area ' '^macros ' '^buffered worst setup slack' '^worst setup slack'; do
+  grep -q "$line" "$work/sta.log" || status=1
+done
 [ "$status" -eq 0 ] || echo "FAIL synth: timing report incomplete, see $work/sta.log"
 exit "$status"

@@ -1,8 +1,9 @@
 export OCN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export PLATFORM = asap7
-export DESIGN_NAME = ocn_top
-export DESIGN_NICKNAME = ocn_top
+OCN_TOP ?= ocn_top
+export DESIGN_NAME = $(OCN_TOP)
+export DESIGN_NICKNAME = $(OCN_TOP)
 
 export VERILOG_FILES = $(addprefix $(OCN_ROOT)/,$(shell grep -v -e '^[-+#/]' -e '^$$' $(OCN_ROOT)/rtl/ocn.f))
 export VERILOG_DEFINES = -D OCN_RAM_MACROS

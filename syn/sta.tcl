@@ -1,8 +1,11 @@
+foreach lef $::env(OCN_LEFS) {
+  read_lef $lef
+}
 foreach lib $::env(OCN_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(OCN_NETLIST)
-link_design ocn_top
+link_design $::env(OCN_TOP)
 read_sdc $::env(OCN_SDC)
 
 # cell count, area and macros
@@ -10,10 +13,14 @@ set cell_count 0
 set macro_count 0
 set area 0.0
 array set cell_area {}
-foreach cell [get_cells *] {
+foreach cell [get_cells -hierarchical *] {
   set ref [get_property $cell ref_name]
   if {![info exists cell_area($ref)]} {
-    set cell_area($ref) [get_property [lindex [get_lib_cells */$ref] 0] area]
+    set lib_cell [lindex [get_lib_cells -quiet */$ref] 0]
+    if {$lib_cell eq ""} {
+      continue
+    }
+    set cell_area($ref) [get_property $lib_cell area]
   }
   incr cell_count
   set area [expr {$area + $cell_area($ref)}]
@@ -28,22 +35,31 @@ puts [format "macros %d" $macro_count]
 # worst setup slack per group
 # The RAM macros count as registers. Any path left outside the four groups
 # falls into the clock's own group (clk).
-set worst ""
-foreach group {reg2reg in2reg reg2out in2out clk} {
-  set paths [find_timing_paths -path_group $group -path_delay max -group_path_count 1]
-  if {[llength $paths] == 0} {
-    puts [format "group %-8s no paths" $group]
-    continue
+proc group_slacks {label} {
+  set worst ""
+  foreach group {reg2reg in2reg reg2out in2out clk} {
+    set paths [find_timing_paths -path_group $group -path_delay max -group_path_count 1]
+    if {[llength $paths] == 0} {
+      puts [format "%sgroup %-8s no paths" $label $group]
+      continue
+    }
+    set slack [get_property [lindex $paths 0] slack]
+    puts [format "%sgroup %-8s worst setup slack %8.1f ps" $label $group $slack]
+    if {$worst eq "" || $slack < $worst} {
+      set worst $slack
+    }
   }
-  set slack [get_property [lindex $paths 0] slack]
-  puts [format "group %-8s worst setup slack %8.1f ps" $group $slack]
-  if {$worst eq "" || $slack < $worst} {
-    set worst $slack
-  }
+  return $worst
 }
+set raw_worst [group_slacks "as synthesized, "]
 
-# failing endpoints by unit
-# The netlist is flat, so the unit is the first level of the instance name.
+# Nets of several hundred loads get their buffer trees only in the flow's
+# resize step, so slack is also given after the same electrical repair, with
+# no placement and hence no wire load.
+repair_design
+set worst [group_slacks ""]
+
+# failing endpoints by unit and source unit
 set failing [find_timing_paths -path_delay max -slack_max 0 -group_path_count 100000 \
   -endpoint_path_count 1]
 array set unit_count {}
@@ -77,4 +93,5 @@ report_checks -path_delay max -slack_max 0 -group_path_count 2000 -endpoint_path
   -format end >> $report
 puts "path details in $report"
 
-puts [format "worst setup slack %.1f ps" $worst]
+puts [format "buffered worst setup slack %.1f ps" $worst]
+puts [format "worst setup slack %.1f ps as synthesized" $raw_worst]
