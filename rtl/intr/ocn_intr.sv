@@ -63,9 +63,22 @@ module ocn_intr
   localparam int FIDX_W = (FUNCS > 1) ? $clog2(FUNCS) : 1;
   localparam int SEND_DEPTH = 4;
   localparam int SEND_COUNT_W = $clog2(SEND_DEPTH + 1);
+  localparam int GROUP_W = 6;
+  localparam int GROUP_SIZE = 2 ** GROUP_W;
+  localparam int GROUPS = NUM_VEC / GROUP_SIZE;
 
   function automatic logic op_may_send(intr_op_e kind);
     return kind == IOP_CQE || kind == IOP_SWEEP || kind == IOP_TABLE_WR;
+  endfunction
+
+  // per-vector flag picked by one-hot group and entry selects
+  function automatic logic flag_at(logic [NUM_VEC-1:0] flags, logic [GROUPS-1:0] group_hot,
+                                   logic [GROUP_SIZE-1:0] entry_hot);
+    logic [GROUPS-1:0] group_bits;
+    for (int group = 0; group < GROUPS; group++) begin
+      group_bits[group] = |(flags[group*GROUP_SIZE+:GROUP_SIZE] & entry_hot);
+    end
+    return |(group_bits & group_hot);
   endfunction
 
   // intake
@@ -116,6 +129,10 @@ module ocn_intr
   // stage 1: state and flags
   logic                           s1_valid_r;
   intr_op_t                       s1_r;
+  logic        [      GROUPS-1:0] s1_group_hot_r;
+  logic        [  GROUP_SIZE-1:0] s1_entry_hot_r;
+  logic        [      GROUPS-1:0] s1_pba_hot_r;
+  logic        [     NUM_VEC-1:0] s1_hit;
   coal_state_t                    state_ram;
   coal_cfg_t                      cfg_ram;
   coal_state_t                    state;
@@ -124,6 +141,10 @@ module ocn_intr
   logic                           last_wr_valid_r;
   vec_t                           last_wr_vector_r;
   coal_state_t                    last_wr_state_r;
+  vec_t                           state_wr_vector_r;
+  logic                           prev_wr_valid_r;
+  vec_t                           prev_wr_vector_r;
+  coal_state_t                    prev_wr_state_r;
   logic                           state_wr;
   coal_state_t                    state_next;
   logic        [             8:0] count_next;
@@ -139,7 +160,6 @@ module ocn_intr
   logic                           table_wr_hi;
   logic                           table_wr_data;
   logic                           table_wr_mask;
-  logic                           table_first;
   logic        [            63:0] pba_low;
   logic        [            63:0] pba_high;
   logic        [     NUM_VEC-1:0] mask_r;
@@ -155,11 +175,17 @@ module ocn_intr
   logic                           s2_written_r;
   logic                           s2_mask_r;
   logic        [           127:0] s2_pba_r;
+  logic                           s2_lo_wr_r;
+  logic                           s2_hi_wr_r;
   logic                           s2_data_wr_r;
-  logic        [            31:0] s2_data_r;
-  logic        [            29:0] addr_low;
-  logic        [            31:0] addr_high;
-  logic        [            31:0] msg_data;
+  logic        [            63:0] s2_wdata_r;
+  msix_entry_t                    table_ram;
+  msix_entry_t                    table_entry;
+  msix_entry_t                    table_next;
+  logic                           table_wr;
+  logic                           table_fwd_valid_r;
+  vec_t                           table_fwd_vector_r;
+  msix_entry_t                    table_fwd_r;
   logic        [            63:0] pba_word;
   logic        [            63:0] pba_keep;
   msix_msg_t                      send_msg;
@@ -179,6 +205,7 @@ module ocn_intr
   // control requests
   logic                           ctl_busy_r;
   logic                           ctl_step_r;
+  logic                           ctl_apply_r;
   ctl_op_e                        ctl_op_r;
   func_t                          ctl_func_r;
   logic        [            15:0] ctl_index_r;
@@ -187,6 +214,8 @@ module ocn_intr
   logic        [         VEC_W:0] ctl_vcount;
   vec_t                           ctl_vector;
   logic                           ctl_vec_ok;
+  vec_t                           ctl_vector_r;
+  logic                           ctl_vec_ok_r;
   logic                           ctl_tick_ok;
   logic                           ctl_rsp_valid_r;
   ctl_rsp_t                       ctl_rsp_r;
@@ -211,8 +240,8 @@ module ocn_intr
   // they are dropped here. So are CQE events of a function in reset, which
   // could otherwise reach a vector after the clear walk has passed it and
   // leave a count or a PBA bit behind the reset.
-  assign cqe_local  = {1'b0, cqe_in.vector - i_func_res[FIDX_W'(cqe_in.func)].vbase};
-  assign cqe_owned  = cqe_local < i_func_res[FIDX_W'(cqe_in.func)].vcount;
+  assign cqe_local = {1'b0, cqe_in.vector - i_func_res[FIDX_W'(cqe_in.func)].vbase};
+  assign cqe_owned = cqe_local < i_func_res[FIDX_W'(cqe_in.func)].vcount;
   assign cqe_in_pop = cqe_in_valid && (!cqe_valid || pick_cqe || cqe_func_rst);
   assign cqe_func_rst = i_func_rst[FIDX_W'(cqe.func)];
 
@@ -398,9 +427,9 @@ module ocn_intr
       .DEPTH(NUM_VEC)
   ) u_state (
       .i_clk    (i_clk),
-      .i_wr_en  (state_wr),
-      .i_wr_addr(s1_r.vector),
-      .i_wr_data(state_next),
+      .i_wr_en  (last_wr_valid_r),
+      .i_wr_addr(state_wr_vector_r),
+      .i_wr_data(last_wr_state_r),
       .i_rd_en  (issue),
       .i_rd_addr(issue_op.vector),
       .o_rd_data(state_ram)
@@ -412,7 +441,7 @@ module ocn_intr
   ) u_cfg (
       .i_clk    (i_clk),
       .i_wr_en  (cfg_wr),
-      .i_wr_addr(ctl_vector),
+      .i_wr_addr(ctl_vector_r),
       .i_wr_data(ctl_arg_r[16:0]),
       .i_rd_en  (issue),
       .i_rd_addr(issue_op.vector),
@@ -427,28 +456,43 @@ module ocn_intr
     end
   end
 
+  // The flag arrays are read through one-hot selects decoded here, because a
+  // binary vector would drive thousands of multiplexer inputs in stage 1.
   always_ff @(posedge i_clk) begin
     if (issue) begin
       s1_r <= issue_op;
+      s1_group_hot_r <= GROUPS'(1) << issue_op.vector[VEC_W-1:GROUP_W];
+      s1_entry_hot_r <= GROUP_SIZE'(1) << issue_op.vector[GROUP_W-1:0];
+      s1_pba_hot_r <= (issue_op.kind == IOP_PBA_RD) ? GROUPS'(1) << issue_op.vector[VEC_W-1:GROUP_W] : '0;
     end
   end
 
-  // stage 1: the RAM misses only the write of the cycle before
+  for (genvar v = 0; v < NUM_VEC; v++) begin : g_hit
+    assign s1_hit[v] = s1_group_hot_r[v/GROUP_SIZE] && s1_entry_hot_r[v%GROUP_SIZE];
+  end
+
+  // stage 1: state writes land a cycle late, so the RAM misses the last two
   always_comb begin
     state = state_ram;
-    state_ok = state_ok_r[s1_r.vector];
+    state_ok = flag_at(state_ok_r, s1_group_hot_r, s1_entry_hot_r);
+    if (prev_wr_valid_r && prev_wr_vector_r == s1_r.vector) begin
+      state = prev_wr_state_r;
+      state_ok = 1'b1;
+    end
     if (last_wr_valid_r && last_wr_vector_r == s1_r.vector) begin
       state = last_wr_state_r;
       state_ok = 1'b1;
     end
-    cfg = cfg_set_r[s1_r.vector] ? cfg_ram : COAL_CFG_DEFAULT;
+    cfg = flag_at(cfg_set_r, s1_group_hot_r, s1_entry_hot_r) ? cfg_ram : COAL_CFG_DEFAULT;
   end
 
   assign count_next = 9'(state_ok ? state.count : 8'd0) + 9'd1;
   assign elapsed = tick_now_r - state.stamp;
   assign s1_func = (s1_r.kind == IOP_SWEEP) ? state.func : s1_r.func;
   assign s1_fidx = FIDX_W'(s1_func);
-  assign s1_entry_mask = table_wr_mask ? s1_r.wdata[32] : mask_r[s1_r.vector];
+  assign s1_entry_mask = table_wr_mask ? s1_r.wdata[32] : flag_at(
+      mask_r, s1_group_hot_r, s1_entry_hot_r
+  );
   assign s1_masked = s1_entry_mask || i_func_mask[s1_fidx] || !i_msix_en[s1_fidx];
 
   always_comb begin
@@ -473,13 +517,13 @@ module ocn_intr
           s1_fire = state_ok && state.active &&
               (cfg.coal_off || cfg.agg_time == '0 || elapsed >= tick_t'(cfg.agg_time));
           state_wr = s1_fire;
-          s1_pending = state_ok && pba_r[s1_r.vector];
+          s1_pending = state_ok && flag_at(pba_r, s1_group_hot_r, s1_entry_hot_r);
         end
         IOP_CLEAR: begin
           state_wr = s1_r.in_range;
         end
         IOP_TABLE_WR: begin
-          s1_pending = pba_r[s1_r.vector] && table_wr_mask;
+          s1_pending = flag_at(pba_r, s1_group_hot_r, s1_entry_hot_r) && table_wr_mask;
         end
         default: ;
       endcase
@@ -492,14 +536,26 @@ module ocn_intr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       last_wr_valid_r <= 1'b0;
+      prev_wr_valid_r <= 1'b0;
     end else begin
       last_wr_valid_r <= state_wr;
+      prev_wr_valid_r <= last_wr_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     last_wr_vector_r <= s1_r.vector;
     last_wr_state_r  <= state_next;
+    prev_wr_vector_r <= last_wr_vector_r;
+    prev_wr_state_r  <= last_wr_state_r;
+  end
+
+  // The RAM gets its own copy of the write vector. Its low bit selects the
+  // write lane of every state RAM bank and would slow the bypass compare.
+  always_ff @(posedge i_clk) begin
+    if (state_wr) begin
+      state_wr_vector_r <= s1_r.vector;
+    end
   end
 
   // per-vector flags
@@ -507,7 +563,6 @@ module ocn_intr
   assign table_wr_hi   = s1_valid_r && s1_r.kind == IOP_TABLE_WR && !s1_r.half && s1_r.wstrb[4];
   assign table_wr_data = s1_valid_r && s1_r.kind == IOP_TABLE_WR && s1_r.half && s1_r.wstrb[0];
   assign table_wr_mask = s1_valid_r && s1_r.kind == IOP_TABLE_WR && s1_r.half && s1_r.wstrb[4];
-  assign table_first   = s1_valid_r && s1_r.kind == IOP_TABLE_WR && !written_r[s1_r.vector];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -517,74 +572,59 @@ module ocn_intr
       cfg_set_r  <= '0;
       state_ok_r <= '0;
     end else begin
-      if (state_wr) begin
-        state_ok_r[s1_r.vector] <= 1'b1;
-      end
-      if (s1_valid_r && s1_r.kind == IOP_TABLE_WR) begin
-        written_r[s1_r.vector] <= 1'b1;
-      end
-      if (table_wr_mask) begin
-        mask_r[s1_r.vector] <= s1_r.wdata[32];
-      end
-      if (s1_fire && s1_masked) begin
-        pba_r[s1_r.vector] <= 1'b1;
-      end else if (s1_send) begin
-        pba_r[s1_r.vector] <= 1'b0;
-      end
-      if (s1_valid_r && s1_r.kind == IOP_CLEAR && s1_r.in_range && s1_r.flr) begin
-        mask_r[s1_r.vector] <= 1'b1;
-        pba_r[s1_r.vector]  <= 1'b0;
+      for (int v = 0; v < NUM_VEC; v++) begin
+        if (s1_hit[v]) begin
+          if (state_wr) begin
+            state_ok_r[v] <= 1'b1;
+          end
+          if (s1_valid_r && s1_r.kind == IOP_TABLE_WR) begin
+            written_r[v] <= 1'b1;
+          end
+          if (table_wr_mask) begin
+            mask_r[v] <= s1_r.wdata[32];
+          end
+          if (s1_fire && s1_masked) begin
+            pba_r[v] <= 1'b1;
+          end else if (s1_send) begin
+            pba_r[v] <= 1'b0;
+          end
+          if (s1_valid_r && s1_r.kind == IOP_CLEAR && s1_r.in_range && s1_r.flr) begin
+            mask_r[v] <= 1'b1;
+            pba_r[v]  <= 1'b0;
+          end
+        end
       end
       if (cfg_wr) begin
-        cfg_set_r[ctl_vector] <= 1'b1;
+        cfg_set_r[ctl_vector_r] <= 1'b1;
       end
     end
   end
 
-  // msix table, one RAM per dword. The first write to an entry clears the
-  // other dwords, which read zero until written.
+  // msix table, read in stage 1 and written back whole in stage 2
   ocn_ram_1r1w #(
-      .WIDTH(30),
+      .WIDTH($bits(msix_entry_t)),
       .DEPTH(NUM_VEC)
-  ) u_addr_low (
+  ) u_table (
       .i_clk    (i_clk),
-      .i_wr_en  (table_wr_lo || table_first),
-      .i_wr_addr(s1_r.vector),
-      .i_wr_data(table_wr_lo ? s1_r.wdata[31:2] : '0),
+      .i_wr_en  (table_wr),
+      .i_wr_addr(s2_r.vector),
+      .i_wr_data(table_next),
       .i_rd_en  (s1_valid_r),
       .i_rd_addr(s1_r.vector),
-      .o_rd_data(addr_low)
-  );
-
-  ocn_ram_1r1w #(
-      .WIDTH(32),
-      .DEPTH(NUM_VEC)
-  ) u_addr_high (
-      .i_clk    (i_clk),
-      .i_wr_en  (table_wr_hi || table_first),
-      .i_wr_addr(s1_r.vector),
-      .i_wr_data(table_wr_hi ? s1_r.wdata[63:32] : '0),
-      .i_rd_en  (s1_valid_r),
-      .i_rd_addr(s1_r.vector),
-      .o_rd_data(addr_high)
-  );
-
-  ocn_ram_1r1w #(
-      .WIDTH(32),
-      .DEPTH(NUM_VEC)
-  ) u_data (
-      .i_clk    (i_clk),
-      .i_wr_en  (table_wr_data || table_first),
-      .i_wr_addr(s1_r.vector),
-      .i_wr_data(table_wr_data ? s1_r.wdata[31:0] : '0),
-      .i_rd_en  (s1_valid_r),
-      .i_rd_addr(s1_r.vector),
-      .o_rd_data(msg_data)
+      .o_rd_data(table_ram)
   );
 
   // pba words around the function's first vector of the read
-  assign pba_low  = pba_r[s1_r.vector[9:6]*64+:64];
-  assign pba_high = pba_r[(4'(s1_r.vector[9:6]+1'b1))*64+:64];
+  always_comb begin
+    pba_low  = '0;
+    pba_high = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      if (s1_pba_hot_r[group]) begin
+        pba_low  = pba_r[group*GROUP_SIZE+:GROUP_SIZE];
+        pba_high = pba_r[((group+1)%GROUPS)*GROUP_SIZE+:GROUP_SIZE];
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -605,18 +645,59 @@ module ocn_intr
       s2_r.in_range <= s1_r.in_range;
       s2_r.half <= s1_r.half;
       s2_r.pba_bits <= s1_r.pba_bits;
-      s2_written_r <= written_r[s1_r.vector];
-      s2_mask_r <= mask_r[s1_r.vector];
+      s2_written_r <= flag_at(written_r, s1_group_hot_r, s1_entry_hot_r);
+      s2_mask_r <= flag_at(mask_r, s1_group_hot_r, s1_entry_hot_r);
       s2_pba_r <= {pba_high, pba_low};
+      s2_lo_wr_r <= table_wr_lo;
+      s2_hi_wr_r <= table_wr_hi;
       s2_data_wr_r <= table_wr_data;
-      s2_data_r <= s1_r.wdata[31:0];
+      s2_wdata_r <= s1_r.wdata;
     end
   end
 
-  // stage 2: send and answer
-  assign send_msg.addr = {addr_high, addr_low, 2'b00};
+  // stage 2: table write-back, send and answer
+  // The write of the operation ahead reaches the RAM at the edge that samples
+  // this operation's read, so it is forwarded.
+  always_comb begin
+    table_entry = table_ram;
+    if (table_fwd_valid_r && table_fwd_vector_r == s2_r.vector) begin
+      table_entry = table_fwd_r;
+    end
+    if (!s2_written_r) begin
+      table_entry = '0;
+    end
+    table_next = table_entry;
+    if (s2_lo_wr_r) begin
+      table_next.addr_low = s2_wdata_r[31:2];
+    end
+    if (s2_hi_wr_r) begin
+      table_next.addr_high = s2_wdata_r[63:32];
+    end
+    if (s2_data_wr_r) begin
+      table_next.data = s2_wdata_r[31:0];
+    end
+  end
+
+  assign table_wr = s2_valid_r && s2_r.kind == IOP_TABLE_WR;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      table_fwd_valid_r <= 1'b0;
+    end else begin
+      table_fwd_valid_r <= table_wr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (table_wr) begin
+      table_fwd_vector_r <= s2_r.vector;
+      table_fwd_r <= table_next;
+    end
+  end
+
   // an unmask that writes the data in the same access sends the new data
-  assign send_msg.data = s2_data_wr_r ? s2_data_r : msg_data;
+  assign send_msg.addr = {table_next.addr_high, table_next.addr_low, 2'b00};
+  assign send_msg.data = table_next.data;
   assign send_msg.func = s2_r.func;
   assign send_msg.local_vector = s2_r.vector - i_func_res[FIDX_W'(s2_r.func)].vbase;
 
@@ -662,9 +743,9 @@ module ocn_intr
       end else if (s2_r.kind == IOP_PBA_RD) begin
         rsp_r <= pba_word & pba_keep;
       end else if (s2_r.half) begin
-        rsp_r <= {31'd0, s2_mask_r, s2_written_r ? msg_data : 32'd0};
+        rsp_r <= {31'd0, s2_mask_r, table_entry.data};
       end else begin
-        rsp_r <= s2_written_r ? {addr_high, addr_low, 2'b00} : 64'd0;
+        rsp_r <= {table_entry.addr_high, table_entry.addr_low, 2'b00};
       end
     end
   end
@@ -720,23 +801,33 @@ module ocn_intr
   assign ctl_vector = ctl_vbase + ctl_index_r[VEC_W-1:0];
   assign ctl_vec_ok = 32'(ctl_func_r) < FUNCS && ctl_index_r < 16'(ctl_vcount);
   assign ctl_tick_ok = ctl_arg_r != '0;
-  assign tick_load = ctl_step_r && ctl_op_r == CTL_TICK && ctl_tick_ok;
-  assign cfg_wr = ctl_step_r && ctl_op_r == CTL_VEC_COAL && ctl_vec_ok;
+  assign tick_load = ctl_apply_r && ctl_op_r == CTL_TICK && ctl_tick_ok;
+  assign cfg_wr = ctl_apply_r && ctl_op_r == CTL_VEC_COAL && ctl_vec_ok_r;
+
+  // the vector is registered before it addresses the RAM and the set flags
+  always_ff @(posedge i_clk) begin
+    if (ctl_step_r) begin
+      ctl_vector_r <= ctl_vector;
+      ctl_vec_ok_r <= ctl_vec_ok;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ctl_busy_r <= 1'b0;
       ctl_step_r <= 1'b0;
+      ctl_apply_r <= 1'b0;
       ctl_rsp_valid_r <= 1'b0;
       tick_cycles_m1_r <= 32'(DEF_TICK_CYCLES - 1);
     end else begin
-      ctl_step_r <= i_ctl_valid && o_ctl_ready;
+      ctl_step_r  <= i_ctl_valid && o_ctl_ready;
+      ctl_apply_r <= ctl_step_r;
       if (i_ctl_valid && o_ctl_ready) begin
         ctl_busy_r <= 1'b1;
       end else if (ctl_rsp_valid_r && i_ctl_rsp_ready) begin
         ctl_busy_r <= 1'b0;
       end
-      if (ctl_step_r) begin
+      if (ctl_apply_r) begin
         ctl_rsp_valid_r <= 1'b1;
       end else if (i_ctl_rsp_ready) begin
         ctl_rsp_valid_r <= 1'b0;
@@ -754,13 +845,13 @@ module ocn_intr
       ctl_index_r <= i_ctl.index;
       ctl_arg_r   <= i_ctl.arg0[31:0];
     end
-    if (ctl_step_r) begin
+    if (ctl_apply_r) begin
       ctl_rsp_r.op <= ctl_op_r;
       ctl_rsp_r.func <= ctl_func_r;
       ctl_rsp_r.index <= ctl_index_r;
       ctl_rsp_r.data <= '0;
       if (ctl_op_r == CTL_VEC_COAL) begin
-        ctl_rsp_r.rc <= ctl_vec_ok ? CR_OK : CR_INVALID;
+        ctl_rsp_r.rc <= ctl_vec_ok_r ? CR_OK : CR_INVALID;
       end else if (ctl_op_r == CTL_TICK) begin
         ctl_rsp_r.rc <= ctl_tick_ok ? CR_OK : CR_INVALID;
       end else begin

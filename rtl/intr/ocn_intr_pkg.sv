@@ -58,6 +58,13 @@ package ocn_intr_pkg;
     logic [6:0] pba_bits;
   } intr_late_t;
 
+  // one MSI-X table entry, reading zero until first written
+  typedef struct packed {
+    logic [31:0] addr_high;
+    logic [29:0] addr_low;
+    logic [31:0] data;
+  } msix_entry_t;
+
   // one MSI-X write
   typedef struct packed {
     haddr_t      addr;
