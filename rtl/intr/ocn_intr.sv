@@ -120,11 +120,13 @@ module ocn_intr
   logic                           pick_sweep;
   logic                           pick_bar;
   logic                           pick_clear;
+  logic                           pick_cfg;
   logic                           pick_cqe;
   logic                           issue;
   intr_op_t                       issue_op;
   intr_op_t                       sweep_op;
   intr_op_t                       cqe_op;
+  intr_op_t                       cfg_op;
 
   // stage 1: state and flags
   logic                           s1_valid_r;
@@ -133,20 +135,20 @@ module ocn_intr
   logic        [  GROUP_SIZE-1:0] s1_entry_hot_r;
   logic        [      GROUPS-1:0] s1_pba_hot_r;
   logic        [     NUM_VEC-1:0] s1_hit;
-  coal_state_t                    state_ram;
-  coal_cfg_t                      cfg_ram;
+  coal_entry_t                    entry_ram;
+  coal_entry_t                    entry;
   coal_state_t                    state;
   logic                           state_ok;
   coal_cfg_t                      cfg;
   logic                           last_wr_valid_r;
   vec_t                           last_wr_vector_r;
-  coal_state_t                    last_wr_state_r;
-  vec_t                           state_wr_vector_r;
+  coal_entry_t                    last_wr_entry_r;
   logic                           prev_wr_valid_r;
   vec_t                           prev_wr_vector_r;
-  coal_state_t                    prev_wr_state_r;
+  coal_entry_t                    prev_wr_entry_r;
   logic                           state_wr;
   coal_state_t                    state_next;
+  coal_entry_t                    entry_next;
   logic        [             8:0] count_next;
   tick_t                          elapsed;
   func_t                          s1_func;
@@ -165,7 +167,6 @@ module ocn_intr
   logic        [     NUM_VEC-1:0] mask_r;
   logic        [     NUM_VEC-1:0] pba_r;
   logic        [     NUM_VEC-1:0] written_r;
-  logic        [     NUM_VEC-1:0] cfg_set_r;
   logic        [     NUM_VEC-1:0] state_ok_r;
 
   // stage 2: table data, writes and read answers
@@ -219,7 +220,9 @@ module ocn_intr
   logic                           ctl_tick_ok;
   logic                           ctl_rsp_valid_r;
   ctl_rsp_t                       ctl_rsp_r;
-  logic                           cfg_wr;
+  logic                           cfg_go;
+  logic                           cfg_valid_r;
+  logic                           ctl_done;
   logic                           tick_load;
 
   // cqe events
@@ -375,10 +378,13 @@ module ocn_intr
     pick_bar   = 1'b0;
     pick_clear = 1'b0;
     pick_cqe   = 1'b0;
+    pick_cfg   = 1'b0;
     if (sweep_starved_r && room) begin
       pick_sweep = 1'b1;
     end else if (bar_valid_r && (room || !op_may_send(bar_op_r.kind))) begin
       pick_bar = 1'b1;
+    end else if (cfg_valid_r) begin
+      pick_cfg = 1'b1;
     end else if (clear_valid) begin
       pick_clear = 1'b1;
     end else if (cqe_valid && !cqe_func_rst && room) begin
@@ -388,7 +394,7 @@ module ocn_intr
     end
   end
 
-  assign issue = pick_sweep || pick_bar || pick_clear || pick_cqe;
+  assign issue = pick_sweep || pick_bar || pick_clear || pick_cqe || pick_cfg;
 
   always_comb begin
     sweep_op = '0;
@@ -399,9 +405,16 @@ module ocn_intr
     cqe_op.vector = cqe.vector;
     cqe_op.func = cqe.func;
     cqe_op.admin = cqe.admin;
+    cfg_op = '0;
+    cfg_op.kind = IOP_CFG;
+    cfg_op.vector = ctl_vector_r;
+    cfg_op.func = ctl_func_r;
+    cfg_op.wdata = 64'(ctl_arg_r[$bits(coal_cfg_t)-1:0]);
     issue_op = sweep_op;
     if (pick_bar) begin
       issue_op = bar_op_r;
+    end else if (pick_cfg) begin
+      issue_op = cfg_op;
     end else if (pick_clear) begin
       issue_op = clear_op;
     end else if (pick_cqe) begin
@@ -421,31 +434,18 @@ module ocn_intr
     end
   end
 
-  // coalescing state and settings
+  // coalescing settings and state
   ocn_ram_1r1w #(
-      .WIDTH($bits(coal_state_t)),
+      .WIDTH($bits(coal_entry_t)),
       .DEPTH(NUM_VEC)
-  ) u_state (
+  ) u_coal (
       .i_clk    (i_clk),
       .i_wr_en  (last_wr_valid_r),
-      .i_wr_addr(state_wr_vector_r),
-      .i_wr_data(last_wr_state_r),
+      .i_wr_addr(last_wr_vector_r),
+      .i_wr_data(last_wr_entry_r),
       .i_rd_en  (issue),
       .i_rd_addr(issue_op.vector),
-      .o_rd_data(state_ram)
-  );
-
-  ocn_ram_1r1w #(
-      .WIDTH($bits(coal_cfg_t)),
-      .DEPTH(NUM_VEC)
-  ) u_cfg (
-      .i_clk    (i_clk),
-      .i_wr_en  (cfg_wr),
-      .i_wr_addr(ctl_vector_r),
-      .i_wr_data(ctl_arg_r[16:0]),
-      .i_rd_en  (issue),
-      .i_rd_addr(issue_op.vector),
-      .o_rd_data(cfg_ram)
+      .o_rd_data(entry_ram)
   );
 
   always_ff @(posedge i_clk) begin
@@ -471,20 +471,25 @@ module ocn_intr
     assign s1_hit[v] = s1_group_hot_r[v/GROUP_SIZE] && s1_entry_hot_r[v%GROUP_SIZE];
   end
 
-  // stage 1: state writes land a cycle late, so the RAM misses the last two
+  // stage 1: writes land a cycle late, so the RAM misses the last two
   always_comb begin
-    state = state_ram;
+    entry = entry_ram;
     state_ok = flag_at(state_ok_r, s1_group_hot_r, s1_entry_hot_r);
     if (prev_wr_valid_r && prev_wr_vector_r == s1_r.vector) begin
-      state = prev_wr_state_r;
+      entry = prev_wr_entry_r;
       state_ok = 1'b1;
     end
     if (last_wr_valid_r && last_wr_vector_r == s1_r.vector) begin
-      state = last_wr_state_r;
+      entry = last_wr_entry_r;
       state_ok = 1'b1;
     end
-    cfg = flag_at(cfg_set_r, s1_group_hot_r, s1_entry_hot_r) ? cfg_ram : COAL_CFG_DEFAULT;
+    if (!state_ok) begin
+      entry = COAL_ENTRY_DEFAULT;
+    end
   end
+
+  assign state = entry.state;
+  assign cfg = entry.cfg;
 
   assign count_next = 9'(state_ok ? state.count : 8'd0) + 9'd1;
   assign elapsed = tick_now_r - state.stamp;
@@ -522,6 +527,9 @@ module ocn_intr
         IOP_CLEAR: begin
           state_wr = s1_r.in_range;
         end
+        IOP_CFG: begin
+          state_wr = 1'b1;
+        end
         IOP_TABLE_WR: begin
           s1_pending = flag_at(pba_r, s1_group_hot_r, s1_entry_hot_r) && table_wr_mask;
         end
@@ -532,6 +540,15 @@ module ocn_intr
 
   // a pending bit goes out with the next write of its vector
   assign s1_send = (s1_fire || s1_pending) && !s1_masked;
+
+  always_comb begin
+    entry_next.cfg   = cfg;
+    entry_next.state = state_next;
+    if (s1_r.kind == IOP_CFG) begin
+      entry_next.cfg   = s1_r.wdata[$bits(coal_cfg_t)-1:0];
+      entry_next.state = state;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -545,17 +562,9 @@ module ocn_intr
 
   always_ff @(posedge i_clk) begin
     last_wr_vector_r <= s1_r.vector;
-    last_wr_state_r  <= state_next;
+    last_wr_entry_r  <= entry_next;
     prev_wr_vector_r <= last_wr_vector_r;
-    prev_wr_state_r  <= last_wr_state_r;
-  end
-
-  // The RAM gets its own copy of the write vector. Its low bit selects the
-  // write lane of every state RAM bank and would slow the bypass compare.
-  always_ff @(posedge i_clk) begin
-    if (state_wr) begin
-      state_wr_vector_r <= s1_r.vector;
-    end
+    prev_wr_entry_r  <= last_wr_entry_r;
   end
 
   // per-vector flags
@@ -569,7 +578,6 @@ module ocn_intr
       mask_r     <= '1;
       pba_r      <= '0;
       written_r  <= '0;
-      cfg_set_r  <= '0;
       state_ok_r <= '0;
     end else begin
       for (int v = 0; v < NUM_VEC; v++) begin
@@ -593,9 +601,6 @@ module ocn_intr
             pba_r[v]  <= 1'b0;
           end
         end
-      end
-      if (cfg_wr) begin
-        cfg_set_r[ctl_vector_r] <= 1'b1;
       end
     end
   end
@@ -802,9 +807,12 @@ module ocn_intr
   assign ctl_vec_ok = 32'(ctl_func_r) < FUNCS && ctl_index_r < 16'(ctl_vcount);
   assign ctl_tick_ok = ctl_arg_r != '0;
   assign tick_load = ctl_apply_r && ctl_op_r == CTL_TICK && ctl_tick_ok;
-  assign cfg_wr = ctl_apply_r && ctl_op_r == CTL_VEC_COAL && ctl_vec_ok_r;
 
-  // the vector is registered before it addresses the RAM and the set flags
+  // A setting is written by its own operation in the vector pipeline and
+  // answered as that operation issues, so every later operation sees it.
+  assign cfg_go = ctl_apply_r && ctl_op_r == CTL_VEC_COAL && ctl_vec_ok_r;
+  assign ctl_done = (ctl_apply_r && !cfg_go) || pick_cfg;
+
   always_ff @(posedge i_clk) begin
     if (ctl_step_r) begin
       ctl_vector_r <= ctl_vector;
@@ -817,17 +825,23 @@ module ocn_intr
       ctl_busy_r <= 1'b0;
       ctl_step_r <= 1'b0;
       ctl_apply_r <= 1'b0;
+      cfg_valid_r <= 1'b0;
       ctl_rsp_valid_r <= 1'b0;
       tick_cycles_m1_r <= 32'(DEF_TICK_CYCLES - 1);
     end else begin
       ctl_step_r  <= i_ctl_valid && o_ctl_ready;
       ctl_apply_r <= ctl_step_r;
+      if (cfg_go) begin
+        cfg_valid_r <= 1'b1;
+      end else if (pick_cfg) begin
+        cfg_valid_r <= 1'b0;
+      end
       if (i_ctl_valid && o_ctl_ready) begin
         ctl_busy_r <= 1'b1;
       end else if (ctl_rsp_valid_r && i_ctl_rsp_ready) begin
         ctl_busy_r <= 1'b0;
       end
-      if (ctl_apply_r) begin
+      if (ctl_done) begin
         ctl_rsp_valid_r <= 1'b1;
       end else if (i_ctl_rsp_ready) begin
         ctl_rsp_valid_r <= 1'b0;
@@ -845,7 +859,7 @@ module ocn_intr
       ctl_index_r <= i_ctl.index;
       ctl_arg_r   <= i_ctl.arg0[31:0];
     end
-    if (ctl_apply_r) begin
+    if (ctl_done) begin
       ctl_rsp_r.op <= ctl_op_r;
       ctl_rsp_r.func <= ctl_func_r;
       ctl_rsp_r.index <= ctl_index_r;
@@ -873,7 +887,7 @@ module ocn_intr
       s2_send_r |-> 32'(send_count) < SEND_DEPTH)
   else $error("ocn_intr: write queue overflow");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {pick_sweep, pick_bar, pick_clear, pick_cqe}
+      {pick_sweep, pick_bar, pick_clear, pick_cqe, pick_cfg}
   ))
   else $error("ocn_intr: two operations issued in one slot");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_starved_r && room |-> pick_sweep)

@@ -12,7 +12,8 @@ package ocn_intr_pkg;
     IOP_CLEAR = 3'd2,
     IOP_TABLE_RD = 3'd3,
     IOP_TABLE_WR = 3'd4,
-    IOP_PBA_RD = 3'd5
+    IOP_PBA_RD = 3'd5,
+    IOP_CFG = 3'd6
   } intr_op_e;
 
   // CTL_VEC_COAL settings of one vector
@@ -31,6 +32,15 @@ package ocn_intr_pkg;
     tick_t      stamp;
     logic       active;
   } coal_state_t;
+
+  // Settings and state share one RAM word, which is too wide to be folded
+  // into a macro row and so needs no write mask.
+  typedef struct packed {
+    coal_cfg_t   cfg;
+    coal_state_t state;
+  } coal_entry_t;
+
+  localparam coal_entry_t COAL_ENTRY_DEFAULT = '{cfg: COAL_CFG_DEFAULT, state: '0};
 
   // one operation of the vector pipeline
   typedef struct packed {
