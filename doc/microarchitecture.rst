@@ -425,6 +425,41 @@ read only by a later chunk of the transfer that wrote it.
 A chunk's check failures are reported on its last beat. A block split by a
 cut is checked in the chunk that holds its PI.
 
+Interrupt unit
+~~~~~~~~~~~~~~
+
+``ocn_intr`` passes CQE events, the coalescing sweep, MSI-X table and PBA
+accesses, coalescing settings and the interrupt clear walk through one
+pipeline, at one operation per cycle.
+
+=====  ============================================================
+Stage  Work
+=====  ============================================================
+0      picks the operation, reads the coalescing RAM, decodes the
+       vector into one-hot group and entry selects
+1      reads and writes the per-vector flags, decides whether the
+       vector fires or sends its pending bit
+2      reads the table entry and writes it back, queues the MSI-X
+       write and registers the read answer
+=====  ============================================================
+
+The per-vector flags (mask, PBA, written and coalescing valid) are flops.
+Stage 1 selects them with the one-hot selects registered at issue, 16 groups
+of 64 vectors, so that no select drives more than about a hundred gates.
+
+The coalescing RAM holds the settings and the state of a vector in one 44-bit
+word, which the RAM wrapper does not fold, so its writes need no lane mask. A
+word of a vector whose valid flag is clear reads as the default settings and
+an idle state. Every write carries the whole word and reaches the RAM one
+cycle after stage 1, so stage 1 forwards the last two writes. A coalescing
+setting from firmware is written by its own operation, and its response is
+registered as that operation issues.
+
+The MSI-X table is one RAM of 94-bit entries. A table write is merged in
+stage 2 with the entry read in stage 1 and written back whole, and the entry
+written in the cycle before is forwarded. An entry that was never written
+reads as zero, and so does any part of it not yet written.
+
 Host and buffer ports
 ~~~~~~~~~~~~~~~~~~~~~
 
