@@ -69,13 +69,20 @@ elab() {
   return $ok
 }
 
+# the lists are checked side by side, then reported in order
+for list in "$@"; do
+  name=$(basename "$list" .f)
+  : >"$build/$name.log"
+  ($mode "$list" "$name" "$build/$name.log" && echo pass || echo fail) >"$build/$name.status" &
+done
+wait
+
 passed=0
 failed=0
 for list in "$@"; do
   name=$(basename "$list" .f)
   log=$build/$name.log
-  : >"$log"
-  if $mode "$list" "$name" "$log"; then
+  if [ "$(cat "$build/$name.status")" = pass ]; then
     echo "PASS $mode $name"
     passed=$((passed + 1))
   else

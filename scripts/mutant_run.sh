@@ -1,11 +1,14 @@
 #!/bin/bash
 # usage: scripts/mutant_run.sh [--all]
 # A mutant is killed only when its test fails by a check, the watchdog or an
-# assertion. A build error or a crash is no kill.
+# assertion. A build error or a crash is no kill. The watchdog of a mutant run
+# is twice the simulated time of its test's passing run on the clean tree.
 set -u
 table=dv/mutants/mutants.tsv
 build=$(realpath -m "${BUILD:-build}")/mutants
+reference=$(realpath -m "${BUILD:-build}")/test
 export SEED TEST_TIMEOUT
+export RUNTIME=$reference/runtime
 
 names() {
   grep -v -e '^[[:space:]]*#' -e '^[[:space:]]*$' "$1" 2>/dev/null | awk '{print $1}'
@@ -27,6 +30,12 @@ if [ "${1:-}" = --one ]; then
   rm -rf "$dir"
   mkdir -p "$dir"
   [ -n "$test" ] || exit 0
+  end=$(sed -n 's/^sim: end at time \([0-9]*\)$/\1/p' "$reference/$test/run.log" 2>/dev/null)
+  if [ "$(cat "$reference/$test/result" 2>/dev/null)" != pass ] || [ -z "$end" ]; then
+    echo "noreference $id ($test does not pass on the clean tree, see $reference/$test)"
+    echo noreference >"$dir/status"
+    exit 0
+  fi
   mkdir -p "$dir/tree"
   tar -c --exclude=./.git --exclude=./build . | tar -x -C "$dir/tree"
 
@@ -50,7 +59,8 @@ if [ "${1:-}" = --one ]; then
   }
   cp "$dir/mutated" "$dir/tree/$file"
 
-  (cd "$dir/tree" && BUILD=$dir/build bash scripts/run_test.sh "$test") >/dev/null
+  (cd "$dir/tree" && BUILD=$dir/build SIM_LIMIT=$((2 * end)) bash scripts/run_test.sh "$test") \
+    >/dev/null
   result=$(cat "$dir/build/test/$test/result" 2>/dev/null || echo "crash, no result")
 
   # a survivor with an equivalence proof in dv/mutants runs it on the same copy
@@ -93,7 +103,30 @@ if [ ${#rows[@]} -eq 0 ]; then
 fi
 
 mkdir -p "$build"
-printf '%s\n' "${rows[@]}" | xargs -P "${JOBS:-2}" -I{} bash "$0" --one {}
+test_of() {
+  awk -F'\t' -v id="$1" '$1 == id {print $7}' "$table"
+}
+
+# passing runs on the clean tree, taken from make test unless a source is newer
+stale=()
+for test in $(for id in "${rows[@]}"; do test_of "$id"; done | sort -u); do
+  log=$reference/$test/run.log
+  if [ "$(cat "$reference/$test/result" 2>/dev/null)" != pass ] ||
+    [ -n "$(find rtl dv scripts -newer "$log" -print -quit 2>/dev/null)" ]; then
+    stale+=("$test")
+  fi
+done
+printf '%s\n' "${stale[@]}" | xargs -r -P "${JOBS:-2}" -I{} bash scripts/run_test.sh {} >/dev/null
+
+# proofs first, then the longest runs
+walltime() {
+  sed -n 's/.*walltime \([0-9.]*\) s.*/\1/p' "$reference/$(test_of "$1")/run.log" 2>/dev/null | head -n 1
+}
+for id in "${rows[@]}"; do
+  proof=0
+  [ -f "dv/mutants/$id.eqy" ] && proof=1
+  echo "$proof $(walltime "$id") $id"
+done | sort -k1,1nr -k2,2gr | awk '{print $NF}' | xargs -P "${JOBS:-2}" -I{} bash "$0" --one {}
 
 # summary
 mapfile -t waived < <(names dv/mutants/waivers.txt)
@@ -119,6 +152,7 @@ for id in "${rows[@]}"; do
     passed=$((passed + 1))
   else
     [ "$status" = nobuild ] && echo "FAIL $id: does not build, remove the row"
+    [ "$status" = noreference ] && echo "FAIL $id: $test fails on the clean tree"
     [ "$status" = survived ] && echo "FAIL $id: survived"
     failed=$((failed + 1))
   fi

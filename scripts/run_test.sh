@@ -1,26 +1,64 @@
 #!/bin/bash
-# usage: scripts/run_test.sh NAME | --build-top | --build-lean
+# usage: scripts/run_test.sh NAME | --build-top | --build-lean | --build-runtime
 # BUILD/test/NAME/result gets one of pass, check, assertion, build, timeout or
 # crash, then the reason. A top-level NAME of the form lean/TEST runs TEST on
-# the build with SGL, PI and virtualization left out.
+# the build with SGL, PI and virtualization left out. SIM_LIMIT, or else the
+# second column of dv/tb/tests.list, ends the run as failed at that simulated
+# time.
 set -u
 build=$(realpath -m "${BUILD:-build}")/test
 seed=${SEED:-1}
-flags=(--binary --assert --timing -Wall -Wno-fatal --x-assign unique --x-initial unique
-  --build-jobs 1 rtl/lint_waivers.vlt -f rtl/ocn.f)
+jobs=${JOBS:-$(nproc)}
+
+# the Verilator run-time library is compiled once and shared by every build
+runtime=${RUNTIME:-$build/runtime}
+[ -n "${COVERAGE:-}" ] && runtime=$runtime-coverage
+runtime=$(realpath -m "$runtime")
+
+options=(--timing --assert -CFLAGS -DVL_TIME_CONTEXT -Wall -Wno-fatal --x-assign unique --x-initial unique --prefix Vtb)
+library=(verilated verilated_dpi verilated_threads verilated_timing verilated_random verilated_probdist)
 coverage=()
 if [ -n "${COVERAGE:-}" ]; then
-  flags+=(--coverage-line --coverage-user)
+  options+=(--coverage-line --coverage-user)
+  library+=(verilated_cov verilated_covergroup)
 fi
-# the top-level testbench is one large build, so it takes every core
-top_jobs=${JOBS:-$(nproc)}
+
+build_runtime() {
+  mkdir -p "$runtime"
+  (
+    flock 9
+    [ -f "$runtime/libverilated.a" ] && exit 0
+    echo 'module tb_runtime; initial #1 $finish; endmodule' >"$runtime/tb_runtime.sv"
+    verilator --cc "${options[@]}" "$runtime/tb_runtime.sv" -Mdir "$runtime/obj" \
+      >"$runtime/build.log" 2>&1 || exit 1
+    make -C "$runtime/obj" -f Vtb.mk -j "$jobs" VM_GLOBAL_FAST="${library[*]}" VM_GLOBAL_SLOW= \
+      $(printf '%s.o ' "${library[@]}") >>"$runtime/build.log" 2>&1 &&
+      (cd "$runtime/obj" && ar rcs ../libverilated.a $(printf '%s.o ' "${library[@]}"))
+  ) 9>"$runtime.lock"
+}
+
+if [ "$1" = --build-runtime ]; then
+  build_runtime
+  exit
+fi
+
+# C++ at -O1 for the model, unoptimized for code run once
+flags=(--cc --exe --build --build-jobs 1 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+  -MAKEFLAGS "VM_GLOBAL_FAST= VM_GLOBAL_SLOW=" -LDFLAGS "$runtime/libverilated.a"
+  "${options[@]}" dv/tb/tb_main.cpp rtl/lint_waivers.vlt -f rtl/ocn.f)
 
 if [ "$1" = --build-top ] || [ "$1" = --build-lean ]; then
   top=top
   # rtl/ocn_lean.f sets the parameters and reads rtl/ocn.f itself
   [ "$1" = --build-lean ] && top=lean && flags=("${flags[@]/#rtl\/ocn.f/rtl/ocn_lean.f}")
   mkdir -p "$build/$top"
-  verilator "${flags[@]}" --build-jobs "$top_jobs" -f dv/tb/tb.f --top-module "${TOP_TB:-tb_ocn}" \
+  exec 9>"$build/$top.lock"
+  flock 9
+  build_runtime || {
+    echo "Verilator run-time library did not build, see $runtime/build.log" >"$build/$top/build.log"
+    exit 1
+  }
+  verilator "${flags[@]}" --build-jobs "$jobs" --output-groups 8 -f dv/tb/tb.f --top-module "${TOP_TB:-tb_ocn}" \
     -Mdir "$build/$top/obj" -o tb >"$build/$top/build.log" 2>&1
   exit
 fi
@@ -43,7 +81,8 @@ finish() {
 
 # unit tests build their own binary, top-level tests share one
 if [ -f "dv/unit/$name/tb.f" ]; then
-  verilator "${flags[@]}" -f "dv/unit/$name/tb.f" --top-module "tb_$name" \
+  build_runtime || finish "build error, see $runtime/build.log"
+  verilator "${flags[@]}" -MAKEFLAGS VM_PARALLEL_BUILDS=0 -f "dv/unit/$name/tb.f" --top-module "tb_$name" \
     -Mdir "$out/obj" -o tb >"$out/build.log" 2>&1 || finish "build error, see $out/build.log"
   binary=$out/obj/tb
   plusargs=()
@@ -52,8 +91,12 @@ else
   [ "${name%%/*}" = lean ] && top=lean
   binary=$build/$top/obj/tb
   plusargs=("+TEST=${name#lean/}")
+  flock -s "$build/$top.lock" true
   [ -x "$binary" ] || finish "build error, see $build/$top/build.log"
 fi
+
+limit=${SIM_LIMIT:-$(awk -v name="$name" '$1 == name {print $2}' dv/tb/tests.list)}
+[ -n "$limit" ] && plusargs+=("+SIM_LIMIT=$limit")
 
 timeout "${TEST_TIMEOUT:-600}" "$binary" +verilator+rand+reset+2 "+verilator+seed+$seed" \
   "${plusargs[@]}" "${coverage[@]}" >"$out/run.log" 2>&1

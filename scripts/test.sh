@@ -9,27 +9,27 @@ names() {
   grep -v -e '^[[:space:]]*#' -e '^[[:space:]]*$' "$1" 2>/dev/null | awk '{print $1}'
 }
 
+# unit tests by the size of their sources, which sets their build time
 units=()
 for list in dv/unit/*/tb.f; do
-  [ -f "$list" ] && units+=("$(basename "$(dirname "$list")")")
+  [ -f "$list" ] || continue
+  size=$(grep -v '^[-+]' "$list" | xargs cat 2>/dev/null | wc -c)
+  units+=("$size $(basename "$(dirname "$list")")")
 done
+mapfile -t units < <(printf '%s\n' "${units[@]}" | sort -nr | awk '{print $2}')
 mapfile -t tops < <(names dv/tb/tests.list)
 tests=("${units[@]}" "${tops[@]}")
 
 mkdir -p "$build"
-# the top-level builds run beside the unit tests
+bash scripts/run_test.sh --build-runtime
+
+# One queue of JOBS slots: the top-level builds, the unit tests, then the
+# top-level tests, which wait for their build.
 builds=()
-if [ ${#tops[@]} -gt 0 ]; then
-  bash scripts/run_test.sh --build-top &
-  builds+=($!)
-fi
-if printf '%s\n' "${tops[@]}" | grep -q '^lean/'; then
-  bash scripts/run_test.sh --build-lean &
-  builds+=($!)
-fi
-printf '%s\n' "${units[@]}" | xargs -r -P "${JOBS:-2}" -I{} bash scripts/run_test.sh {}
-for pid in "${builds[@]}"; do wait "$pid"; done
-printf '%s\n' "${tops[@]}" | xargs -r -P "${JOBS:-2}" -I{} bash scripts/run_test.sh {}
+[ ${#tops[@]} -gt 0 ] && builds+=(--build-top)
+printf '%s\n' "${tops[@]}" | grep -q '^lean/' && builds+=(--build-lean)
+printf '%s\n' "${builds[@]}" "${units[@]}" "${tops[@]}" |
+  xargs -r -P "${JOBS:-2}" -I{} bash scripts/run_test.sh {}
 
 # reference model on its own cases
 out=$build/model_cases
