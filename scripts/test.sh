@@ -23,13 +23,14 @@ tests=("${units[@]}" "${tops[@]}")
 mkdir -p "$build"
 bash scripts/run_test.sh --build-runtime
 
-# One queue of JOBS slots: the top-level builds, the unit tests, then the
-# top-level tests, which wait for their build.
-builds=()
-[ ${#tops[@]} -gt 0 ] && builds+=(--build-top)
-printf '%s\n' "${tops[@]}" | grep -q '^lean/' && builds+=(--build-lean)
-printf '%s\n' "${builds[@]}" "${units[@]}" "${tops[@]}" |
-  xargs -r -P "${JOBS:-2}" -I{} bash scripts/run_test.sh {}
+# One queue of JOBS slots: the top-level build, the unit tests, the lean
+# build, then the top-level tests, which wait for their build.
+lean=()
+printf '%s\n' "${tops[@]}" | grep -q '^lean/' && lean=(--build-lean)
+{
+  [ ${#tops[@]} -gt 0 ] && echo --build-top
+  printf '%s\n' "${units[@]}" "${lean[@]}" "${tops[@]}"
+} | xargs -r -P "${JOBS:-2}" -I{} bash scripts/run_test.sh {}
 
 # reference model on its own cases
 out=$build/model_cases
