@@ -199,6 +199,40 @@ the targets below and closes with one line `N passed, N failed`.
 | make coverage | every test of make test rebuilt with Verilator line and branch coverage and run at its CI seed, the data merged with verilator_coverage, and the figures of rtl/ printed per unit; fails below 90% of lines or of branches, on a failed test or on missing data (outside CI) |
 | make synth | synthesis of the full-size default build for ASAP7 in the stock OpenROAD flow, then OpenSTA at 533 MHz at the slow corner (outside CI; needs the flow in FLOW_HOME) |
 
+make test runs its builds and tests in one queue of JOBS slots (JOBS is the
+number of cores unless set). The top-level build goes first, then the unit
+tests with the largest sources first, then the lean build and the top-level
+tests, which wait for their build. dv/tb/tests.list is kept in order of run
+time, longest first. The Verilator run-time library is compiled once per
+build folder and linked into every testbench. Generated C++ is compiled at
+-O1, code that Verilator marks as run once at -O0, and a unit testbench as a
+single file. Tracing and coverage are off, and random initial state stays on.
+make lint and make elab check their two file lists side by side.
+
+A top-level test with a second column in dv/tb/tests.list fails as a watchdog
+once its run passes that simulated time, which is three times that of its
+passing run at seed 1. A mutant run fails the same way at twice the
+simulated time of its test's passing run on the clean tree, which is taken
+from make test unless a source file is newer. TEST_TIMEOUT (600 s of wall
+time) stays as a backstop.
+
+The run time of each CI target was measured with JOBS=2 on a shared
+eight-core machine, in CPU seconds, because the wall time there depended on
+the load from other jobs. The two-core wall times are estimates from the CPU
+seconds and the order of the jobs.
+
+| Target | CPU time | Estimated wall time on two cores |
+|---|---|---|
+| make lint | 31 s | 25 s |
+| make test | 3,040 s, plus top_tag_full_depth held for its 600 s wall-clock limit | 30 min |
+| make elab | 89 s | 65 s |
+| make mutants-ci | 3,450 s, estimated from 8 of its 41 mutant runs and the unit builds of make test | 29 min |
+
+In make test, about 1,990 CPU seconds go to compiling the testbenches (30 s
+for the run-time library, 400 s for the top level, 230 s for the lean build
+and 1,330 s for the 24 unit testbenches) and about 1,050 s to running them. The five measured-target
+tests take about 500 s of that.
+
 The tools are Verilator 5.052, slang, Yosys with read_slang, and rumur from
 Debian. Formal proofs and the layout flow are not set up yet, and make
 coverage is not part of .ci/run.
@@ -282,10 +316,10 @@ or measured, or a weakness found by a test or by reading the RTL.
   of top_wrr take about 500,000 cycles because at most 24 CQE writes are
   outstanding, and top_throughput drains the 2,048 commands of its queues
   before its final checks, which takes about 270,000 cycles and 1 GB.
-- A full .ci/run on a clean clone took 33 minutes on eight cores (155
-  minutes of CPU time: two top-level testbench builds, 24 unit testbench
-  builds, 41 mutant builds and the eqy proof of m037), far above the ten
-  minutes aimed at. On a two-core machine it would take well over an hour.
+- On a two-core machine, lint, test and elab are estimated at about 32
+  minutes, far above the ten minutes aimed at, and mutants-ci at about 29
+  minutes more (see Build and test). top_tag_full_depth has no passing run
+  to set a watchdog from, so it runs until its 600 s wall-clock limit.
 - Mutants m012 and m043 survive and are waived as equivalent, with their
   reasons in dv/mutants/waivers.txt. Mutant m037 survives its unit test and
   is proved equivalent by eqy (dv/mutants/m037.eqy), which the mutant run
