@@ -15,7 +15,8 @@ runtime=${RUNTIME:-$build/runtime}
 [ -n "${COVERAGE:-}" ] && runtime=$runtime-coverage
 runtime=$(realpath -m "$runtime")
 
-options=(--timing --assert -CFLAGS -DVL_TIME_CONTEXT -Wall -Wno-fatal --x-assign unique --x-initial unique --prefix Vtb)
+options=(--timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique --prefix Vtb
+  -CFLAGS -DVL_TIME_CONTEXT)
 library=(verilated verilated_dpi verilated_threads verilated_timing verilated_random verilated_probdist)
 coverage=()
 if [ -n "${COVERAGE:-}" ]; then
@@ -58,8 +59,9 @@ if [ "$1" = --build-top ] || [ "$1" = --build-lean ]; then
     echo "Verilator run-time library did not build, see $runtime/build.log" >"$build/$top/build.log"
     exit 1
   }
-  verilator "${flags[@]}" --build-jobs "$jobs" --output-groups 8 -f dv/tb/tb.f --top-module "${TOP_TB:-tb_ocn}" \
-    -Mdir "$build/$top/obj" -o tb >"$build/$top/build.log" 2>&1
+  rm -f "$build/$top/obj/tb"
+  verilator "${flags[@]}" --build-jobs "$jobs" --output-groups 8 -f dv/tb/tb.f \
+    --top-module "${TOP_TB:-tb_ocn}" -Mdir "$build/$top/obj" -o tb >"$build/$top/build.log" 2>&1
   exit
 fi
 
