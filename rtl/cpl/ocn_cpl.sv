@@ -122,6 +122,8 @@ module ocn_cpl
   // stage 1
   logic                                  s1_valid_r;
   cpl_op_t                               s1_r;
+  tag_t                                  s1_link_tag_r;
+  tag_t                                  s1_words_tag_r;
   cq_state_t                             ram_state;
   qptr_t                                 ram_head;
   tag_t                                  ram_link;
@@ -132,8 +134,6 @@ module ocn_cpl
   cpl_op_t                               s2_r;
   cq_state_t                             s2_state_r;
   qptr_t                                 s2_head_r;
-  tag_t                                  s2_link_r;
-  cpl_words_t                            s2_words_r;
   cq_ctx_t                               ctx;
   cq_state_t                             state;
   qptr_t                                 head;
@@ -146,6 +146,8 @@ module ocn_cpl
   logic                                  in_reset;
   logic                                  cq_live;
   logic       [           NUM_QSLOT-1:0] cq_live_r;
+  qidx_t                                 live_rd_cq_r;
+  qidx_t                                 live_wr_cq_r;
   logic                                  db_in_range;
   cq_state_t                             state_next;
   logic                                  state_wr;
@@ -177,6 +179,7 @@ module ocn_cpl
   tag_t                                  w2_link_addr_r;
   tag_t                                  w1_link_value_r;
   tag_t                                  w2_link_value_r;
+  tag_t                                  link_wr_addr_r;
   logic                                  chain_in_ready;
   chain_op_t                             chain_in;
 
@@ -350,7 +353,7 @@ module ocn_cpl
   assign o_cq_ctx_rd_valid = issue;
   assign o_cq_ctx_rd_qidx  = issue_op.cq;
 
-  // stage 0 reads the CQ word, the head and, for a pop, the link and words of its tag
+  // stage 0 reads the CQ word and the head
   ocn_ram_1r1w #(
       .WIDTH($bits(cq_state_t)),
       .DEPTH(NUM_QSLOT)
@@ -377,16 +380,20 @@ module ocn_cpl
       .o_rd_data(ram_head)
   );
 
+  // stage 1 reads the link and words of a popped tag
+  // The tag RAMs span 8 and 64 macros, so their addresses come from register
+  // copies of their own and not from the chain queue. A link is written a
+  // cycle after its decision, so the two forwarded writes still cover it.
   ocn_ram_1r1w #(
       .WIDTH(TAG_W),
       .DEPTH(NUM_TAG)
   ) u_link (
       .i_clk    (i_clk),
-      .i_wr_en  (link_wr),
-      .i_wr_addr(state.park_tail),
-      .i_wr_data(s2_r.tag),
-      .i_rd_en  (pick_pop),
-      .i_rd_addr(pop.tag),
+      .i_wr_en  (w1_link_r),
+      .i_wr_addr(link_wr_addr_r),
+      .i_wr_data(w1_link_value_r),
+      .i_rd_en  (s1_valid_r && s1_r.kind == CO_POP),
+      .i_rd_addr(s1_link_tag_r),
       .o_rd_data(ram_link)
   );
 
@@ -398,8 +405,8 @@ module ocn_cpl
       .i_wr_en  (words_wr),
       .i_wr_addr(s2_r.tag),
       .i_wr_data(s2_r.words),
-      .i_rd_en  (pick_pop),
-      .i_rd_addr(pop.tag),
+      .i_rd_en  (s1_valid_r && s1_r.kind == CO_POP),
+      .i_rd_addr(s1_words_tag_r),
       .o_rd_data(ram_words)
   );
 
@@ -421,8 +428,19 @@ module ocn_cpl
       s2_r <= s1_r;
       s2_state_r <= ram_state;
       s2_head_r <= ram_head;
-      s2_link_r <= ram_link;
-      s2_words_r <= ram_words;
+    end
+  end
+
+  // address copies for the tag RAMs and the 1,088 live flags
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      s1_link_tag_r  <= issue_op.tag;
+      s1_words_tag_r <= issue_op.tag;
+    end
+    if (s1_valid_r) begin
+      live_rd_cq_r <= s1_r.cq;
+      live_wr_cq_r <= s1_r.cq;
     end
   end
 
@@ -443,7 +461,7 @@ module ocn_cpl
     end else if (w2_head_r && w2_cq_r == s2_r.cq) begin
       head = w2_head_value_r;
     end
-    link = s2_link_r;
+    link = ram_link;
     if (w1_link_r && w1_link_addr_r == s2_r.tag) begin
       link = w1_link_value_r;
     end else if (w2_link_r && w2_link_addr_r == s2_r.tag) begin
@@ -451,13 +469,13 @@ module ocn_cpl
     end
   end
 
-  assign words = (s2_r.kind == CO_POP) ? s2_words_r : s2_r.words;
+  assign words = (s2_r.kind == CO_POP) ? ram_words : s2_r.words;
   assign tail_wrap = state.tail == ctx.size_m1;
   assign tail_next = tail_wrap ? '0 : state.tail + 1'b1;
   assign full = tail_next == head;
   assign full_after_db = tail_next == s2_r.db_head;
   assign in_reset = i_func_rst[FIDX_W'(ctx.func)];
-  assign cq_live = cq_live_r[s2_r.cq];
+  assign cq_live = cq_live_r[live_rd_cq_r];
 
   // the new head lies between the old head and the tail, both ends included
   assign db_in_range = (head <= state.tail) ?
@@ -561,7 +579,7 @@ module ocn_cpl
       cq_live_r <= '0;
     end else begin
       if (s2_valid_r && s2_r.kind == CO_CREATE) begin
-        cq_live_r[s2_r.cq] <= 1'b1;
+        cq_live_r[live_wr_cq_r] <= 1'b1;
       end
       if (qb_valid && qb_kind == QB_CQ_INVALIDATE) begin
         cq_live_r[qb_qidx] <= 1'b0;
@@ -599,6 +617,11 @@ module ocn_cpl
     w2_link_addr_r <= w1_link_addr_r;
     w1_link_value_r <= s2_r.tag;
     w2_link_value_r <= w1_link_value_r;
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    link_wr_addr_r <= state.park_tail;
   end
 
   // chains: the next pop of each active chain waits here, one per chain
