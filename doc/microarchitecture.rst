@@ -276,19 +276,57 @@ The SQE fetch engine keeps no consumed-head RAM. The head sent on
 ``sq_head`` is computed from the queue position of each SQE as the SQE is
 passed on.
 
+Tag pool
+~~~~~~~~
+
+Every tag event runs through one read-modify-write pipeline of four stages
+after admission. Allocations are admitted first, and the other sources
+(firmware and back-end transfer messages, transfer ends, releases and SQ
+create broadcasts) take turns. An event is admitted only while each of the
+five output queues of 8 entries has room for every event in flight.
+
+=====  ==================================================================
+Stage  Work
+=====  ==================================================================
+1      reads the state, info and completion word RAMs, writes the info and
+       command context of an allocation, computes the transfer end and the
+       block alignment of offset and length
+2      registers the RAM data, looks up the function reset and compares the
+       tag with the two events ahead
+3      steps the tag state, with the two last writes forwarded into it, and
+       writes the state, completion word and length RAMs
+4      registers the results and pushes them into the output queues
+=====  ==================================================================
+
+The tag RAMs are 4,096 words deep and span 16 to 128 register-file macros
+each. Every RAM takes its address from its own copy of the stage 1 or stage
+3 tag register, because one register cannot drive the address pins of every
+macro within the period. The copies carry the ``keep`` attribute so that
+synthesis does not merge them. For the same reason the length and direction
+word read by the ``cmd_ctx`` lookup is kept in two RAMs of 14 and 13 bits.
+Each folds four tags into a macro row, so a lane of the write mask drives
+about 110 macro pins.
+
 Completion engine
 ~~~~~~~~~~~~~~~~~
 
 Completions, CQ head doorbells and flush steps run through one pipeline.
 
-=====  ============================================================
+=====  ==================================================================
 Stage  Work
-=====  ============================================================
-0      issues the RAM reads
-1      registers the RAM data
+=====  ==================================================================
+0      picks the operation and reads the CQ word and the head
+1      registers the RAM data and reads the link and words of a popped tag
 2      decides and writes, with the last two writes forwarded into it
-3      sends the CQE
-=====  ============================================================
+3      sends the CQE and writes the link of a parked completion
+=====  ==================================================================
+
+The link and words RAMs span 8 and 64 macros and are read in stage 1 from
+register copies of the tag, so the chain queue output only feeds the issue
+multiplexer. A link is written one cycle after its decision from the first
+forwarding register, and the two forwarded writes still cover every link
+read. The live flags of the 1,088 queue slots are read and set through
+their own copies of the stage 2 CQ index.
 
 Parked completions replay through a chain queue of 16 entries, at one
 completion every 3 cycles for each CQ. A global count of active chains

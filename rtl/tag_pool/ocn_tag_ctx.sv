@@ -22,6 +22,8 @@ module ocn_tag_ctx
     output tag_cmd_ctx_t o_cmd_ctx_rd_data
 );
 
+  localparam int LEN_LOW_W = 13;
+
   typedef struct packed {
     logic  known;
     xdir_e xdir;
@@ -55,17 +57,33 @@ module ocn_tag_ctx
 
   // commands that learn their length and direction from a transfer change them
   // after parse
+  // The length word is kept in two RAMs of 14 and 13 bits. Each folds four tags
+  // into a macro row, so a lane of the write mask drives about 110 macro pins
+  // where one 27-bit RAM, folded by two, had 432 on one net.
   ocn_ram_1r1w #(
-      .WIDTH($bits(len_word_t)),
+      .WIDTH($bits(len_word_t) - LEN_LOW_W),
       .DEPTH(NUM_TAG)
-  ) u_len_ram (
+  ) u_len_high_ram (
       .i_clk    (i_clk),
       .i_wr_en  (i_len_wr_valid),
       .i_wr_addr(i_len_wr_tag),
-      .i_wr_data(len_wr_word),
+      .i_wr_data(len_wr_word[$bits(len_word_t)-1:LEN_LOW_W]),
       .i_rd_en  (i_cmd_ctx_rd_valid),
       .i_rd_addr(i_cmd_ctx_rd_tag),
-      .o_rd_data(len_word)
+      .o_rd_data(len_word[$bits(len_word_t)-1:LEN_LOW_W])
+  );
+
+  ocn_ram_1r1w #(
+      .WIDTH(LEN_LOW_W),
+      .DEPTH(NUM_TAG)
+  ) u_len_low_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (i_len_wr_valid),
+      .i_wr_addr(i_len_wr_tag),
+      .i_wr_data(len_wr_word[LEN_LOW_W-1:0]),
+      .i_rd_en  (i_cmd_ctx_rd_valid),
+      .i_rd_addr(i_cmd_ctx_rd_tag),
+      .o_rd_data(len_word[LEN_LOW_W-1:0])
   );
 
   always_ff @(posedge i_clk) begin

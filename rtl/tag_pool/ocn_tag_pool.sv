@@ -97,6 +97,10 @@ module ocn_tag_pool
   // pipeline
   logic                           p1_valid_r;
   event_t                         p1_r;
+  tag_t                           p1_state_tag_r;
+  tag_t                           p1_info_tag_r;
+  tag_t                           p1_words_tag_r;
+  tag_t                           p1_ctx_tag_r;
   tag_info_t                      p1_info_r;
   tag_cmd_ctx_t                   p1_cmd_r;
   logic                           p1_count_inc_r;
@@ -127,6 +131,9 @@ module ocn_tag_pool
 
   logic                           p3_valid_r;
   event_t                         p3_r;
+  tag_t                           p3_state_tag_r;
+  tag_t                           p3_words_tag_r;
+  tag_t                           p3_len_tag_r;
   logic                           p3_count_inc_r;
   logic                           p3_known_r;
   logic         [       XLEN_W:0] p3_end_r;
@@ -139,6 +146,8 @@ module ocn_tag_pool
   tag_info_t                      p3_info_r;
   logic                           p3_fwd1_r;
   logic                           p3_fwd2_r;
+  logic                           p3_words_fwd1_r;
+  logic                           p3_words_fwd2_r;
   logic                           p3_func_rst_r;
   qidx_t                          p3_qidx;
   logic                           p3_tag_event;
@@ -251,16 +260,27 @@ module ocn_tag_pool
     p1_cmd_r  <= i_tag_alloc.cmd;
   end
 
+  // RAM address copies
+  // Each tag RAM is a bank of 32 to 128 macros, so each gets its own copy of
+  // the tag register. The keep attribute stops synthesis from merging them.
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    p1_state_tag_r <= a_event.tag;
+    p1_info_tag_r  <= a_event.tag;
+    p1_words_tag_r <= a_event.tag;
+    p1_ctx_tag_r   <= a_event.tag;
+  end
+
   ocn_ram_1r1w #(
       .WIDTH($bits(tag_state_t)),
       .DEPTH(NUM_TAG)
   ) u_state_ram (
       .i_clk    (i_clk),
       .i_wr_en  (p3_valid_r && p3_tag_event),
-      .i_wr_addr(p3_r.tag),
+      .i_wr_addr(p3_state_tag_r),
       .i_wr_data(nxt),
       .i_rd_en  (p1_valid_r),
-      .i_rd_addr(p1_r.tag),
+      .i_rd_addr(p1_state_tag_r),
       .o_rd_data(state_ram)
   );
 
@@ -270,10 +290,10 @@ module ocn_tag_pool
   ) u_info_ram (
       .i_clk    (i_clk),
       .i_wr_en  (p1_valid_r && p1_r.kind == EV_ALLOC),
-      .i_wr_addr(p1_r.tag),
+      .i_wr_addr(p1_info_tag_r),
       .i_wr_data(p1_info_r),
       .i_rd_en  (p1_valid_r),
-      .i_rd_addr(p1_r.tag),
+      .i_rd_addr(p1_info_tag_r),
       .o_rd_data(info_ram)
   );
 
@@ -283,10 +303,10 @@ module ocn_tag_pool
   ) u_words_ram (
       .i_clk    (i_clk),
       .i_wr_en  (p3_valid_r && words_wr),
-      .i_wr_addr(p3_r.tag),
+      .i_wr_addr(p3_words_tag_r),
       .i_wr_data(nxt_words),
       .i_rd_en  (p1_valid_r),
-      .i_rd_addr(p1_r.tag),
+      .i_rd_addr(p1_words_tag_r),
       .o_rd_data(words_ram)
   );
 
@@ -294,11 +314,11 @@ module ocn_tag_pool
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_ctx_wr_valid(p1_valid_r && p1_r.kind == EV_ALLOC),
-      .i_ctx_wr_tag(p1_r.tag),
+      .i_ctx_wr_tag(p1_ctx_tag_r),
       .i_ctx_wr(p1_cmd_r),
       .i_len_wr_valid    (p3_valid_r && (p3_r.kind == EV_ALLOC || (p3_r.kind == EV_XFER
           && (nxt.len_fixed != cur.len_fixed || nxt.xdir != cur.xdir)))),
-      .i_len_wr_tag(p3_r.tag),
+      .i_len_wr_tag(p3_len_tag_r),
       .i_len_wr_known(nxt.len_fixed),
       .i_len_wr_xdir(nxt.xdir),
       .i_len_wr_host_len(nxt.host_len),
@@ -398,10 +418,20 @@ module ocn_tag_pool
     p3_func_rst_r     <= p2_func_rst;
   end
 
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    p3_state_tag_r  <= p2_r.tag;
+    p3_words_tag_r  <= p2_r.tag;
+    p3_len_tag_r    <= p2_r.tag;
+    p3_words_fwd1_r <= p2_fwd1;
+    p3_words_fwd2_r <= p2_fwd2;
+  end
+
   // stage 3: state step
   always_comb begin
     cur = p3_fwd1_r ? hist1_state_r : (p3_fwd2_r ? hist2_state_r : p3_state_ram_r);
-    cur_words = p3_fwd1_r ? hist1_words_r : (p3_fwd2_r ? hist2_words_r : p3_words_ram_r);
+    cur_words = p3_words_fwd1_r ? hist1_words_r
+        : (p3_words_fwd2_r ? hist2_words_r : p3_words_ram_r);
     if (!p3_known_r) begin
       cur.phase = PH_FREE;
     end
