@@ -51,8 +51,14 @@ module ocn_tag_count
   count_t                 last_count_r;
   qidx_t                  last_qidx_r;
   logic                   last_valid_r;
+  logic                   last_zero_r;
+  logic                   last_one_r;
+  logic                   last_hit;
   count_t                 cur_count;
+  logic                   cur_zero;
+  logic                   cur_one;
   count_t                 new_count;
+  logic                   busy_next;
   logic                   pend_hit;
   logic                   lookup_valid_r;
   qidx_t                  lookup_qidx_r;
@@ -98,7 +104,13 @@ module ocn_tag_count
   );
 
   // the update of the previous cycle is not in the RAM word read for this one
-  assign cur_count = (last_valid_r && last_qidx_r == i_upd_qidx) ? last_count_r : ram_count;
+  assign last_hit  = last_valid_r && last_qidx_r == i_upd_qidx;
+  assign cur_count = last_hit ? last_count_r : ram_count;
+
+  // zero and one are compared ahead of the mux, so the busy flag does not wait
+  // for the new count
+  assign cur_zero  = last_hit ? last_zero_r : ram_count == '0;
+  assign cur_one   = last_hit ? last_one_r : ram_count == count_t'(1);
 
   always_comb begin
     new_count = cur_count;
@@ -122,6 +134,8 @@ module ocn_tag_count
   always_ff @(posedge i_clk) begin
     last_qidx_r  <= i_upd_qidx;
     last_count_r <= new_count;
+    last_zero_r  <= new_count == '0;
+    last_one_r   <= new_count == count_t'(1);
   end
 
   // an allocation marks its SQ busy when accepted, ahead of its count update, so
@@ -133,12 +147,14 @@ module ocn_tag_count
     end
   end
 
+  assign busy_next = !i_upd_clear && (pend_hit || i_upd_inc || (i_upd_dec ? !cur_one : !cur_zero));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       busy_r <= '0;
     end else begin
       if (upd && 32'(i_upd_qidx) < NUM_QSLOT) begin
-        busy_r[i_upd_qidx[QSLOT_W-1:0]] <= !i_upd_clear && (new_count != '0 || pend_hit);
+        busy_r[i_upd_qidx[QSLOT_W-1:0]] <= busy_next;
       end
       if (i_inc_valid && 32'(i_inc_qidx) < NUM_QSLOT) begin
         busy_r[i_inc_qidx[QSLOT_W-1:0]] <= 1'b1;

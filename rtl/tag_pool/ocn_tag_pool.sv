@@ -126,14 +126,13 @@ module ocn_tag_pool
   tag_info_t                      p2_info;
   logic                           p2_fwd1;
   logic                           p2_fwd2;
+  logic                           p2_fwd3;
   logic                           p2_func_rst;
   logic         [   NUM_FUNC-1:0] func_rst_all;
 
   logic                           p3_valid_r;
   event_t                         p3_r;
-  tag_t                           p3_state_tag_r;
   tag_t                           p3_words_tag_r;
-  tag_t                           p3_len_tag_r;
   logic                           p3_count_inc_r;
   logic                           p3_known_r;
   logic         [       XLEN_W:0] p3_end_r;
@@ -146,6 +145,7 @@ module ocn_tag_pool
   tag_info_t                      p3_info_r;
   logic                           p3_fwd1_r;
   logic                           p3_fwd2_r;
+  logic                           p3_fwd3_r;
   logic                           p3_words_fwd1_r;
   logic                           p3_words_fwd2_r;
   logic                           p3_func_rst_r;
@@ -157,8 +157,13 @@ module ocn_tag_pool
   tag_t                           hist1_tag_r;
   tag_state_t                     hist1_state_r;
   cpl_words_t                     hist1_words_r;
+  logic                           hist2_valid_r;
+  tag_t                           hist2_tag_r;
   tag_state_t                     hist2_state_r;
   cpl_words_t                     hist2_words_r;
+  tag_state_t                     hist3_state_r;
+  logic                           len_wr_r;
+  tag_t                           len_wr_tag_r;
 
   // step results
   tag_state_t                     cur;
@@ -265,10 +270,12 @@ module ocn_tag_pool
   // the tag register. The keep attribute stops synthesis from merging them.
   (* keep *)
   always_ff @(posedge i_clk) begin
-    p1_state_tag_r <= a_event.tag;
-    p1_info_tag_r  <= a_event.tag;
-    p1_words_tag_r <= a_event.tag;
-    p1_ctx_tag_r   <= a_event.tag;
+    if (a_valid) begin
+      p1_state_tag_r <= a_event.tag;
+      p1_info_tag_r  <= a_event.tag;
+      p1_words_tag_r <= a_event.tag;
+      p1_ctx_tag_r   <= a_event.tag;
+    end
   end
 
   ocn_ram_1r1w #(
@@ -276,9 +283,9 @@ module ocn_tag_pool
       .DEPTH(NUM_TAG)
   ) u_state_ram (
       .i_clk    (i_clk),
-      .i_wr_en  (p3_valid_r && p3_tag_event),
-      .i_wr_addr(p3_state_tag_r),
-      .i_wr_data(nxt),
+      .i_wr_en  (hist1_valid_r),
+      .i_wr_addr(hist1_tag_r),
+      .i_wr_data(hist1_state_r),
       .i_rd_en  (p1_valid_r),
       .i_rd_addr(p1_state_tag_r),
       .o_rd_data(state_ram)
@@ -316,12 +323,11 @@ module ocn_tag_pool
       .i_ctx_wr_valid(p1_valid_r && p1_r.kind == EV_ALLOC),
       .i_ctx_wr_tag(p1_ctx_tag_r),
       .i_ctx_wr(p1_cmd_r),
-      .i_len_wr_valid    (p3_valid_r && (p3_r.kind == EV_ALLOC || (p3_r.kind == EV_XFER
-          && (nxt.len_fixed != cur.len_fixed || nxt.xdir != cur.xdir)))),
-      .i_len_wr_tag(p3_len_tag_r),
-      .i_len_wr_known(nxt.len_fixed),
-      .i_len_wr_xdir(nxt.xdir),
-      .i_len_wr_host_len(nxt.host_len),
+      .i_len_wr_valid(len_wr_r),
+      .i_len_wr_tag(len_wr_tag_r),
+      .i_len_wr_known(hist1_state_r.len_fixed),
+      .i_len_wr_xdir(hist1_state_r.xdir),
+      .i_len_wr_host_len(hist1_state_r.host_len),
       .i_cmd_ctx_rd_valid(i_cmd_ctx_rd_valid),
       .i_cmd_ctx_rd_tag(i_cmd_ctx_rd_tag),
       .o_cmd_ctx_rd_data(o_cmd_ctx_rd_data)
@@ -387,10 +393,13 @@ module ocn_tag_pool
 
   assign p2_func_rst = func_rst_all[p2_info.cpl.func];
 
-  // the state word read in stage 1 misses the writes of the two events ahead,
-  // which are in stage 3 now and in the newest history entry
+  // The state word read in stage 1 misses the writes of the three events
+  // ahead, which are in stage 3 now and in the two newest history entries.
+  // The state RAM is written from the newest entry a cycle after the step,
+  // because the step result cannot drive the macro pins in the same cycle.
   assign p2_fwd1 = p3_valid_r && p3_tag_event && p3_r.tag == p2_r.tag;
   assign p2_fwd2 = hist1_valid_r && hist1_tag_r == p2_r.tag;
+  assign p2_fwd3 = hist2_valid_r && hist2_tag_r == p2_r.tag;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -413,23 +422,25 @@ module ocn_tag_pool
     p3_state_ram_r    <= state_ram;
     p3_words_ram_r    <= words_ram;
     p3_info_r         <= p2_info;
-    p3_fwd1_r         <= p2_fwd1;
-    p3_fwd2_r         <= p2_fwd2;
     p3_func_rst_r     <= p2_func_rst;
   end
 
   (* keep *)
   always_ff @(posedge i_clk) begin
-    p3_state_tag_r  <= p2_r.tag;
-    p3_words_tag_r  <= p2_r.tag;
-    p3_len_tag_r    <= p2_r.tag;
+    if (p2_valid_r) begin
+      p3_words_tag_r <= p2_r.tag;
+    end
+    p3_fwd1_r       <= p2_fwd1;
+    p3_fwd2_r       <= p2_fwd2;
+    p3_fwd3_r       <= p2_fwd3;
     p3_words_fwd1_r <= p2_fwd1;
     p3_words_fwd2_r <= p2_fwd2;
   end
 
   // stage 3: state step
   always_comb begin
-    cur = p3_fwd1_r ? hist1_state_r : (p3_fwd2_r ? hist2_state_r : p3_state_ram_r);
+    cur = p3_fwd1_r ? hist1_state_r
+        : (p3_fwd2_r ? hist2_state_r : (p3_fwd3_r ? hist3_state_r : p3_state_ram_r));
     cur_words = p3_words_fwd1_r ? hist1_words_r
         : (p3_words_fwd2_r ? hist2_words_r : p3_words_ram_r);
     if (!p3_known_r) begin
@@ -476,8 +487,13 @@ module ocn_tag_pool
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hist1_valid_r <= 1'b0;
+      hist2_valid_r <= 1'b0;
+      len_wr_r      <= 1'b0;
     end else begin
       hist1_valid_r <= p3_valid_r && p3_tag_event;
+      hist2_valid_r <= hist1_valid_r;
+      len_wr_r      <= p3_valid_r && (p3_r.kind == EV_ALLOC || (p3_r.kind == EV_XFER
+          && (nxt.len_fixed != cur.len_fixed || nxt.xdir != cur.xdir)));
     end
   end
 
@@ -485,8 +501,18 @@ module ocn_tag_pool
     hist1_tag_r   <= p3_r.tag;
     hist1_state_r <= nxt;
     hist1_words_r <= nxt_words;
+    hist2_tag_r   <= hist1_tag_r;
     hist2_state_r <= hist1_state_r;
     hist2_words_r <= hist1_words_r;
+    hist3_state_r <= hist2_state_r;
+  end
+
+  // the length RAMs are written with the state RAM, from the newest entry
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (p3_valid_r) begin
+      len_wr_tag_r <= p3_r.tag;
+    end
   end
 
   // stage 4: outputs
