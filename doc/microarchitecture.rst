@@ -292,20 +292,22 @@ Stage  Work
        command context of an allocation, computes the transfer end and the
        block alignment of offset and length
 2      registers the RAM data, looks up the function reset and compares the
-       tag with the two events ahead
-3      steps the tag state, with the two last writes forwarded into it, and
-       writes the state, completion word and length RAMs
-4      registers the results and pushes them into the output queues
+       tag with the three events ahead
+3      steps the tag state, with the three last results forwarded into it,
+       and writes the completion word RAM
+4      registers the results, pushes them into the output queues and writes
+       the state and length RAMs from the newest result
 =====  ==================================================================
 
 The tag RAMs are 4,096 words deep and span 16 to 128 register-file macros
-each. Every RAM takes its address from its own copy of the stage 1 or stage
-3 tag register, because one register cannot drive the address pins of every
-macro within the period. The copies carry the ``keep`` attribute so that
-synthesis does not merge them. For the same reason the length and direction
-word read by the ``cmd_ctx`` lookup is kept in two RAMs of 14 and 13 bits.
-Each folds four tags into a macro row, so a lane of the write mask drives
-about 110 macro pins.
+each. Every RAM takes its address from its own copy of the tag register,
+because one register cannot drive the address pins of every macro within
+the period. The copies carry the ``keep`` attribute so that synthesis does
+not merge them. The state RAM is written one cycle after the step for the
+same reason, so the step sees three forwarded results and not two. The
+length and direction word read by the ``cmd_ctx`` lookup is cut into four
+RAMs of at most 7 bits. Each folds eight tags into a macro row, so a lane
+of its write mask drives 28 macro pins.
 
 Completion engine
 ~~~~~~~~~~~~~~~~~

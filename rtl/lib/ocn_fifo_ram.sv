@@ -21,6 +21,7 @@ module ocn_fifo_ram #(
   logic [COUNT_W-1:0] count_r;
   logic [COUNT_W-1:0] ram_count_r;
   logic [  PTR_W-1:0] wr_ptr_r;
+  logic [  PTR_W-1:0] ram_wr_ptr_r;
   logic [  PTR_W-1:0] rd_ptr_r;
   logic               rd_pending_r;
   logic               head_valid_r;
@@ -64,7 +65,7 @@ module ocn_fifo_ram #(
   ) u_ram (
       .i_clk    (i_clk),
       .i_wr_en  (ram_wr),
-      .i_wr_addr(wr_ptr_r),
+      .i_wr_addr(ram_wr_ptr_r),
       .i_wr_data(i_in_data),
       .i_rd_en  (ram_rd),
       .i_rd_addr(rd_ptr_r),
@@ -101,6 +102,18 @@ module ocn_fifo_ram #(
   end
 
   // output stage valid flags
+  // The RAM is written through a copy of the write pointer that counts on its
+  // own. In a folded macro RAM the lane decode of the address drives every mask
+  // pin, and a shared pointer would carry that load into its own increment.
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ram_wr_ptr_r <= '0;
+    end else if (ram_wr) begin
+      ram_wr_ptr_r <= (ram_wr_ptr_r == LAST) ? '0 : ram_wr_ptr_r + 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_valid_r <= 1'b0;
@@ -144,6 +157,8 @@ module ocn_fifo_ram #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stage_valid |-> !(head_valid_r && next_valid_r && !pop))
   else $error("ocn_fifo_ram: output stage overflow");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_wr_ptr_r == wr_ptr_r)
+  else $error("ocn_fifo_ram: RAM write pointer copy out of step");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(bypass && rd_pending_r))
   else $error("ocn_fifo_ram: bypass passed a read in flight");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

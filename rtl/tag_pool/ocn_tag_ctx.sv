@@ -1,5 +1,6 @@
 module ocn_tag_ctx
   import ocn_pkg::*;
+  import ocn_tag_pool_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -10,11 +11,11 @@ module ocn_tag_ctx
     input tag_cmd_ctx_t i_ctx_wr,
 
     // length and direction, written at allocation and when a transfer fixes them
-    input logic  i_len_wr_valid,
-    input tag_t  i_len_wr_tag,
-    input logic  i_len_wr_known,
-    input xdir_e i_len_wr_xdir,
-    input xlen_t i_len_wr_host_len,
+    input logic                  i_len_wr_valid,
+    input tag_t  [LEN_PARTS-1:0] i_len_wr_tag,
+    input logic                  i_len_wr_known,
+    input xdir_e                 i_len_wr_xdir,
+    input xlen_t                 i_len_wr_host_len,
 
     // lookup for the data mover
     input  logic         i_cmd_ctx_rd_valid,
@@ -22,13 +23,13 @@ module ocn_tag_ctx
     output tag_cmd_ctx_t o_cmd_ctx_rd_data
 );
 
-  localparam int LEN_LOW_W = 13;
-
   typedef struct packed {
     logic  known;
     xdir_e xdir;
     xlen_t host_len;
   } len_word_t;
+
+  localparam int LEN_W = $bits(len_word_t);
 
   tag_cmd_ctx_t ctx_word;
   len_word_t    len_wr_word;
@@ -55,36 +56,27 @@ module ocn_tag_ctx
       .o_rd_data(ctx_word)
   );
 
-  // commands that learn their length and direction from a transfer change them
-  // after parse
-  // The length word is kept in two RAMs of 14 and 13 bits. Each folds four tags
-  // into a macro row, so a lane of the write mask drives about 110 macro pins
-  // where one 27-bit RAM, folded by two, had 432 on one net.
-  ocn_ram_1r1w #(
-      .WIDTH($bits(len_word_t) - LEN_LOW_W),
-      .DEPTH(NUM_TAG)
-  ) u_len_high_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (i_len_wr_valid),
-      .i_wr_addr(i_len_wr_tag),
-      .i_wr_data(len_wr_word[$bits(len_word_t)-1:LEN_LOW_W]),
-      .i_rd_en  (i_cmd_ctx_rd_valid),
-      .i_rd_addr(i_cmd_ctx_rd_tag),
-      .o_rd_data(len_word[$bits(len_word_t)-1:LEN_LOW_W])
-  );
+  // Commands that learn their length and direction from a transfer change
+  // them after parse. The word is cut into four RAMs of at most 7 bits, each
+  // written through its own copy of the tag, so that each folds eight tags
+  // into a macro row and a lane of its write mask drives 28 macro pins.
+  for (genvar part = 0; part < LEN_PARTS; part++) begin : g_len
+    localparam int LOW = part * LEN_PART_W;
+    localparam int WIDTH = (LEN_W - LOW < LEN_PART_W) ? LEN_W - LOW : LEN_PART_W;
 
-  ocn_ram_1r1w #(
-      .WIDTH(LEN_LOW_W),
-      .DEPTH(NUM_TAG)
-  ) u_len_low_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (i_len_wr_valid),
-      .i_wr_addr(i_len_wr_tag),
-      .i_wr_data(len_wr_word[LEN_LOW_W-1:0]),
-      .i_rd_en  (i_cmd_ctx_rd_valid),
-      .i_rd_addr(i_cmd_ctx_rd_tag),
-      .o_rd_data(len_word[LEN_LOW_W-1:0])
-  );
+    ocn_ram_1r1w #(
+        .WIDTH(WIDTH),
+        .DEPTH(NUM_TAG)
+    ) u_len_ram (
+        .i_clk    (i_clk),
+        .i_wr_en  (i_len_wr_valid),
+        .i_wr_addr(i_len_wr_tag[part]),
+        .i_wr_data(len_wr_word[LOW+:WIDTH]),
+        .i_rd_en  (i_cmd_ctx_rd_valid),
+        .i_rd_addr(i_cmd_ctx_rd_tag),
+        .o_rd_data(len_word[LOW+:WIDTH])
+    );
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -109,7 +101,7 @@ module ocn_tag_ctx
 `ifndef SYNTHESIS
   // a lookup in the cycle that fixes the length would see the old length
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd_ctx_rd_valid && i_len_wr_valid |-> i_cmd_ctx_rd_tag != i_len_wr_tag)
+      i_cmd_ctx_rd_valid && i_len_wr_valid |-> i_cmd_ctx_rd_tag != i_len_wr_tag[0])
   else $error("ocn_tag_ctx: lookup of a tag whose length is being written");
 `endif
 

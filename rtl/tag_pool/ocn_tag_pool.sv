@@ -163,7 +163,7 @@ module ocn_tag_pool
   cpl_words_t                     hist2_words_r;
   tag_state_t                     hist3_state_r;
   logic                           len_wr_r;
-  tag_t                           len_wr_tag_r;
+  tag_t         [  LEN_PARTS-1:0] len_wr_tag_r;
 
   // step results
   tag_state_t                     cur;
@@ -511,7 +511,9 @@ module ocn_tag_pool
   (* keep *)
   always_ff @(posedge i_clk) begin
     if (p3_valid_r) begin
-      len_wr_tag_r <= p3_r.tag;
+      for (int part = 0; part < LEN_PARTS; part++) begin
+        len_wr_tag_r[part] <= p3_r.tag;
+      end
     end
   end
 

@@ -2,6 +2,10 @@ package ocn_tag_pool_pkg;
 
   import ocn_pkg::*;
 
+  // the length RAMs of the cmd_ctx lookup, and the width of each
+  localparam int LEN_PARTS = 4;
+  localparam int LEN_PART_W = 7;
+
   typedef enum logic [2:0] {
     PH_FREE  = 3'd0,
     PH_DISP  = 3'd1,
