@@ -82,6 +82,8 @@ module ocn_cpl
   localparam int MAX_CHAINS = 16;
   localparam int CHAIN_W = $clog2(MAX_CHAINS + 1);
   localparam logic [1:0] DB_REASON_RANGE = 2'd2;
+  localparam int LIVE_LOW_W = 5;
+  localparam int LIVE_GROUPS = (NUM_QSLOT + 2 ** LIVE_LOW_W - 1) / 2 ** LIVE_LOW_W;
 
   // intake
   logic                                  cpl_valid;
@@ -147,7 +149,8 @@ module ocn_cpl
   logic                                  cq_live;
   logic       [           NUM_QSLOT-1:0] cq_live_r;
   qidx_t                                 live_rd_cq_r;
-  qidx_t                                 live_wr_cq_r;
+  logic       [          LIVE_LOW_W-1:0] create_low_r;
+  logic       [         LIVE_GROUPS-1:0] create_group_r;
   logic                                  db_in_range;
   cq_state_t                             state_next;
   logic                                  state_wr;
@@ -431,16 +434,20 @@ module ocn_cpl
     end
   end
 
-  // address copies for the tag RAMs and the 1,088 live flags
+  // Address copies for the tag RAMs and the 1,088 live flags. A create has
+  // its slot decoded by groups of 32 a stage ahead of the flag write.
   (* keep *)
   always_ff @(posedge i_clk) begin
     if (issue) begin
       s1_link_tag_r  <= issue_op.tag;
       s1_words_tag_r <= issue_op.tag;
     end
-    if (s1_valid_r) begin
+    if (s1_valid_r && s1_r.kind == CO_FLUSH) begin
       live_rd_cq_r <= s1_r.cq;
-      live_wr_cq_r <= s1_r.cq;
+    end
+    if (s1_valid_r && s1_r.kind == CO_CREATE) begin
+      create_low_r   <= s1_r.cq[LIVE_LOW_W-1:0];
+      create_group_r <= LIVE_GROUPS'(1) << s1_r.cq[QIDX_W-1:LIVE_LOW_W];
     end
   end
 
@@ -579,7 +586,11 @@ module ocn_cpl
       cq_live_r <= '0;
     end else begin
       if (s2_valid_r && s2_r.kind == CO_CREATE) begin
-        cq_live_r[live_wr_cq_r] <= 1'b1;
+        for (int slot = 0; slot < NUM_QSLOT; slot++) begin
+          if (create_group_r[slot>>LIVE_LOW_W] && create_low_r == LIVE_LOW_W'(slot)) begin
+            cq_live_r[slot] <= 1'b1;
+          end
+        end
       end
       if (qb_valid && qb_kind == QB_CQ_INVALIDATE) begin
         cq_live_r[qb_qidx] <= 1'b0;
@@ -797,6 +808,14 @@ module ocn_cpl
   else $error("ocn_cpl: two operations issued in one slot");
 
   // pipeline invariants
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_valid_r && s2_r.kind == CO_CREATE |->
+      create_low_r == s2_r.cq[LIVE_LOW_W-1:0]
+      && create_group_r == LIVE_GROUPS'(1) << s2_r.cq[QIDX_W-1:LIVE_LOW_W])
+  else $error("ocn_cpl: predecoded create slot out of step");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_valid_r && s2_r.kind == CO_FLUSH |-> live_rd_cq_r == s2_r.cq)
+  else $error("ocn_cpl: live flag read for the wrong slot");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) act_cqe |-> !full)
   else $error("ocn_cpl: CQE written into a full CQ");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
