@@ -77,7 +77,6 @@ module ocn_fifo_ram #(
     if (!i_rst_n) begin
       count_r      <= '0;
       ram_count_r  <= '0;
-      wr_ptr_r     <= '0;
       rd_ptr_r     <= '0;
       rd_pending_r <= 1'b0;
     end else begin
@@ -91,9 +90,6 @@ module ocn_fifo_ram #(
       end else if (ram_rd && !ram_wr) begin
         ram_count_r <= ram_count_r - 1'b1;
       end
-      if (ram_wr) begin
-        wr_ptr_r <= (wr_ptr_r == LAST) ? '0 : wr_ptr_r + 1'b1;
-      end
       if (ram_rd) begin
         rd_ptr_r <= (rd_ptr_r == LAST) ? '0 : rd_ptr_r + 1'b1;
       end
@@ -101,19 +97,23 @@ module ocn_fifo_ram #(
     end
   end
 
-  // output stage valid flags
-  // The RAM is written through a copy of the write pointer that counts on its
-  // own. In a folded macro RAM the lane decode of the address drives every mask
-  // pin, and a shared pointer would carry that load into its own increment.
+  // write pointer and its RAM copy
+  // In a folded macro RAM the lane decode of the write address drives every
+  // mask pin, so the RAM takes a copy of the pointer to keep that load off the
+  // carry of the increment. Both carry the keep attribute so that synthesis
+  // does not merge them.
   (* keep *)
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      wr_ptr_r     <= '0;
       ram_wr_ptr_r <= '0;
     end else if (ram_wr) begin
-      ram_wr_ptr_r <= (ram_wr_ptr_r == LAST) ? '0 : ram_wr_ptr_r + 1'b1;
+      wr_ptr_r     <= (wr_ptr_r == LAST) ? '0 : wr_ptr_r + 1'b1;
+      ram_wr_ptr_r <= (wr_ptr_r == LAST) ? '0 : wr_ptr_r + 1'b1;
     end
   end
 
+  // output stage valid flags
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_valid_r <= 1'b0;

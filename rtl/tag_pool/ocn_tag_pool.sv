@@ -425,6 +425,7 @@ module ocn_tag_pool
     p3_func_rst_r     <= p2_func_rst;
   end
 
+  // stage 3 address and forwarding copies
   (* keep *)
   always_ff @(posedge i_clk) begin
     if (p2_valid_r) begin
