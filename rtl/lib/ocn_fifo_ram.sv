@@ -21,6 +21,7 @@ module ocn_fifo_ram #(
   logic [COUNT_W-1:0] count_r;
   logic [COUNT_W-1:0] ram_count_r;
   logic [  PTR_W-1:0] wr_ptr_r;
+  logic [  PTR_W-1:0] ram_wr_ptr_r;
   logic [  PTR_W-1:0] rd_ptr_r;
   logic               rd_pending_r;
   logic               head_valid_r;
@@ -64,7 +65,7 @@ module ocn_fifo_ram #(
   ) u_ram (
       .i_clk    (i_clk),
       .i_wr_en  (ram_wr),
-      .i_wr_addr(wr_ptr_r),
+      .i_wr_addr(ram_wr_ptr_r),
       .i_wr_data(i_in_data),
       .i_rd_en  (ram_rd),
       .i_rd_addr(rd_ptr_r),
@@ -76,7 +77,6 @@ module ocn_fifo_ram #(
     if (!i_rst_n) begin
       count_r      <= '0;
       ram_count_r  <= '0;
-      wr_ptr_r     <= '0;
       rd_ptr_r     <= '0;
       rd_pending_r <= 1'b0;
     end else begin
@@ -90,13 +90,26 @@ module ocn_fifo_ram #(
       end else if (ram_rd && !ram_wr) begin
         ram_count_r <= ram_count_r - 1'b1;
       end
-      if (ram_wr) begin
-        wr_ptr_r <= (wr_ptr_r == LAST) ? '0 : wr_ptr_r + 1'b1;
-      end
       if (ram_rd) begin
         rd_ptr_r <= (rd_ptr_r == LAST) ? '0 : rd_ptr_r + 1'b1;
       end
       rd_pending_r <= ram_rd;
+    end
+  end
+
+  // write pointer and its RAM copy
+  // In a folded macro RAM the lane decode of the write address drives every
+  // mask pin, so the RAM takes a copy of the pointer to keep that load off the
+  // carry of the increment. Both carry the keep attribute so that synthesis
+  // does not merge them.
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_ptr_r     <= '0;
+      ram_wr_ptr_r <= '0;
+    end else if (ram_wr) begin
+      wr_ptr_r     <= (wr_ptr_r == LAST) ? '0 : wr_ptr_r + 1'b1;
+      ram_wr_ptr_r <= (wr_ptr_r == LAST) ? '0 : wr_ptr_r + 1'b1;
     end
   end
 
@@ -144,6 +157,8 @@ module ocn_fifo_ram #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stage_valid |-> !(head_valid_r && next_valid_r && !pop))
   else $error("ocn_fifo_ram: output stage overflow");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_wr_ptr_r == wr_ptr_r)
+  else $error("ocn_fifo_ram: RAM write pointer copy out of step");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(bypass && rd_pending_r))
   else $error("ocn_fifo_ram: bypass passed a read in flight");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

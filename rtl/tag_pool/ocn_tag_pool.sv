@@ -97,6 +97,10 @@ module ocn_tag_pool
   // pipeline
   logic                           p1_valid_r;
   event_t                         p1_r;
+  tag_t                           p1_state_tag_r;
+  tag_t                           p1_info_tag_r;
+  tag_t                           p1_words_tag_r;
+  tag_t                           p1_ctx_tag_r;
   tag_info_t                      p1_info_r;
   tag_cmd_ctx_t                   p1_cmd_r;
   logic                           p1_count_inc_r;
@@ -122,11 +126,13 @@ module ocn_tag_pool
   tag_info_t                      p2_info;
   logic                           p2_fwd1;
   logic                           p2_fwd2;
+  logic                           p2_fwd3;
   logic                           p2_func_rst;
   logic         [   NUM_FUNC-1:0] func_rst_all;
 
   logic                           p3_valid_r;
   event_t                         p3_r;
+  tag_t                           p3_words_tag_r;
   logic                           p3_count_inc_r;
   logic                           p3_known_r;
   logic         [       XLEN_W:0] p3_end_r;
@@ -139,6 +145,9 @@ module ocn_tag_pool
   tag_info_t                      p3_info_r;
   logic                           p3_fwd1_r;
   logic                           p3_fwd2_r;
+  logic                           p3_fwd3_r;
+  logic                           p3_words_fwd1_r;
+  logic                           p3_words_fwd2_r;
   logic                           p3_func_rst_r;
   qidx_t                          p3_qidx;
   logic                           p3_tag_event;
@@ -148,8 +157,13 @@ module ocn_tag_pool
   tag_t                           hist1_tag_r;
   tag_state_t                     hist1_state_r;
   cpl_words_t                     hist1_words_r;
+  logic                           hist2_valid_r;
+  tag_t                           hist2_tag_r;
   tag_state_t                     hist2_state_r;
   cpl_words_t                     hist2_words_r;
+  tag_state_t                     hist3_state_r;
+  logic                           len_wr_r;
+  tag_t         [  LEN_PARTS-1:0] len_wr_tag_r;
 
   // step results
   tag_state_t                     cur;
@@ -251,16 +265,29 @@ module ocn_tag_pool
     p1_cmd_r  <= i_tag_alloc.cmd;
   end
 
+  // RAM address copies
+  // Each tag RAM is a bank of 32 to 128 macros, so each gets its own copy of
+  // the tag register. The keep attribute stops synthesis from merging them.
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (a_valid) begin
+      p1_state_tag_r <= a_event.tag;
+      p1_info_tag_r  <= a_event.tag;
+      p1_words_tag_r <= a_event.tag;
+      p1_ctx_tag_r   <= a_event.tag;
+    end
+  end
+
   ocn_ram_1r1w #(
       .WIDTH($bits(tag_state_t)),
       .DEPTH(NUM_TAG)
   ) u_state_ram (
       .i_clk    (i_clk),
-      .i_wr_en  (p3_valid_r && p3_tag_event),
-      .i_wr_addr(p3_r.tag),
-      .i_wr_data(nxt),
+      .i_wr_en  (hist1_valid_r),
+      .i_wr_addr(hist1_tag_r),
+      .i_wr_data(hist1_state_r),
       .i_rd_en  (p1_valid_r),
-      .i_rd_addr(p1_r.tag),
+      .i_rd_addr(p1_state_tag_r),
       .o_rd_data(state_ram)
   );
 
@@ -270,10 +297,10 @@ module ocn_tag_pool
   ) u_info_ram (
       .i_clk    (i_clk),
       .i_wr_en  (p1_valid_r && p1_r.kind == EV_ALLOC),
-      .i_wr_addr(p1_r.tag),
+      .i_wr_addr(p1_info_tag_r),
       .i_wr_data(p1_info_r),
       .i_rd_en  (p1_valid_r),
-      .i_rd_addr(p1_r.tag),
+      .i_rd_addr(p1_info_tag_r),
       .o_rd_data(info_ram)
   );
 
@@ -283,10 +310,10 @@ module ocn_tag_pool
   ) u_words_ram (
       .i_clk    (i_clk),
       .i_wr_en  (p3_valid_r && words_wr),
-      .i_wr_addr(p3_r.tag),
+      .i_wr_addr(p3_words_tag_r),
       .i_wr_data(nxt_words),
       .i_rd_en  (p1_valid_r),
-      .i_rd_addr(p1_r.tag),
+      .i_rd_addr(p1_words_tag_r),
       .o_rd_data(words_ram)
   );
 
@@ -294,14 +321,13 @@ module ocn_tag_pool
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_ctx_wr_valid(p1_valid_r && p1_r.kind == EV_ALLOC),
-      .i_ctx_wr_tag(p1_r.tag),
+      .i_ctx_wr_tag(p1_ctx_tag_r),
       .i_ctx_wr(p1_cmd_r),
-      .i_len_wr_valid    (p3_valid_r && (p3_r.kind == EV_ALLOC || (p3_r.kind == EV_XFER
-          && (nxt.len_fixed != cur.len_fixed || nxt.xdir != cur.xdir)))),
-      .i_len_wr_tag(p3_r.tag),
-      .i_len_wr_known(nxt.len_fixed),
-      .i_len_wr_xdir(nxt.xdir),
-      .i_len_wr_host_len(nxt.host_len),
+      .i_len_wr_valid(len_wr_r),
+      .i_len_wr_tag(len_wr_tag_r),
+      .i_len_wr_known(hist1_state_r.len_fixed),
+      .i_len_wr_xdir(hist1_state_r.xdir),
+      .i_len_wr_host_len(hist1_state_r.host_len),
       .i_cmd_ctx_rd_valid(i_cmd_ctx_rd_valid),
       .i_cmd_ctx_rd_tag(i_cmd_ctx_rd_tag),
       .o_cmd_ctx_rd_data(o_cmd_ctx_rd_data)
@@ -367,10 +393,13 @@ module ocn_tag_pool
 
   assign p2_func_rst = func_rst_all[p2_info.cpl.func];
 
-  // the state word read in stage 1 misses the writes of the two events ahead,
-  // which are in stage 3 now and in the newest history entry
+  // The state word read in stage 1 misses the writes of the three events
+  // ahead, which are in stage 3 now and in the two newest history entries.
+  // The state RAM is written from the newest entry a cycle after the step,
+  // because the step result cannot drive the macro pins in the same cycle.
   assign p2_fwd1 = p3_valid_r && p3_tag_event && p3_r.tag == p2_r.tag;
   assign p2_fwd2 = hist1_valid_r && hist1_tag_r == p2_r.tag;
+  assign p2_fwd3 = hist2_valid_r && hist2_tag_r == p2_r.tag;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -393,15 +422,28 @@ module ocn_tag_pool
     p3_state_ram_r    <= state_ram;
     p3_words_ram_r    <= words_ram;
     p3_info_r         <= p2_info;
-    p3_fwd1_r         <= p2_fwd1;
-    p3_fwd2_r         <= p2_fwd2;
     p3_func_rst_r     <= p2_func_rst;
+  end
+
+  // stage 3 address and forwarding copies
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (p2_valid_r) begin
+      p3_words_tag_r <= p2_r.tag;
+    end
+    p3_fwd1_r       <= p2_fwd1;
+    p3_fwd2_r       <= p2_fwd2;
+    p3_fwd3_r       <= p2_fwd3;
+    p3_words_fwd1_r <= p2_fwd1;
+    p3_words_fwd2_r <= p2_fwd2;
   end
 
   // stage 3: state step
   always_comb begin
-    cur = p3_fwd1_r ? hist1_state_r : (p3_fwd2_r ? hist2_state_r : p3_state_ram_r);
-    cur_words = p3_fwd1_r ? hist1_words_r : (p3_fwd2_r ? hist2_words_r : p3_words_ram_r);
+    cur = p3_fwd1_r ? hist1_state_r
+        : (p3_fwd2_r ? hist2_state_r : (p3_fwd3_r ? hist3_state_r : p3_state_ram_r));
+    cur_words = p3_words_fwd1_r ? hist1_words_r
+        : (p3_words_fwd2_r ? hist2_words_r : p3_words_ram_r);
     if (!p3_known_r) begin
       cur.phase = PH_FREE;
     end
@@ -446,8 +488,13 @@ module ocn_tag_pool
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hist1_valid_r <= 1'b0;
+      hist2_valid_r <= 1'b0;
+      len_wr_r      <= 1'b0;
     end else begin
       hist1_valid_r <= p3_valid_r && p3_tag_event;
+      hist2_valid_r <= hist1_valid_r;
+      len_wr_r      <= p3_valid_r && (p3_r.kind == EV_ALLOC || (p3_r.kind == EV_XFER
+          && (nxt.len_fixed != cur.len_fixed || nxt.xdir != cur.xdir)));
     end
   end
 
@@ -455,8 +502,20 @@ module ocn_tag_pool
     hist1_tag_r   <= p3_r.tag;
     hist1_state_r <= nxt;
     hist1_words_r <= nxt_words;
+    hist2_tag_r   <= hist1_tag_r;
     hist2_state_r <= hist1_state_r;
     hist2_words_r <= hist1_words_r;
+    hist3_state_r <= hist2_state_r;
+  end
+
+  // the length RAMs are written with the state RAM, from the newest entry
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (p3_valid_r) begin
+      for (int part = 0; part < LEN_PARTS; part++) begin
+        len_wr_tag_r[part] <= p3_r.tag;
+      end
+    end
   end
 
   // stage 4: outputs
