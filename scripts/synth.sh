@@ -25,7 +25,7 @@ OCN_TOP=$top OCN_LIBS=$(value LIB_FILES) OCN_LEFS="$(value TECH_LEF) $(value SC_
   OCN_NETLIST=$results/1_2_yosys.v OCN_SDC=$root/syn/constraint.sdc OCN_REPORT=$work/timing.rpt \
   openroad -no_init -no_splash -exit "$root/syn/sta.tcl" 2>&1 | tee "$work/sta.log"
 status=${PIPESTATUS[0]}
-for line in '^cells ' '^area ' '^macros ' '^buffered worst setup slack' '^worst setup slack'; do
+for line in '^cells ' '^area ' '^macros ' '^resized worst setup slack' '^worst setup slack'; do
   grep -q "$line" "$work/sta.log" || status=1
 done
 [ "$status" -eq 0 ] || echo "FAIL synth: timing report incomplete, see $work/sta.log"

@@ -53,9 +53,9 @@ proc group_slacks {label} {
 }
 set raw_worst [group_slacks "as synthesized, "]
 
-# Nets of several hundred loads get their buffer trees only in the flow's
-# resize step, so slack is also given after the same electrical repair, with
-# no placement and hence no wire load.
+# Slack is also given after the flow's electrical repair. With no placement
+# it only resizes gates and builds no buffer tree, so a net of hundreds of
+# loads still has to be split in the RTL.
 repair_design
 set worst [group_slacks ""]
 
@@ -93,5 +93,5 @@ report_checks -path_delay max -slack_max 0 -group_path_count 2000 -endpoint_path
   -format end >> $report
 puts "path details in $report"
 
-puts [format "buffered worst setup slack %.1f ps" $worst]
+puts [format "resized worst setup slack %.1f ps" $worst]
 puts [format "worst setup slack %.1f ps as synthesized" $raw_worst]
