@@ -65,6 +65,9 @@ module ocn_ram_1r1w #(
     localparam int BANKS = (ROWS + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int BANK_W = BANKS > 1 ? $clog2(BANKS) : 1;
     localparam int ROW_BITS = SLICES * MACRO_WIDTH;
+    localparam int GROUP_BANKS = 8;
+    localparam int GROUPS = (BANKS + GROUP_BANKS - 1) / GROUP_BANKS;
+    localparam bit GATE_DATA = FOLD > 1 || GROUPS > 1;
 
     logic [      FOLD_W-1:0] wr_lane;
     logic [      FOLD_W-1:0] rd_lane;
@@ -74,7 +77,8 @@ module ocn_ram_1r1w #(
     logic [MACRO_ADDR_W-1:0] rd_row;
     logic [    ROW_BITS-1:0] row_data;
     logic [    ROW_BITS-1:0] row_mask;
-    logic [    ROW_BITS-1:0] bank_data [BANKS];
+    logic [    ROW_BITS-1:0] group_data[GROUPS];
+    logic [    ROW_BITS-1:0] bank_data [ BANKS];
     logic [      FOLD_W-1:0] rd_lane_r;
     logic [      BANK_W-1:0] rd_bank_r;
 
@@ -105,12 +109,32 @@ module ocn_ram_1r1w #(
       end
     end
 
+    // Every 8 banks get their own copy of each lane, gated by the lane and the
+    // bank group, so that no data net loads more than 8 macros.
+    for (genvar group = 0; group < GROUPS; group++) begin : g_group
+      logic sel;
+
+      assign sel = i_wr_en && int'(wr_bank) >= group * GROUP_BANKS &&
+          int'(wr_bank) < (group + 1) * GROUP_BANKS;
+      assign group_data[group] = GATE_DATA ? row_data & row_mask & {ROW_BITS{sel}} : row_data;
+    end
+
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-      logic wr_sel;
-      logic rd_sel;
+      logic                    wr_sel;
+      logic                    rd_sel;
+      logic [MACRO_ADDR_W-1:0] bank_wr_row;
+      logic [MACRO_ADDR_W-1:0] bank_rd_row;
+      logic [    ROW_BITS-1:0] bank_mask;
 
       assign wr_sel = i_wr_en && int'(wr_bank) == bank;
       assign rd_sel = i_rd_en && int'(rd_bank) == bank;
+
+      // Each bank gets its own rows and lane mask, gated by its select,
+      // because nets into macro pins get no buffers before placement. A macro
+      // ignores them while it is not selected.
+      assign bank_wr_row = wr_row & {MACRO_ADDR_W{wr_sel}};
+      assign bank_rd_row = rd_row & {MACRO_ADDR_W{rd_sel}};
+      assign bank_mask = (FOLD > 1) ? row_mask & {ROW_BITS{wr_sel}} : row_mask;
 
       for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
         localparam int LOW = slice * MACRO_WIDTH;
@@ -120,36 +144,36 @@ module ocn_ram_1r1w #(
               .rclk     (i_clk),
               .wclk     (i_clk),
               .ren_in   (rd_sel),
-              .raddr_in (rd_row),
+              .raddr_in (bank_rd_row),
               .rdata_out(bank_data[bank][LOW+:MACRO_WIDTH]),
               .wen_in   (wr_sel),
-              .waddr_in (wr_row),
-              .wdata_in (row_data[LOW+:MACRO_WIDTH]),
-              .wmask_in (row_mask[LOW+:MACRO_WIDTH])
+              .waddr_in (bank_wr_row),
+              .wdata_in (group_data[bank/GROUP_BANKS][LOW+:MACRO_WIDTH]),
+              .wmask_in (bank_mask[LOW+:MACRO_WIDTH])
           );
         end else if (KIND == 1) begin : g_64x64
           fakeregfile_64x64 u_macro (
               .rclk     (i_clk),
               .wclk     (i_clk),
               .ren_in   (rd_sel),
-              .raddr_in (rd_row),
+              .raddr_in (bank_rd_row),
               .rdata_out(bank_data[bank][LOW+:MACRO_WIDTH]),
               .wen_in   (wr_sel),
-              .waddr_in (wr_row),
-              .wdata_in (row_data[LOW+:MACRO_WIDTH]),
-              .wmask_in (row_mask[LOW+:MACRO_WIDTH])
+              .waddr_in (bank_wr_row),
+              .wdata_in (group_data[bank/GROUP_BANKS][LOW+:MACRO_WIDTH]),
+              .wmask_in (bank_mask[LOW+:MACRO_WIDTH])
           );
         end else begin : g_32x46
           fakeregfile_32x46 u_macro (
               .rclk     (i_clk),
               .wclk     (i_clk),
               .ren_in   (rd_sel),
-              .raddr_in (rd_row),
+              .raddr_in (bank_rd_row),
               .rdata_out(bank_data[bank][LOW+:MACRO_WIDTH]),
               .wen_in   (wr_sel),
-              .waddr_in (wr_row),
-              .wdata_in (row_data[LOW+:MACRO_WIDTH]),
-              .wmask_in (row_mask[LOW+:MACRO_WIDTH])
+              .waddr_in (bank_wr_row),
+              .wdata_in (group_data[bank/GROUP_BANKS][LOW+:MACRO_WIDTH]),
+              .wmask_in (bank_mask[LOW+:MACRO_WIDTH])
           );
         end
       end

@@ -64,9 +64,14 @@ module ocn_ram_1rw #(
     assign row_data = ROW_BITS'(i_wr_data);
 
     for (genvar index = 0; index < BANKS; index++) begin : g_bank
-      logic sel;
+      logic                    sel;
+      logic                    bank_wr;
+      logic [MACRO_ADDR_W-1:0] bank_row;
 
+      // per-bank copies gated by the select, so no unbuffered net loads every macro
       assign sel = i_en && int'(bank) == index;
+      assign bank_wr = i_wr && sel;
+      assign bank_row = row & {MACRO_ADDR_W{sel}};
 
       for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
         localparam int LOW = slice * MACRO_WIDTH;
@@ -75,8 +80,8 @@ module ocn_ram_1rw #(
           fakeram7_256x32 u_macro (
               .clk    (i_clk),
               .ce_in  (sel),
-              .we_in  (i_wr),
-              .addr_in(row),
+              .we_in  (bank_wr),
+              .addr_in(bank_row),
               .wd_in  (row_data[LOW+:MACRO_WIDTH]),
               .rd_out (bank_data[index][LOW+:MACRO_WIDTH])
           );
@@ -84,8 +89,8 @@ module ocn_ram_1rw #(
           fakeram7_256x256 u_macro (
               .clk    (i_clk),
               .ce_in  (sel),
-              .we_in  (i_wr),
-              .addr_in(row),
+              .we_in  (bank_wr),
+              .addr_in(bank_row),
               .wd_in  (row_data[LOW+:MACRO_WIDTH]),
               .rd_out (bank_data[index][LOW+:MACRO_WIDTH])
           );
@@ -93,8 +98,8 @@ module ocn_ram_1rw #(
           fakeram7_2048x39 u_macro (
               .clk    (i_clk),
               .ce_in  (sel),
-              .we_in  (i_wr),
-              .addr_in(row),
+              .we_in  (bank_wr),
+              .addr_in(bank_row),
               .wd_in  (row_data[LOW+:MACRO_WIDTH]),
               .rd_out (bank_data[index][LOW+:MACRO_WIDTH])
           );
@@ -102,8 +107,8 @@ module ocn_ram_1rw #(
           fakeram7_128x64 u_macro (
               .clk    (i_clk),
               .ce_in  (sel),
-              .we_in  (i_wr),
-              .addr_in(row),
+              .we_in  (bank_wr),
+              .addr_in(bank_row),
               .wd_in  (row_data[LOW+:MACRO_WIDTH]),
               .rd_out (bank_data[index][LOW+:MACRO_WIDTH])
           );

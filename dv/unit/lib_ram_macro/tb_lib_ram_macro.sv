@@ -1,6 +1,6 @@
 module tb_lib_ram_macro;
 
-  localparam int CASES = 8;
+  localparam int CASES = 10;
   localparam int WATCHDOG_CYCLES = 200_000;
 
   logic             clk;
@@ -88,6 +88,25 @@ module tb_lib_ram_macro;
       .o_errors(errors[7])
   );
 
+  // more than 8 banks, so the write data goes out in bank groups
+  tb_lib_ram_1r1w_harness #(
+      .WIDTH(40),
+      .DEPTH(4096)
+  ) u_case8 (
+      .i_clk   (clk),
+      .o_done  (done[8]),
+      .o_errors(errors[8])
+  );
+
+  tb_lib_ram_1r1w_harness #(
+      .WIDTH(16),
+      .DEPTH(8192)
+  ) u_case9 (
+      .i_clk   (clk),
+      .o_done  (done[9]),
+      .o_errors(errors[9])
+  );
+
   // macro, banks, slices and fold chosen for each shape
   // A case that fell back to flops has no g_macro scope and does not build.
   task automatic check_shape(string name, int kind, int kind_want, int banks, int banks_want,
@@ -117,6 +136,10 @@ module tb_lib_ram_macro;
                 u_case6.u_dut.g_macro.SLICES, 2, 1, 1);
     check_shape("u_case7", u_case7.u_dut.g_macro.KIND, 2, u_case7.u_dut.g_macro.BANKS, 2,
                 u_case7.u_dut.g_macro.SLICES, 1, 1, 1);
+    check_shape("u_case8", u_case8.u_dut.g_macro.KIND, 0, u_case8.u_dut.g_macro.BANKS, 32,
+                u_case8.u_dut.g_macro.SLICES, 1, u_case8.u_dut.g_macro.FOLD, 1);
+    check_shape("u_case9", u_case9.u_dut.g_macro.KIND, 0, u_case9.u_dut.g_macro.BANKS, 16,
+                u_case9.u_dut.g_macro.SLICES, 1, u_case9.u_dut.g_macro.FOLD, 4);
   end
 
   always @(posedge clk) begin
