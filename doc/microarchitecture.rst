@@ -438,3 +438,39 @@ served first, but at most 4 of them go ahead of a data AW that is waiting.
 
 ``ocn_buf_axi`` issues bursts of at most 16 beats that end on 512-byte
 boundaries, and holds read data in a 64-beat ring.
+
+Timing of the data path units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units of the data path were synthesized one at a time with
+``make synth TOP=<module>``, which runs the flow, config and SDC of the full
+build on one module at its default (full) sizes and times it at the slow
+corner. Every unit port gets the SDC's input or output delay of 30% of the
+period, so the in2reg and reg2out figures are pessimistic for ports that are
+registered on the other side. Slack is given in ps after the electrical
+repair, with no placement.
+
+=================  =======  =========  =======  =======  =======  ======
+Module             Cells    Area um2   reg2reg  in2reg   reg2out  in2out
+=================  =======  =========  =======  =======  =======  ======
+``ocn_dma_sched``  70,405   29,430.5   626.4    344.0    574.4    562.8
+``ocn_dma_b2h``    75,341   20,931.3   365.2    849.7    915.9    547.6
+``ocn_sgl``        36,636   11,030.5   811.5    551.3    860.4    none
+``ocn_host_rd``    51,170   24,292.5   815.4    400.0    948.6    none
+``ocn_host_wr``    22,746   2,983.2    952.5    569.1    779.8    none
+``ocn_buf_axi``    13,629   3,324.2    955.2    737.2    966.7    none
+=================  =======  =========  =======  =======  =======  ======
+
+``ocn_dma_b2h`` holds the pipe front, the buffer read split, the normalizer,
+one ``ocn_pi`` with its CRC stages and the align shifter. The scheduler of
+``ocn_dma`` holds the cut settling, and ``ocn_sgl`` the walker's burst
+limit stage.
+
+The flow does not buffer a net that drives macro pins before placement, and
+the tag-indexed RAMs of 4,096 entries are built from up to 64 register-file
+macros. The RAM wrappers therefore give every bank its own row addresses
+and write mask, gated by its select, and every group of 8 banks its own
+write data. Before that change ``ocn_dma_sched`` had 1,269 failing
+endpoints, with a worst slack of -1,099.7 ps (reg2reg) and -852.6 ps
+(in2reg) on the read address, write mask and write data nets of its
+descriptor and link RAMs, each loading up to 96 macro pins.
