@@ -250,8 +250,9 @@ or measured, or a weakness found by a test or by reading the RTL.
   ocn_tag_pool synthesized alone), the worst paths start on nets of several
   hundred loads that only placement buffers (up to 13.2 ns and 26.1 ns of
   negative slack before buffering). ocn_fw_if met timing in such a run with
-  688 ps to spare. The SGL walker's burst limit stage and the data mover's
-  cut settling, added with the 16-burst cut, have not been synthesized.
+  688 ps to spare. The data path units synthesized alone meet 533 MHz at
+  the slow corner once the RAM wrappers give every macro bank its own
+  inputs (Microarchitecture, Timing of the data path units).
 - make coverage has not completed a run over the whole suite. A partial
   report over three lean top-level tests and the cmd_parse, cpl and dma unit
   tests gave 86.1% of lines and 85.5% of branches of rtl/, below the 90%
