@@ -459,6 +459,8 @@ Module             Cells    Area um2   reg2reg  in2reg   reg2out  in2out
 ``ocn_host_rd``    51,170   24,292.5   815.4    400.0    948.6    none
 ``ocn_host_wr``    22,746   2,983.2    952.5    569.1    779.8    none
 ``ocn_buf_axi``    13,629   3,324.2    955.2    737.2    966.7    none
+``ocn_prp``        56,447   9,310.9    740.4    833.4    914.8    none
+``ocn_pi``         26,162   14,428.7   688.6    1,020.4  1,127.0  none
 =================  =======  =========  =======  =======  =======  ======
 
 ``ocn_dma_b2h`` holds the pipe front, the buffer read split, the normalizer,
