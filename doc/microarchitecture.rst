@@ -455,6 +455,7 @@ Module             Cells    Area um2   reg2reg  in2reg   reg2out  in2out
 =================  =======  =========  =======  =======  =======  ======
 ``ocn_dma_sched``  70,405   29,430.5   626.4    344.0    574.4    562.8
 ``ocn_dma_b2h``    75,341   20,931.3   365.2    849.7    915.9    547.6
+``ocn_dma_h2b``    110,837  25,666.1   287.5    751.4    921.4    557.7
 ``ocn_sgl``        36,636   11,030.5   811.5    551.3    860.4    none
 ``ocn_host_rd``    51,170   24,292.5   815.4    400.0    948.6    none
 ``ocn_host_wr``    22,746   2,983.2    952.5    569.1    779.8    none
@@ -463,10 +464,12 @@ Module             Cells    Area um2   reg2reg  in2reg   reg2out  in2out
 ``ocn_pi``         26,162   14,428.7   688.6    1,020.4  1,127.0  none
 =================  =======  =========  =======  =======  =======  ======
 
-``ocn_dma_b2h`` holds the pipe front, the buffer read split, the normalizer,
-one ``ocn_pi`` with its CRC stages and the align shifter. The scheduler of
-``ocn_dma`` holds the cut settling, and ``ocn_sgl`` the walker's burst
-limit stage.
+Each pipe (``ocn_dma_h2b``, ``ocn_dma_b2h``) holds its front, normalizer,
+one ``ocn_pi`` with its CRC stages and its align shifter. The scheduler holds
+the cut settling, and ``ocn_sgl`` the walker's burst limit stage. The whole
+``ocn_dma`` did not finish technology mapping in the time available, so its
+own dispatch logic (context lookup, block index, segment queues and SGL
+length sums) and ``ocn_dma_done`` have not been timed.
 
 The flow does not buffer a net that drives macro pins before placement, and
 the tag-indexed RAMs of 4,096 entries are built from up to 64 register-file
