@@ -252,7 +252,10 @@ or measured, or a weakness found by a test or by reading the RTL.
   negative slack before buffering). ocn_fw_if met timing in such a run with
   688 ps to spare. The data path units synthesized alone meet 533 MHz at
   the slow corner once the RAM wrappers give every macro bank its own
-  inputs (Microarchitecture, Timing of the data path units).
+  inputs (Microarchitecture, Timing of the data path units). The dispatch
+  logic at the top of ocn_dma and ocn_dma_done have not been timed, because
+  ocn_dma as a whole did not finish technology mapping in the time
+  available.
 - make coverage has not completed a run over the whole suite. A partial
   report over three lean top-level tests and the cmd_parse, cpl and dma unit
   tests gave 86.1% of lines and 85.5% of branches of rtl/, below the 90%
