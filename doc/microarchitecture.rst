@@ -477,5 +477,8 @@ macros. The RAM wrappers therefore give every bank its own row addresses
 and write mask, gated by its select, and every group of 8 banks its own
 write data. Before that change ``ocn_dma_sched`` had 1,269 failing
 endpoints, with a worst slack of -1,099.7 ps (reg2reg) and -852.6 ps
-(in2reg) on the read address, write mask and write data nets of its
-descriptor and link RAMs, each loading up to 96 macro pins.
+(in2reg), all on the read address and write mask nets of its descriptor,
+link and error RAMs, which loaded up to 96 macro pins each. With the
+addresses and masks split, its descriptor write data (32 macro pins a net)
+still failed by 36.8 ps, which the data groups removed. ``ocn_sgl`` met
+timing before the change as well (707.9 ps reg2reg, 627.7 ps in2reg).
