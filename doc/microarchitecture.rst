@@ -481,4 +481,5 @@ endpoints, with a worst slack of -1,099.7 ps (reg2reg) and -852.6 ps
 link and error RAMs, which loaded up to 96 macro pins each. With the
 addresses and masks split, its descriptor write data (32 macro pins a net)
 still failed by 36.8 ps, which the data groups removed. ``ocn_sgl`` met
-timing before the change as well (707.9 ps reg2reg, 627.7 ps in2reg).
+timing before the change as well (707.9 ps reg2reg, 627.7 ps in2reg), and
+``ocn_host_rd`` met it by 30.2 ps reg2reg (388.5 ps in2reg).
