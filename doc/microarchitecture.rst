@@ -514,3 +514,48 @@ served first, but at most 4 of them go ahead of a data AW that is waiting.
 
 ``ocn_buf_axi`` issues bursts of at most 16 beats that end on 512-byte
 boundaries, and holds read data in a 64-beat ring.
+
+Timing of the data path units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units of the data path were synthesized one at a time with
+``make synth TOP=<module>``, which runs the flow, config and SDC of the full
+build on one module at its default (full) sizes and times it at the slow
+corner. Every unit port gets the SDC's input or output delay of 30% of the
+period, so the in2reg and reg2out figures are pessimistic for ports that are
+registered on the other side. Slack is given in ps after the electrical
+repair, with no placement.
+
+=================  =======  =========  =======  =======  =======  ======
+Module             Cells    Area um2   reg2reg  in2reg   reg2out  in2out
+=================  =======  =========  =======  =======  =======  ======
+``ocn_dma_sched``  70,405   29,430.5   626.4    344.0    574.4    562.8
+``ocn_dma_b2h``    75,341   20,931.3   365.2    849.7    915.9    547.6
+``ocn_dma_h2b``    110,837  25,666.1   287.5    751.4    921.4    557.7
+``ocn_sgl``        36,636   11,030.5   811.5    551.3    860.4    none
+``ocn_host_rd``    51,170   24,292.5   815.4    400.0    948.6    none
+``ocn_host_wr``    22,746   2,983.2    952.5    569.1    779.8    none
+``ocn_buf_axi``    13,629   3,324.2    955.2    737.2    966.7    none
+``ocn_prp``        56,447   9,310.9    740.4    833.4    914.8    none
+``ocn_pi``         26,162   14,428.7   688.6    1,020.4  1,127.0  none
+=================  =======  =========  =======  =======  =======  ======
+
+Each pipe (``ocn_dma_h2b``, ``ocn_dma_b2h``) holds its front, normalizer,
+one ``ocn_pi`` with its CRC stages and its align shifter. The scheduler holds
+the cut settling, and ``ocn_sgl`` the walker's burst limit stage. The whole
+``ocn_dma`` did not finish technology mapping in the time available, so its
+own dispatch logic (context lookup, block index, segment queues and SGL
+length sums) and ``ocn_dma_done`` have not been timed.
+
+The flow does not buffer a net that drives macro pins before placement, and
+the tag-indexed RAMs of 4,096 entries are built from up to 64 register-file
+macros. The RAM wrappers therefore give every bank its own row addresses
+and write mask, gated by its select, and every group of 8 banks its own
+write data. Before that change ``ocn_dma_sched`` had 1,269 failing
+endpoints, with a worst slack of -1,099.7 ps (reg2reg) and -852.6 ps
+(in2reg), all on the read address and write mask nets of its descriptor,
+link and error RAMs, which loaded up to 96 macro pins each. With the
+addresses and masks split, its descriptor write data (32 macro pins a net)
+still failed by 36.8 ps, which the data groups removed. ``ocn_sgl`` met
+timing before the change as well (707.9 ps reg2reg, 627.7 ps in2reg), and
+``ocn_host_rd`` met it by 30.2 ps reg2reg (388.5 ps in2reg).

@@ -179,9 +179,12 @@ arrays as flops. ocn_ram_1r1w uses the register files (128x64, 64x64 and
 128x64). The macro that needs the fewest instances is chosen, the array is
 banked by depth and sliced by width, and in the register files words
 narrower than half a row are packed into one row and written through the bit
-mask. Simulation models of these macros are in syn/models. The
-lib_ram_macro unit test runs the mapped wrappers at eight shapes against a
-plain array and checks the macro, bank, slice and packing chosen for each.
+mask. Every bank gets its own copy of the row address and the write mask,
+gated by its select, and every group of 8 banks its own copy of the write
+data, because nets into macro pins are not buffered before placement.
+Simulation models of these macros are in syn/models. The lib_ram_macro unit
+test runs the mapped wrappers at ten shapes against a plain array and checks
+the macro, bank, slice and packing chosen for each.
 
 ## Build and test
 
@@ -281,8 +284,12 @@ or measured, or a weakness found by a test or by reading the RTL.
   ocn_tag_pool synthesized alone), the worst paths start on nets of several
   hundred loads that only placement buffers (up to 13.2 ns and 26.1 ns of
   negative slack before buffering). ocn_fw_if met timing in such a run with
-  688 ps to spare. The SGL walker's burst limit stage and the data mover's
-  cut settling, added with the 16-burst cut, have not been synthesized.
+  688 ps to spare. The data path units synthesized alone meet 533 MHz at
+  the slow corner once the RAM wrappers give every macro bank its own
+  inputs (Microarchitecture, Timing of the data path units). The dispatch
+  logic at the top of ocn_dma and ocn_dma_done have not been timed, because
+  ocn_dma as a whole did not finish technology mapping in the time
+  available.
 - make coverage has not completed a run over the whole suite. A partial
   report over three lean top-level tests and the cmd_parse, cpl and dma unit
   tests gave 86.1% of lines and 85.5% of branches of rtl/, below the 90%
