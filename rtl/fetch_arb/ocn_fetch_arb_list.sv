@@ -74,6 +74,10 @@ module ocn_fetch_arb_list
   grant_done_t                           w_done_r;
   sq_meta_t                              w_meta_new_r;
   pick_t                                 w_pop_r;
+  logic                                  r_same_sq;
+  ready_state_e                          w_state_r;
+  logic                                  w_sq_valid_r;
+  logic                                  w_sq_deleting_r;
 
   // link rams and their last writes
   qidx_t                                 next_rd_data;
@@ -223,6 +227,18 @@ module ocn_fetch_arb_list
     end
   end
 
+  // The SQ state is read out in the read stage, which keeps the 1,088-way select
+  // out of the write stage. An op on the SQ being written takes the new state.
+  assign r_same_sq = w_valid_r && w_addr_r == r_addr;
+
+  always_ff @(posedge i_clk) begin
+    if (r_valid) begin
+      w_state_r <= r_same_sq ? state_nxt : state_r[r_addr];
+      w_sq_valid_r <= r_same_sq ? valid_nxt : valid_r[r_addr];
+      w_sq_deleting_r <= r_same_sq ? deleting_nxt : deleting_r[r_addr];
+    end
+  end
+
   // link rams
   ocn_ram_1r1w #(
       .WIDTH(QIDX_W),
@@ -309,9 +325,9 @@ module ocn_fetch_arb_list
   assign meta = (meta_last_en_r && meta_last_addr_r == w_addr_r) ? meta_last_data_r : sq_meta_t'(meta_rd_data);
 
   // write stage view of the SQ and its list
-  assign state = state_r[w_addr_r];
-  assign sq_valid = valid_r[w_addr_r];
-  assign sq_deleting = deleting_r[w_addr_r];
+  assign state = w_state_r;
+  assign sq_valid = w_sq_valid_r;
+  assign sq_deleting = w_sq_deleting_r;
   assign is_pop = w_kind_r == LOP_POP;
   assign unlink_sel = (w_kind_r == LOP_DELETE || w_kind_r == LOP_CREATE || w_kind_r == LOP_INVAL) &&
       state == RS_QUEUED;
@@ -571,6 +587,9 @@ module ocn_fetch_arb_list
   else $error("ocn_fetch_arb_list: pop of a list that does not exist");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_valid |-> r_addr < QIDX_W'(SLOTS))
   else $error("ocn_fetch_arb_list: queue slot out of range");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_valid_r |-> state == state_r[w_addr_r] &&
+      sq_valid == valid_r[w_addr_r] && sq_deleting == deleting_r[w_addr_r])
+  else $error("ocn_fetch_arb_list: SQ state lookup missed a write");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_valid_r && pop_hit |-> state == RS_QUEUED)
   else $error("ocn_fetch_arb_list: list head not queued");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_valid_r && do_unlink |-> act_nonempty)
