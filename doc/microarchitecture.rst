@@ -272,7 +272,23 @@ overdraws by part of a burst sits out refills until the debt is paid, so the
 class shares hold in SQEs fetched whatever the burst and however short the
 SQs run.
 
-The SQE fetch engine keeps no consumed-head RAM. The head sent on
+The ready lists are updated by a two-stage pipeline that takes one operation
+per cycle. The read stage reads the next, previous, list and metadata RAMs
+and the ready state, valid and deleting flags of the SQ. The write stage
+updates the list ends, the links and those flags. An operation on the SQ
+that the write stage is updating takes the flags being written, so
+operations on one SQ may follow each other in consecutive cycles. An
+unloaded notify is granted 7 cycles after it enters the arbiter.
+
+The SQE fetch engine writes the tail RAM one cycle after the doorbell or
+queue reset is accepted, because the lane mask of the register file macro
+is too heavy a load to follow the issue decision in the same cycle. Stage 1
+forwards both the write in that register and the write before it, so a
+grant issued in the cycle a doorbell is accepted still reads the new tail.
+The notify of the doorbell is queued in the cycle it is accepted, so the
+delayed write adds no cycle to the doorbell path.
+
+The fetch engine keeps no consumed-head RAM. The head sent on
 ``sq_head`` is computed from the queue position of each SQE as the SQE is
 passed on.
 

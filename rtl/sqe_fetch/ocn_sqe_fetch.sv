@@ -140,9 +140,12 @@ module ocn_sqe_fetch
   logic                           db_go;
 
   // pointer rams
-  logic                           tail_wr_en;
-  qidx_t                          tail_wr_addr;
-  qptr_t                          tail_wr_data;
+  logic                           tail_set;
+  qidx_t                          tail_set_addr;
+  qptr_t                          tail_set_data;
+  logic                           tail_wr_en_r;
+  qidx_t                          tail_wr_addr_r;
+  qptr_t                          tail_wr_data_r;
   qptr_t                          tail_rd_data;
   logic                           tail_last_en_r;
   qidx_t                          tail_last_addr_r;
@@ -413,8 +416,8 @@ module ocn_sqe_fetch
   assign mark_ready = issue_go && issue.op == FOP_DELETE;
   assign grant_ready = issue_go && issue.op == FOP_GRANT;
 
-  // The tail is stored before its notify is queued. A doorbell waits behind
-  // a pending queue reset, which would otherwise clear the new tail.
+  // A grant issued from the cycle the notify is queued on sees the new tail. A
+  // doorbell waits behind a pending queue reset, which would otherwise clear it.
   assign db_go = db_valid && notify_in_ready && !(qb_valid && qb_op);
   assign db_ready = db_go;
 
@@ -438,14 +441,30 @@ module ocn_sqe_fetch
 
   // tail ram: doorbells and queue resets
   always_comb begin
-    tail_wr_en   = db_go;
-    tail_wr_addr = db.qidx;
-    tail_wr_data = db.tail;
+    tail_set      = db_go;
+    tail_set_addr = db.qidx;
+    tail_set_data = db.tail;
     if (issue_go && issue.op == FOP_RESET) begin
-      tail_wr_en   = 1'b1;
-      tail_wr_addr = qb_qidx;
-      tail_wr_data = '0;
+      tail_set      = 1'b1;
+      tail_set_addr = qb_qidx;
+      tail_set_data = '0;
     end
+  end
+
+  // The write is registered, because the lane mask of the macro is a heavy
+  // load that the issue decision cannot also drive in one cycle. Stage 1
+  // forwards this write and the one before it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_wr_en_r <= 1'b0;
+    end else begin
+      tail_wr_en_r <= tail_set;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    tail_wr_addr_r <= tail_set_addr;
+    tail_wr_data_r <= tail_set_data;
   end
 
   ocn_ram_1r1w #(
@@ -453,9 +472,9 @@ module ocn_sqe_fetch
       .DEPTH(SLOTS)
   ) u_tail (
       .i_clk    (i_clk),
-      .i_wr_en  (tail_wr_en),
-      .i_wr_addr(tail_wr_addr),
-      .i_wr_data(tail_wr_data),
+      .i_wr_en  (tail_wr_en_r),
+      .i_wr_addr(tail_wr_addr_r),
+      .i_wr_data(tail_wr_data_r),
       .i_rd_en  (issue_go),
       .i_rd_addr(issue.qidx),
       .o_rd_data(tail_rd_data)
@@ -480,14 +499,14 @@ module ocn_sqe_fetch
       tail_last_en_r <= 1'b0;
       fptr_last_en_r <= 1'b0;
     end else begin
-      tail_last_en_r <= tail_wr_en;
+      tail_last_en_r <= tail_wr_en_r;
       fptr_last_en_r <= fptr_wr_en;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    tail_last_addr_r <= tail_wr_addr;
-    tail_last_data_r <= tail_wr_data;
+    tail_last_addr_r <= tail_wr_addr_r;
+    tail_last_data_r <= tail_wr_data_r;
     fptr_last_addr_r <= s3_r.qidx;
     fptr_last_data_r <= fptr_wr_data;
   end
@@ -508,7 +527,15 @@ module ocn_sqe_fetch
     end
   end
 
-  assign s1_tail = (tail_last_en_r && tail_last_addr_r == s1_r.qidx) ? tail_last_data_r : tail_rd_data;
+  always_comb begin
+    s1_tail = tail_rd_data;
+    if (tail_last_en_r && tail_last_addr_r == s1_r.qidx) begin
+      s1_tail = tail_last_data_r;
+    end
+    if (tail_wr_en_r && tail_wr_addr_r == s1_r.qidx) begin
+      s1_tail = tail_wr_data_r;
+    end
+  end
 
   always_comb begin
     s1_fptr = fptr_rd_data;
