@@ -249,6 +249,13 @@ or measured, or a weakness found by a test or by reading the RTL.
   negative slack before buffering). ocn_fw_if met timing in such a run with
   688 ps to spare. The SGL walker's burst limit stage and the data mover's
   cut settling, added with the 16-burst cut, have not been synthesized.
+- make synth TOP=ocn_fetch_arb did not finish. Its technology mapping was
+  stopped after 70 minutes, so the arbiter has no cell count or slack. By
+  reading the RTL, the arbiter's list unit writes its next and previous link
+  RAMs at an address chosen late in its write stage, and the lane mask of
+  the register file macro behind them is the same heavy load that made the
+  tail RAM write of ocn_sqe_fetch fail by 107 ps before that write was
+  registered. The link RAM writes have not been registered.
 - make coverage has not completed a run over the whole suite. A partial
   report over three lean top-level tests and the cmd_parse, cpl and dma unit
   tests gave 86.1% of lines and 85.5% of branches of rtl/, below the 90%
