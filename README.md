@@ -290,6 +290,13 @@ or measured, or a weakness found by a test or by reading the RTL.
   logic at the top of ocn_dma and ocn_dma_done have not been timed, because
   ocn_dma as a whole did not finish technology mapping in the time
   available.
+- make synth TOP=ocn_fetch_arb did not finish. Its technology mapping was
+  stopped after 70 minutes, so the arbiter has no cell count or slack. By
+  reading the RTL, the arbiter's list unit writes its next and previous link
+  RAMs at an address chosen late in its write stage, and the lane mask of
+  the register file macro behind them is the same heavy load that made the
+  tail RAM write of ocn_sqe_fetch fail by 107 ps before that write was
+  registered. The link RAM writes have not been registered.
 - make coverage has not completed a run over the whole suite. A partial
   report over three lean top-level tests and the cmd_parse, cpl and dma unit
   tests gave 86.1% of lines and 85.5% of branches of rtl/, below the 90%
