@@ -11,6 +11,12 @@ export SDC_FILE = $(OCN_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+
+# Flat mapping with the speed script did not finish in hours on the full
+# design, so each unit above the flow's keep size is mapped on its own, with
+# the area script.
+export SYNTH_HIERARCHICAL = 1
+export ABC_AREA = 1
 export ADDER_MAP_FILE =
 
 # slow corner for timing, fast corner kept for hold once the design is placed
