@@ -150,6 +150,9 @@ Channel                Producer        Consumer         Type                  Ki
 ``intr_clear``         rst_err         intr             ``func_rst_req_t``    stream
 ``intr_clear_done``    intr            rst_err          ``func_t``            pulse
 ``cpl_fatal``          cpl             rst_err          ``func_t``            pulse
+``db_pass``            regs            db_track         ``logic [1:0]``,      pulse
+                                                        ``func_t``
+``cq_db_taken``        cpl             db_track         none                  pulse
 =====================  ==============  ===============  ====================  ========
 
 Host port clients issue bursts that the port can put on AXI as they are: at
@@ -222,6 +225,8 @@ Export                      Owner     Readers                   Meaning
 ``rd_idle[FUNCS]``          host_rd   rst_err                   no host read outstanding for the function
 ``wr_idle[FUNCS]``          host_wr   rst_err                   no host write outstanding for the function
 ``dma_idle[FUNCS]``         dma       rst_err                   no transfer queued or active for the function
+``credit_idle[FUNCS]``      fetch_arb rst_err                   no tag credit taken at a grant is held
+``db_idle[FUNCS]``          db_track  rst_err                   no doorbell of the function in flight
 ==========================  ========  ========================  =============================================
 
 The completion engine reads the function ranges for the flush walk of a
@@ -232,21 +237,32 @@ Reset drain
 ~~~~~~~~~~~
 
 ``ocn_rst_err`` leaves the drain step once ``tags_zero``, ``rd_idle``,
-``wr_idle`` and ``dma_idle`` of the function are all high, and also
-``fetch_idle`` from ``ocn_fetch_arb``, which is high while no SQ of the
-function is in service (granted, with its grant done not yet handled).
-The queue walk in ``ocn_qctx`` then waits until every SQ delete of the
-function has finished, which also means that its delete marker has left the
-parser. A delete that finishes while its function is in reset is not
-answered at once. Its response is queued and sent once ``func_rst`` of the
-function is low again. The interrupt clear step ends only when the function
-has no MSI-X write queued in ``ocn_intr`` or awaiting its response.
+``wr_idle``, ``dma_idle``, ``fetch_idle``, ``credit_idle`` and ``db_idle``
+of the function are all high. ``fetch_idle`` from ``ocn_fetch_arb`` is high
+while no SQ of the function is in service (granted, with its grant done not
+yet handled). The queue walk in ``ocn_qctx`` then waits until every SQ
+delete of the function has finished, which also means that its delete
+marker has left the parser. A delete that finishes while its function is in
+reset is not answered at once. Its response is queued and sent once
+``func_rst`` of the function is low again. The interrupt clear step ends
+only when the function has no MSI-X write queued in ``ocn_intr`` or awaiting
+its response.
 
-The drain does not wait explicitly for an SQ tail or CQ head doorbell that
-passed the register checks before the reset, nor for an SQE between the read
-reorder RAM and the parser. These paths are a few cycles long, while the
-completion flush, the queue walk and the interrupt walk after the drain step
-take far longer.
+``credit_idle`` is high while the function holds no tag credit in the
+arbiter. A credit is taken at the grant and comes back either unused with
+the grant done or on ``tag_free`` when the tag is released, which for an SQE
+dropped by the parser follows at once. The level therefore covers every SQE
+of the function from its grant, through a fetch read still queued in
+``ocn_sqe_fetch`` or ``ocn_host_rd`` and the reorder RAM, to the parser.
+
+``db_idle`` comes from ``ocn_rst_db_track``, which counts per function the
+doorbells that ``ocn_regs_db`` has forwarded and that are not yet consumed.
+A tail doorbell counts until the arbiter takes its notify, a head doorbell
+until ``ocn_cpl`` issues it into its pipeline. Both paths keep doorbell
+order, so the tracker keeps the function of each doorbell in an order queue
+of 16 per path and needs no function on the consumer side. ``ocn_regs_db``
+drops a doorbell whose function is in reset at the point where it would be
+forwarded, so the count of a function in reset only falls.
 
 ``fetch_fatal`` and ``cpl_fatal`` also carry the local QID of the SQ or CQ. An
 ``EVT_FATAL`` still pending keeps the QID of the first error behind it.

@@ -44,6 +44,7 @@ rtl/qctx/ocn_qctx.sv
 rtl/regs/ocn_regs_bar.sv
 rtl/regs/ocn_regs_db.sv
 rtl/regs/ocn_regs.sv
+rtl/rst_err/ocn_rst_db_track.sv
 rtl/rst_err/ocn_rst_err.sv
 rtl/prp/ocn_prp_walk.sv
 rtl/prp/ocn_prp_gen.sv

@@ -14,7 +14,7 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
   function bit owns(string name);
     case (name)
       "top_reset_alone", "top_reset_parked", "top_reset_admin_held", "top_shutdown", "top_flr", "top_flr_coalescing",
-          "top_flr_in_crst", "top_drain_rules", "top_sq_delete", "top_cq_delete", "top_abort",
+          "top_flr_in_crst", "top_drain_rules", "top_drain_inflight", "top_sq_delete", "top_cq_delete", "top_abort",
           "top_abort_tags_exhausted", "top_abort_aer", "top_abort_busy", "top_fetch_error",
           "top_cqe_error", "top_xfer_errors", "top_msix_error", "top_admin_xfer_len",
           "top_coalescing", "top_coalescing_sweep", "top_coalescing_mask", "top_db_events":
@@ -33,6 +33,7 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
       "top_flr_coalescing": t_flr_coalescing();
       "top_flr_in_crst": t_flr_in_crst();
       "top_drain_rules": t_drain_rules();
+      "top_drain_inflight": t_drain_inflight();
       "top_sq_delete": t_sq_delete();
       "top_cq_delete": t_cq_delete();
       "top_abort": t_abort();
@@ -703,6 +704,71 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     create_cq(1, 1, 16, 1);
     create_sq(1, 1, 16, 1);
     stream(1, 1, 1, 4, 2);
+    finish();
+  endtask
+
+  // Doorbells and an SQE fetch still on their way when CC.EN is cleared. The
+  // fetch read of function 1 waits behind those of function 0 while the host
+  // holds ARREADY low, and is let go once the reset ends or 4,000 cycles on.
+  // A drain that ended first would leave the SQE to reach the parser after the
+  // reset, where it would be dispatched from a queue that no longer exists.
+  task automatic t_drain_inflight();
+    tb_cq c;
+    tb_bar_op db;
+    longint done_cycle;
+    int resets;
+    int waited;
+    env.fw.stall_pct = 0;
+    split_funcs(2);
+    up(0);
+    up(1, 16, 16);
+    stream(0, 1, 1, 4, 2);
+    stream(1, 1, 1, 4, 2);
+
+    // a CQ head doorbell and a tail doorbell right before the disable
+    c = cq_of(1, 1);
+    c.lag = 1;
+    for (int i = 0; i < 2; i++) void'(flush_cmd(1, 1));
+    env.cycles(3000);
+    void'(env.bar.write32(1, 32'h1000 + 8 * 1 + 4, c.head));
+    c.rung = c.head;
+    void'(flush_cmd(1, 1, 1'b0));
+    db = env.sw.ring_sq(1, 1);
+    void'(env.bar.write32(1, 32'h14, CC_DISABLE));
+    env.wait_op(db);
+    forget(1);
+    wait_evt_valid(1, EVT_RESET_DONE, done_cycle);
+    reenable(1);
+    namespace(1);
+    create_cq(1, 1, 16, 1);
+    create_sq(1, 1, 16, 1);
+    stream(1, 1, 1, 4, 2);
+
+    // a fetch read of function 1 queued behind six of function 0
+    env.host.stall_pct = 100;
+    for (int i = 0; i < 8; i++) void'(flush_cmd(0, 1, 1'b0));
+    env.wait_op(env.sw.ring_sq(0, 1));
+    env.cycles(300);
+    void'(flush_cmd(1, 1, 1'b0));
+    env.wait_op(env.sw.ring_sq(1, 1));
+    env.cycles(300);
+    resets = events_of(1, EVT_RESET_DONE);
+    env.write32(1, 32'h14, CC_DISABLE);
+    forget(1);
+    for (waited = 0; waited < 4000 && events_of(1, EVT_RESET_DONE) == resets && !failed(); waited++)
+      @(posedge env.sys.clk);
+    env.host.stall_pct = 0;
+    if (events_of(1, EVT_RESET_DONE) == resets) wait_evt_valid(1, EVT_RESET_DONE, done_cycle);
+
+    // both functions run again
+    reenable(1);
+    namespace(1);
+    create_cq(1, 1, 16, 1);
+    create_sq(1, 1, 16, 1);
+    fork
+      stream(0, 1, 1, 8, 4);
+      stream(1, 1, 1, 8, 4);
+    join
     finish();
   endtask
 

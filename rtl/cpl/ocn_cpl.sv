@@ -16,6 +16,7 @@ module ocn_cpl
     input  logic   i_cq_db_valid,
     output logic   o_cq_db_ready,
     input  cq_db_t i_cq_db,
+    output logic   o_cq_db_taken,
 
     // SQ heads from the fetch engine
     input  logic     i_sq_head_valid,
@@ -309,6 +310,7 @@ module ocn_cpl
   end
 
   assign issue = pick_pop || pick_flush || pick_qb || pick_db || pick_cpl;
+  assign o_cq_db_taken = pick_db;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

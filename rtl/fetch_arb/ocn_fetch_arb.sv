@@ -41,6 +41,7 @@ module ocn_fetch_arb
     input  func_cfg_t [FUNCS-1:0] i_func_cfg,
     input  logic      [FUNCS-1:0] i_func_rst,
     output logic      [FUNCS-1:0] o_func_idle,
+    output logic      [FUNCS-1:0] o_credit_idle,
 
     // control requests
     input  logic     i_ctl_valid,
@@ -242,6 +243,7 @@ module ocn_fetch_arb
       .o_adm_room             (adm_room),
       .o_slot_room            (slot_room),
       .o_reading              (reading),
+      .o_credit_idle          (o_credit_idle),
       .o_ovf_free             (ovf_free),
       .o_slots_used           (slots_used),
       .o_adm_oq_used          (adm_oq_used),

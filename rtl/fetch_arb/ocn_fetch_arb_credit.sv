@@ -35,6 +35,7 @@ module ocn_fetch_arb_credit
     output logic      [FUNCS-1:0]      o_adm_room,
     output logic      [FUNCS-1:0]      o_slot_room,
     output logic      [FUNCS-1:0]      o_reading,
+    output logic      [FUNCS-1:0]      o_credit_idle,
     output tag_cnt_t                   o_ovf_free,
     output slot_cnt_t                  o_slots_used,
     output logic      [      4:0]      o_adm_oq_used,
@@ -46,9 +47,9 @@ module ocn_fetch_arb_credit
   localparam int TREE_N = 64;
 
   // per-function counters
-  tag_cnt_t                         io_used_r    [    FUNCS];
-  logic        [    ADM_W-1:0]      adm_used_r   [    FUNCS];
-  slot_cnt_t                        slots_r      [    FUNCS];
+  tag_cnt_t                         io_used_r     [    FUNCS];
+  logic        [    ADM_W-1:0]      adm_used_r    [    FUNCS];
+  slot_cnt_t                        slots_r       [    FUNCS];
 
   // global counters
   slot_cnt_t                        slots_used_r;
@@ -61,16 +62,17 @@ module ocn_fetch_arb_credit
   logic        [    FUNCS-1:0]      adm_room_r;
   logic        [    FUNCS-1:0]      slot_room_r;
   logic        [    FUNCS-1:0]      reading_r;
-  logic signed [TAG_LIM_W-1:0]      res_margin_r [    FUNCS];
+  logic        [    FUNCS-1:0]      credit_idle_r;
+  logic signed [TAG_LIM_W-1:0]      res_margin_r  [    FUNCS];
 
   // overflow use summed over functions
-  tag_cnt_t                         ovf_use      [   TREE_N];
-  logic        [TAG_LIM_W-1:0]      sum4_r       [ TREE_N/4];
-  logic        [TAG_LIM_W-1:0]      sum16_r      [TREE_N/16];
+  tag_cnt_t                         ovf_use       [   TREE_N];
+  logic        [TAG_LIM_W-1:0]      sum4_r        [ TREE_N/4];
+  logic        [TAG_LIM_W-1:0]      sum16_r       [TREE_N/16];
   logic        [TAG_LIM_W-1:0]      ovf_used_r;
   logic signed [  TAG_LIM_W:0]      ovf_room_r;
   logic        [          3:0]      take_io;
-  logic        [          3:0]      window_r     [   WINDOW];
+  logic        [          3:0]      window_r      [   WINDOW];
   logic        [          6:0]      window_sum;
   logic signed [  TAG_LIM_W:0]      ovf_free_nxt;
   tag_cnt_t                         ovf_free_r;
@@ -134,6 +136,7 @@ module ocn_fetch_arb_credit
         adm_room_r[f] <= 1'b0;
         slot_room_r[f] <= 1'b0;
         reading_r[f] <= 1'b0;
+        credit_idle_r[f] <= 1'b1;
         res_margin_r[f] <= '0;
       end else begin
         tag_cap_r[f] <= (cap_left <= 0) ? 4'd0 : ((cap_left >= 8) ? 4'd8 : 4'(cap_left));
@@ -141,6 +144,7 @@ module ocn_fetch_arb_credit
         adm_room_r[f] <= adm_used_r[f] < ADM_W'(ADMIN_TAGS);
         slot_room_r[f] <= slots_r[f] < i_cfg[f].fetch_limit;
         reading_r[f] <= slots_r[f] != '0;
+        credit_idle_r[f] <= io_used_r[f] == '0 && adm_used_r[f] == '0;
         res_margin_r[f] <= res_left;
       end
     end
@@ -244,6 +248,7 @@ module ocn_fetch_arb_credit
   assign o_tag_res = tag_res_r;
   assign o_adm_room = adm_room_r;
   assign o_slot_room = slot_room_r;
+  assign o_credit_idle = credit_idle_r;
   assign o_reading = reading_r;
   assign o_ovf_free = ovf_free_r;
   assign o_slots_used = slots_used_r;

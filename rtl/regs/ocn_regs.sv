@@ -45,6 +45,8 @@ module ocn_regs
     output logic    o_cq_db_valid,
     input  logic    i_cq_db_ready,
     output cq_db_t  o_cq_db,
+    output logic [1:0] o_db_pass_valid,
+    output func_t   o_db_pass_func,
     output logic    o_db_ctx_rd_valid,
     output qidx_t   o_db_ctx_rd_qidx,
     input  db_ctx_t i_db_ctx_rd_data,
@@ -590,7 +592,9 @@ module ocn_regs
   assign db_any = s2_valid_r && !s2_blocked && s2_region_r == RG_DB && s2_state == CS_READY
       && !s2_rst_r && (s2_lo_wr || s2_hi_wr);
 
-  ocn_regs_db u_db (
+  ocn_regs_db #(
+      .FUNCS(FUNCS)
+  ) u_db (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_valid          (db_any),
@@ -618,7 +622,10 @@ module ocn_regs
       .o_sq_evt         (sq_evt),
       .o_cq_evt_valid   (cq_evt_valid),
       .i_cq_evt_ready   (cq_evt_pop),
-      .o_cq_evt         (cq_evt)
+      .o_cq_evt         (cq_evt),
+      .i_func_rst       (i_func_rst),
+      .o_pass_valid     (o_db_pass_valid),
+      .o_pass_func      (o_db_pass_func)
   );
 
   // control requests: shutdown status

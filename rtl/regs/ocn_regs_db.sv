@@ -1,7 +1,9 @@
 module ocn_regs_db
   import ocn_pkg::*;
   import ocn_regs_pkg::*;
-(
+#(
+    parameter int FUNCS = NUM_FUNC
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -37,8 +39,15 @@ module ocn_regs_db
     output evt_t   o_sq_evt,
     output logic   o_cq_evt_valid,
     input  logic   i_cq_evt_ready,
-    output evt_t   o_cq_evt
+    output evt_t   o_cq_evt,
+
+    // doorbells forwarded, for the reset drain
+    input  logic  [FUNCS-1:0] i_func_rst,
+    output logic  [      1:0] o_pass_valid,
+    output func_t             o_pass_func
 );
+
+  localparam int FIDX_W = (FUNCS > 1) ? $clog2(FUNCS) : 1;
 
   localparam int DEPTH = 8;
   localparam int COUNT_W = $clog2(DEPTH + 1);
@@ -69,6 +78,7 @@ module ocn_regs_db
   logic                       cq_ok;
   logic                       cq_bad;
   logic      [           1:0] cq_reason;
+  logic                       last_rst;
 
   logic                       sq_db_in_ready;
   logic      [   COUNT_W-1:0] sq_db_count;
@@ -121,6 +131,10 @@ module ocn_regs_db
   assign last_valid = pipe_valid_r[LOOKUP_LAT-1];
   assign last = pipe_r[LOOKUP_LAT-1];
 
+  // A reset may have started after the register stage checked the function.
+  // Such a doorbell is dropped here, so none is forwarded once func_rst is high.
+  assign last_rst = i_func_rst[FIDX_W'(last.func)];
+
   always_comb begin
     sq_ok = 1'b0;
     sq_bad = 1'b0;
@@ -135,7 +149,7 @@ module ocn_regs_db
         sq_bad = 1'b1;
         sq_reason = DB_TOO_LARGE;
       end else begin
-        sq_ok = 1'b1;
+        sq_ok = !last_rst;
       end
     end
     cq_ok = 1'b0;
@@ -149,10 +163,13 @@ module ocn_regs_db
         cq_bad = 1'b1;
         cq_reason = DB_TOO_LARGE;
       end else begin
-        cq_ok = 1'b1;
+        cq_ok = !last_rst;
       end
     end
   end
+
+  assign o_pass_valid = {cq_ok, sq_ok};
+  assign o_pass_func = last.func;
 
   // output queues, each beat may leave one entry in every one of them
   assign inflight = 4'(i_inflight) + 4'($countones(pipe_valid_r));

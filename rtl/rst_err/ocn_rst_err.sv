@@ -38,6 +38,8 @@ module ocn_rst_err
     input  logic          [FUNCS-1:0] i_wr_idle,
     input  logic          [FUNCS-1:0] i_dma_idle,
     input  logic          [FUNCS-1:0] i_fetch_idle,
+    input  logic          [FUNCS-1:0] i_credit_idle,
+    input  logic          [FUNCS-1:0] i_db_idle,
     output logic                      o_q_inval_valid,
     input  logic                      i_q_inval_ready,
     output func_t                     o_q_inval,
@@ -261,7 +263,7 @@ module ocn_rst_err
     assign over_here = flr_over && ctl_fidx == FIDX_W'(f);
     assign later_here = flr_later && ctl_fidx == FIDX_W'(f);
     assign drained = i_tags_zero[f] && i_rd_idle[f] && i_wr_idle[f] && i_dma_idle[f]
-        && i_fetch_idle[f];
+        && i_fetch_idle[f] && i_credit_idle[f] && i_db_idle[f];
     assign finish = done_pick_valid && done_pick_grant[f];
 
     assign fmark_req[f] = state_r[f] == RS_FMARK;

@@ -177,6 +177,8 @@ module ocn_top
   logic      [    FUNCS-1:0] wr_idle;
   logic      [    FUNCS-1:0] dma_idle;
   logic      [    FUNCS-1:0] fetch_idle;
+  logic      [    FUNCS-1:0] credit_idle;
+  logic      [    FUNCS-1:0] db_idle;
 
   // doorbells
   logic sq_db_valid;
@@ -185,6 +187,9 @@ module ocn_top
   logic cq_db_valid;
   logic cq_db_ready;
   cq_db_t cq_db;
+  logic cq_db_taken;
+  logic [1:0] db_pass_valid;
+  func_t db_pass_func;
 
   // context lookups
   logic db_ctx_rd_valid;
@@ -557,6 +562,8 @@ module ocn_top
       .o_cq_db_valid         (cq_db_valid),
       .i_cq_db_ready         (cq_db_ready),
       .o_cq_db               (cq_db),
+      .o_db_pass_valid       (db_pass_valid),
+      .o_db_pass_func        (db_pass_func),
       .o_db_ctx_rd_valid     (db_ctx_rd_valid),
       .o_db_ctx_rd_qidx      (db_ctx_rd_qidx),
       .i_db_ctx_rd_data      (db_ctx_rd_data),
@@ -669,6 +676,7 @@ module ocn_top
       .i_func_cfg             (func_cfg),
       .i_func_rst             (func_rst),
       .o_func_idle            (fetch_idle),
+      .o_credit_idle          (credit_idle),
       .i_ctl_valid            (fetch_arb_ctl_valid),
       .o_ctl_ready            (fetch_arb_ctl_ready),
       .i_ctl                  (fetch_arb_ctl),
@@ -1114,6 +1122,7 @@ module ocn_top
       .i_cq_db_valid         (cq_db_valid),
       .o_cq_db_ready         (cq_db_ready),
       .i_cq_db               (cq_db),
+      .o_cq_db_taken         (cq_db_taken),
       .i_sq_head_valid       (sq_head_valid),
       .o_sq_head_ready       (sq_head_ready),
       .i_sq_head             (sq_head),
@@ -1192,6 +1201,19 @@ module ocn_top
       .i_func_rst             (func_rst)
   );
 
+  // doorbells between the register checks and their last consumer
+  ocn_rst_db_track #(
+      .FUNCS(FUNCS)
+  ) u_db_track (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_pass_valid   (db_pass_valid),
+      .i_pass_func    (db_pass_func),
+      .i_sq_done_valid(sq_notify_valid && sq_notify_ready),
+      .i_cq_done_valid(cq_db_taken),
+      .o_idle         (db_idle)
+  );
+
   ocn_rst_err #(
       .FUNCS(FUNCS)
   ) u_rst_err (
@@ -1221,6 +1243,8 @@ module ocn_top
       .i_wr_idle              (wr_idle),
       .i_dma_idle             (dma_idle),
       .i_fetch_idle           (fetch_idle),
+      .i_credit_idle          (credit_idle),
+      .i_db_idle              (db_idle),
       .o_q_inval_valid        (q_inval_valid),
       .i_q_inval_ready        (q_inval_ready),
       .o_q_inval              (q_inval),

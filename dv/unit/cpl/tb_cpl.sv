@@ -66,6 +66,7 @@ module tb_cpl;
       .i_cq_db_valid         (db_valid),
       .o_cq_db_ready         (db_ready),
       .i_cq_db               (db),
+      .o_cq_db_taken         (),
       .i_sq_head_valid       (sqh_valid),
       .o_sq_head_ready       (sqh_ready),
       .i_sq_head             (sqh),

@@ -95,6 +95,7 @@ module tb_fetch_arb;
       .i_func_cfg             (func_cfg),
       .i_func_rst             (func_rst),
       .o_func_idle            (func_idle),
+      .o_credit_idle          (),
       .i_ctl_valid            (ctl_valid),
       .o_ctl_ready            (ctl_ready),
       .i_ctl                  (ctl),

@@ -130,6 +130,8 @@ module tb_regs;
       .o_cq_db_valid         (o_cq_db_valid),
       .i_cq_db_ready         (i_cq_db_ready),
       .o_cq_db               (o_cq_db),
+      .o_db_pass_valid       (),
+      .o_db_pass_func        (),
       .o_db_ctx_rd_valid     (o_db_ctx_rd_valid),
       .o_db_ctx_rd_qidx      (o_db_ctx_rd_qidx),
       .i_db_ctx_rd_data      (i_db_ctx_rd_data),

@@ -32,6 +32,8 @@ module tb_rst_err;
   logic [FUNCS-1:0] i_wr_idle;
   logic [FUNCS-1:0] i_dma_idle;
   logic [FUNCS-1:0] i_fetch_idle;
+  logic [FUNCS-1:0] i_credit_idle;
+  logic [FUNCS-1:0] i_db_idle;
   logic o_q_inval_valid;
   logic i_q_inval_ready;
   func_t o_q_inval;
@@ -84,6 +86,8 @@ module tb_rst_err;
       .i_wr_idle              (i_wr_idle),
       .i_dma_idle             (i_dma_idle),
       .i_fetch_idle           (i_fetch_idle),
+      .i_credit_idle          (i_credit_idle),
+      .i_db_idle              (i_db_idle),
       .o_q_inval_valid        (o_q_inval_valid),
       .i_q_inval_ready        (i_q_inval_ready),
       .o_q_inval              (o_q_inval),
@@ -309,7 +313,8 @@ module tb_rst_err;
       if (o_q_inval_valid) begin
         int f;
         f = int'(o_q_inval);
-        if (!(i_tags_zero[f] && i_rd_idle[f] && i_wr_idle[f] && i_dma_idle[f] && i_fetch_idle[f]))
+        if (!(i_tags_zero[f] && i_rd_idle[f] && i_wr_idle[f] && i_dma_idle[f] && i_fetch_idle[f]
+              && i_credit_idle[f] && i_db_idle[f]))
           fail($sformatf("q_inval for %0d before the drain", f));
       end
       if (o_rst_done_valid) begin
@@ -495,6 +500,9 @@ module tb_rst_err;
           i_wr_idle[f]   = cycle >= dr[f].lvl_due - 1;
           i_dma_idle[f]  = cycle >= dr[f].lvl_due - 2;
           i_fetch_idle[f] = cycle >= dr[f].lvl_due + (f % 3) * 3;
+          // credits and doorbells come last for some functions
+          i_credit_idle[f] = cycle >= dr[f].lvl_due + (f % 4) * 4;
+          i_db_idle[f] = cycle >= dr[f].lvl_due + (f % 5) * 5;
         end
       end
     end
@@ -709,6 +717,8 @@ module tb_rst_err;
     i_wr_idle = '1;
     i_dma_idle = '1;
     i_fetch_idle = '1;
+    i_credit_idle = '1;
+    i_db_idle = '1;
     model_reset();
     repeat (20) @(posedge clk);
     @(negedge clk);

@@ -84,6 +84,7 @@ function is used.
 | Controller reset and FLR of an idle function, each followed at once by an access | top_reset_alone |
 | FLR of a VF with commands at the back end and data in flight, other functions compared and the light function's latency checked | top_flr |
 | The drain rules of the queue protocol model (doorbells in flight at a reset or delete, no delete response during a reset) | top_drain_rules |
+| A CQ head and an SQ tail doorbell written right before CC.EN is cleared, and an SQE fetch read of the function held at the host port behind another function's reads while the drain waits | top_drain_inflight |
 | SQE fetch read and CQE write errors: CSTS.CFS and EVT_FATAL with the failing queue for that function only | top_fetch_error, top_cqe_error |
 | Controller reset of one of two functions with completions parked on a full CQ, commands held at the back end and data in flight, CSTS.RDY falling at the end, a CC write right after it, AQA, ASQ and ACQ kept | top_reset_parked |
 | Controller reset while firmware holds AERs, completed at the flush marker | top_reset_admin_held |
@@ -258,13 +259,20 @@ or measured, or a weakness found by a test or by reading the RTL.
   bounded service) are not set up. The queue sizes are package constants, so
   small-size proofs need a reduced package first. Place and route has not
   been run.
-- By reading the RTL against rules 4 and 10 of the protocol models: neither
-  the SQ delete marker nor the end of a reset drain waits for an SQ tail or
-  CQ head doorbell already past the register checks, or for an SQE between
-  the read reorder RAM and the parser. These paths are a few cycles long
-  against the much longer steps that follow, so the order holds by margin
-  and is not enforced. Rule 6 (no SQE behind its delete marker) is checked
-  by the sqe_fetch unit test but not asserted in the RTL.
+- By reading the RTL against rule 4 of the protocol models: the SQ delete
+  marker does not wait for an SQ tail doorbell or arbiter notification of
+  that SQ already past the register checks. The path is a few cycles long
+  against the steps of the delete that follow, so the order holds by margin
+  and is not enforced. The reset drain does wait for these doorbells and for
+  every SQE between grant and parser (rule 10). Rule 6 (no SQE behind its
+  delete marker) is checked by the sqe_fetch unit test but not asserted in
+  the RTL.
+- SQE fetch reads of a function that are queued in the fetch engine or the
+  host read port when its reset starts are still issued, up to its fetch
+  limit, while the interface specification (Controller reset and FLR)
+  allows at most 2 reads queued at the host port. top_drain_inflight shows
+  one such read when the host holds ARREADY low. The reference model does
+  not check late reads.
 - MSI-X writes of one vector were seen leaving about one per host write
   round trip (roughly 250 cycles) in an FLR trace. This has not been
   investigated against the throughput of interrupts per vector.
