@@ -75,6 +75,7 @@ module ocn_tag_intake
   logic         [SRC_N-1:0] src_grant;
   logic         [SRC_W-1:0] src_index;
   logic                     alloc_go;
+  logic                     src_open;
   logic                     src_go;
   xfer_msg_t                pick_msg;
   logic         [  TAG_W:0] alloc_mark_r;
@@ -150,13 +151,17 @@ module ocn_tag_intake
   assign o_tag_alloc_ready = i_room_ok;
   assign alloc_go = i_tag_alloc_valid && i_room_ok;
 
-  // round robin over the other sources
+  // Round robin over the other sources. A release pushes no output queue and
+  // frees what the completion engine needs to take the next completion, so it
+  // is taken without room and ahead of a waiting allocation. Holding it back
+  // behind a full completion queue deadlocks the two units.
   assign qb_create = qb_msg.kind == QB_SQ_CREATE;
-  assign src_req[SRC_FW] = fw_valid;
-  assign src_req[SRC_BE] = be_valid;
-  assign src_req[SRC_END] = end_valid;
-  assign src_req[SRC_REL] = rel_valid;
-  assign src_req[SRC_QB] = qb_valid && qb_create;
+  assign src_open = i_room_ok && !i_tag_alloc_valid;
+  assign src_req[SRC_FW] = fw_valid && src_open;
+  assign src_req[SRC_BE] = be_valid && src_open;
+  assign src_req[SRC_END] = end_valid && src_open;
+  assign src_req[SRC_REL] = rel_valid && !alloc_go;
+  assign src_req[SRC_QB] = qb_valid && qb_create && src_open;
 
   ocn_rr_pick #(
       .N(SRC_N)
@@ -170,7 +175,7 @@ module ocn_tag_intake
       .o_index  (src_index)
   );
 
-  assign src_go = i_room_ok && !i_tag_alloc_valid && src_pick_valid;
+  assign src_go = src_pick_valid;
   assign fw_ready = src_go && src_grant[SRC_FW];
   assign be_ready = src_go && src_grant[SRC_BE];
   assign end_ready = src_go && src_grant[SRC_END];
@@ -249,8 +254,9 @@ module ocn_tag_intake
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({alloc_go, src_go}))
   else $error("ocn_tag_intake: two events admitted at once");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) src_go |-> !i_tag_alloc_valid)
-  else $error("ocn_tag_intake: event admitted ahead of an allocation");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      src_go && !src_grant[SRC_REL] |-> i_room_ok && !i_tag_alloc_valid)
+  else $error("ocn_tag_intake: event admitted ahead of an allocation or without room");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       alloc_go && !o_seen |-> {1'b0, i_tag_alloc.tag} == alloc_mark_r)
   else $error("ocn_tag_intake: fresh tags allocated out of order");
