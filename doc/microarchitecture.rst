@@ -153,6 +153,7 @@ Channel                Producer        Consumer         Type                  Ki
 ``db_pass``            regs            db_track         ``logic [1:0]``,      pulse
                                                         ``func_t``
 ``cq_db_taken``        cpl             db_track         none                  pulse
+``intr_push``          cpl             intr             ``func_t``            pulse
 =====================  ==============  ===============  ====================  ========
 
 Host port clients issue bursts that the port can put on AXI as they are: at
@@ -309,6 +310,25 @@ Stage  Work
 Parked completions replay through a chain queue of 16 entries, at one
 completion every 3 cycles for each CQ. A global count of active chains
 stalls head doorbells and flush operations while 16 chains are active.
+
+Each CQE write response with IEN set queues an event for ``ocn_intr`` and
+is reported on ``intr_push``. ``ocn_intr`` counts these events per function
+until it picks or drops them, and its clear step for a function in reset
+ends only when that count is zero. Otherwise an event of a CQE posted before
+the reset, still queued when the reset ends, would fire its vector or set its
+pending bit after the end.
+
+Tag pool
+~~~~~~~~
+
+The tag pool admits one event per cycle into its pipeline. Allocations go
+first, and every other event waits until each output queue has room for the
+events already in the pipeline. A release from ``cpl_release`` is the
+exception. It pushes no output queue, so it is admitted without room and
+ahead of a waiting allocation. The completion engine takes a completion
+only when it has room for its CQE write, and that room comes back only as
+releases are taken, so a release held behind a full ``cpl_req`` queue would
+deadlock the two units under a burst of completions.
 
 Data mover
 ~~~~~~~~~~

@@ -744,7 +744,9 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     create_sq(1, 1, 16, 1);
     stream(1, 1, 1, 4, 2);
 
-    // a fetch read of function 1 queued behind six of function 0
+    // a fetch read of function 1 queued behind six of function 0, with no
+    // write of function 1 left that would hold the drain anyway
+    env.wait_idle();
     env.host.stall_pct = 100;
     for (int i = 0; i < 8; i++) void'(flush_cmd(0, 1, 1'b0));
     env.wait_op(env.sw.ring_sq(0, 1));

@@ -54,6 +54,8 @@ module ocn_cpl
     output logic         o_intr_evt_valid,
     input  logic         i_intr_evt_ready,
     output intr_evt_t    o_intr_evt,
+    output logic         o_intr_push_valid,
+    output func_t        o_intr_push_func,
 
     // events
     output logic o_evt_valid,
@@ -733,6 +735,8 @@ module ocn_cpl
       .o_intr_evt_valid   (o_intr_evt_valid),
       .i_intr_evt_ready   (i_intr_evt_ready),
       .o_intr_evt         (o_intr_evt),
+      .o_intr_push_valid  (o_intr_push_valid),
+      .o_intr_push_func   (o_intr_push_func),
       .o_cpl_fatal_valid  (o_cpl_fatal_valid),
       .o_cpl_fatal        (o_cpl_fatal),
       .o_cpl_fatal_qid    (o_cpl_fatal_qid)

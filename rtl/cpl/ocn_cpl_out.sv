@@ -37,6 +37,8 @@ module ocn_cpl_out
     output logic         o_intr_evt_valid,
     input  logic         i_intr_evt_ready,
     output intr_evt_t    o_intr_evt,
+    output logic         o_intr_push_valid,
+    output func_t        o_intr_push_func,
     output logic         o_cpl_fatal_valid,
     output func_t        o_cpl_fatal,
     output qid_t         o_cpl_fatal_qid
@@ -152,6 +154,8 @@ module ocn_cpl_out
   assign intr_in.vector = pend_head.vector;
   assign intr_in.func = pend_head.func;
   assign intr_in.admin = pend_head.admin;
+  assign o_intr_push_valid = b_take && !i_cqe_b && pend_head.ien;
+  assign o_intr_push_func = pend_head.func;
 
   ocn_fifo #(
       .WIDTH($bits(cpl_release_t)),
@@ -174,7 +178,7 @@ module ocn_cpl_out
   ) u_intr (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_in_valid (b_take && !i_cqe_b && pend_head.ien),
+      .i_in_valid (o_intr_push_valid),
       .o_in_ready (intr_ready),
       .i_in_data  (intr_in),
       .o_out_valid(o_intr_evt_valid),

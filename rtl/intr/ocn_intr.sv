@@ -7,10 +7,12 @@ module ocn_intr
     input logic i_clk,
     input logic i_rst_n,
 
-    // posted CQEs
+    // posted CQEs, and each one as the completion engine queues it
     input  logic      i_intr_evt_valid,
     output logic      o_intr_evt_ready,
     input  intr_evt_t i_intr_evt,
+    input  logic      i_intr_push_valid,
+    input  func_t     i_intr_push_func,
 
     // msix table and pba accesses
     input  logic                       i_msix_acc_valid,
@@ -77,6 +79,8 @@ module ocn_intr
   logic                           cqe_func_rst;
   logic                           cqe_valid;
   intr_evt_t                      cqe;
+  logic        [             1:0] cqe_gone_valid;
+  logic        [       FUNCS-1:0] cqe_idle;
   logic                           acc_valid;
   msix_acc_t                      acc;
   logic                           acc_pop;
@@ -211,8 +215,8 @@ module ocn_intr
   // they are dropped here. So are CQE events of a function in reset, which
   // could otherwise reach a vector after the clear walk has passed it and
   // leave a count or a PBA bit behind the reset.
-  assign cqe_local  = {1'b0, cqe_in.vector - i_func_res[FIDX_W'(cqe_in.func)].vbase};
-  assign cqe_owned  = cqe_local < i_func_res[FIDX_W'(cqe_in.func)].vcount;
+  assign cqe_local = {1'b0, cqe_in.vector - i_func_res[FIDX_W'(cqe_in.func)].vbase};
+  assign cqe_owned = cqe_local < i_func_res[FIDX_W'(cqe_in.func)].vcount;
   assign cqe_in_pop = cqe_in_valid && (!cqe_valid || pick_cqe || cqe_func_rst);
   assign cqe_func_rst = i_func_rst[FIDX_W'(cqe.func)];
 
@@ -231,6 +235,27 @@ module ocn_intr
       cqe <= cqe_in;
     end
   end
+
+  // Events per function from the completion engine's queue until picked or
+  // dropped. The clear waits for none, because an event of a CQE posted before
+  // the reset that is still queued when the reset ends would fire its vector.
+  assign cqe_gone_valid[0] = cqe_in_pop && !(cqe_owned && !i_func_rst[FIDX_W'(cqe_in.func)]);
+  assign cqe_gone_valid[1] = cqe_valid && (pick_cqe || cqe_func_rst);
+
+  ocn_host_outstanding #(
+      .FUNCS  (FUNCS),
+      .INCS   (1),
+      .DECS   (2),
+      .COUNT_W(3)
+  ) u_cqe_count (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_inc_valid(i_intr_push_valid),
+      .i_inc_func (i_intr_push_func),
+      .i_dec_valid(cqe_gone_valid),
+      .i_dec_func ({cqe.func, cqe_in.func}),
+      .o_idle     (cqe_idle)
+  );
 
   // bar accesses: local to global vector
   ocn_skid #(
@@ -672,8 +697,9 @@ module ocn_intr
   assign o_msix_rsp_valid = rsp_valid_r;
   assign o_msix_rsp = rsp_r;
 
-  // The clear is done once its last vector is written and every MSI-X write
-  // of the function has its response, so none is issued after the drain.
+  // The clear is done once its last vector is written, every MSI-X write of
+  // the function has its response and none of its CQE events is queued, so
+  // none is issued after the drain.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       clear_wait_r <= 1'b0;
@@ -681,10 +707,12 @@ module ocn_intr
     end else begin
       if (s2_valid_r && s2_r.kind == IOP_CLEAR && s2_r.last) begin
         clear_wait_r <= 1'b1;
-      end else if (clear_wait_r && !send_busy[FIDX_W'(clear_done_func_r)]) begin
+      end else if (clear_wait_r && !send_busy[FIDX_W'(clear_done_func_r)]
+          && cqe_idle[FIDX_W'(clear_done_func_r)]) begin
         clear_wait_r <= 1'b0;
       end
-      clear_done_r <= clear_wait_r && !send_busy[FIDX_W'(clear_done_func_r)];
+      clear_done_r <= clear_wait_r && !send_busy[FIDX_W'(clear_done_func_r)]
+          && cqe_idle[FIDX_W'(clear_done_func_r)];
     end
   end
 

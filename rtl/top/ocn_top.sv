@@ -376,6 +376,8 @@ module ocn_top
   logic intr_evt_valid;
   logic intr_evt_ready;
   intr_evt_t intr_evt;
+  logic intr_push_valid;
+  func_t intr_push_func;
   logic msix_aw_valid;
   logic msix_aw_ready;
   host_req_t msix_aw;
@@ -1141,6 +1143,8 @@ module ocn_top
       .o_intr_evt_valid      (intr_evt_valid),
       .i_intr_evt_ready      (intr_evt_ready),
       .o_intr_evt            (intr_evt),
+      .o_intr_push_valid     (intr_push_valid),
+      .o_intr_push_func      (intr_push_func),
       .o_evt_valid           (cpl_evt_valid),
       .i_evt_ready           (cpl_evt_ready),
       .o_evt                 (cpl_evt),
@@ -1167,6 +1171,8 @@ module ocn_top
       .i_intr_evt_valid       (intr_evt_valid),
       .o_intr_evt_ready       (intr_evt_ready),
       .i_intr_evt             (intr_evt),
+      .i_intr_push_valid      (intr_push_valid),
+      .i_intr_push_func       (intr_push_func),
       .i_msix_acc_valid       (msix_acc_valid),
       .o_msix_acc_ready       (msix_acc_ready),
       .i_msix_acc             (msix_acc),

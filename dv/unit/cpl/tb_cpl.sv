@@ -91,6 +91,8 @@ module tb_cpl;
       .o_intr_evt_valid      (intr_valid),
       .i_intr_evt_ready      (intr_ready),
       .o_intr_evt            (intr),
+      .o_intr_push_valid     (),
+      .o_intr_push_func      (),
       .o_evt_valid           (evt_valid),
       .i_evt_ready           (evt_ready),
       .o_evt                 (evt),

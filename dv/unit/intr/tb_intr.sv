@@ -52,6 +52,8 @@ module tb_intr;
       .i_intr_evt_valid       (evt_in_valid),
       .o_intr_evt_ready       (evt_in_ready),
       .i_intr_evt             (evt_in),
+      .i_intr_push_valid      (evt_in_valid && evt_in_ready),
+      .i_intr_push_func       (evt_in.func),
       .i_msix_acc_valid       (acc_valid),
       .o_msix_acc_ready       (acc_ready),
       .i_msix_acc             (acc),
