@@ -311,6 +311,10 @@ Parked completions replay through a chain queue of 16 entries, at one
 completion every 3 cycles for each CQ. A global count of active chains
 stalls head doorbells and flush operations while 16 chains are active.
 
+``ocn_intr`` keeps up to 4 decided MSI-X writes queued and up to 16 issued
+writes awaiting their responses, shared by all vectors. A vector has no
+limit of its own, so one vector can have several writes outstanding.
+
 Each CQE write response with IEN set queues an event for ``ocn_intr`` and
 is reported on ``intr_push``. ``ocn_intr`` counts these events per function
 until it picks or drops them, and its clear step for a function in reset

@@ -232,15 +232,6 @@ run.
 Each line is a failing test, a feature not yet built, a target not yet met
 or measured, or a weakness found by a test or by reading the RTL.
 
-- top_tag_full_depth reaches 4,096 commands in flight and the credits
-  refuse the next I/O and admin command, but after the release 3,696
-  commands still have no CQE after 2,000,000 cycles. Whether the block, the
-  back-end model's release or the test is at fault is not yet found.
-- top_flr fails: an MSI-X write of a vector of the function in FLR is issued
-  without a CQE write response before it that the model can match. An
-  earlier form of this failure (a PBA bit left set at the end of the FLR) was
-  fixed in the interrupt unit, and whether the RTL or the model is wrong now
-  is not settled.
 - make synth has not completed on the full-size build. Its technology
   mapping ran for about three hours on a shared machine without finishing,
   so no cell count, area, macro count or slack is reported, and no path has
@@ -273,9 +264,6 @@ or measured, or a weakness found by a test or by reading the RTL.
   allows at most 2 reads queued at the host port. top_drain_inflight shows
   one such read when the host holds ARREADY low. The reference model does
   not check late reads.
-- MSI-X writes of one vector were seen leaving about one per host write
-  round trip (roughly 250 cycles) in an FLR trace. This has not been
-  investigated against the throughput of interrupts per vector.
 - top_sgl_fairness has not been run against a planted fault, so it is not
   shown that it would catch a missing per-burst charge, because the SGL
   function is also held back by its limit of 4 list reads.
