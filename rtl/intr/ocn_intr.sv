@@ -65,9 +65,22 @@ module ocn_intr
   localparam int FIDX_W = (FUNCS > 1) ? $clog2(FUNCS) : 1;
   localparam int SEND_DEPTH = 4;
   localparam int SEND_COUNT_W = $clog2(SEND_DEPTH + 1);
+  localparam int GROUP_W = 6;
+  localparam int GROUP_SIZE = 2 ** GROUP_W;
+  localparam int GROUPS = NUM_VEC / GROUP_SIZE;
 
   function automatic logic op_may_send(intr_op_e kind);
     return kind == IOP_CQE || kind == IOP_SWEEP || kind == IOP_TABLE_WR;
+  endfunction
+
+  // per-vector flag picked by one-hot group and entry selects
+  function automatic logic flag_at(logic [NUM_VEC-1:0] flags, logic [GROUPS-1:0] group_hot,
+                                   logic [GROUP_SIZE-1:0] entry_hot);
+    logic [GROUPS-1:0] group_bits;
+    for (int group = 0; group < GROUPS; group++) begin
+      group_bits[group] = |(flags[group*GROUP_SIZE+:GROUP_SIZE] & entry_hot);
+    end
+    return |(group_bits & group_hot);
   endfunction
 
   // intake
@@ -111,25 +124,35 @@ module ocn_intr
   logic                           pick_sweep;
   logic                           pick_bar;
   logic                           pick_clear;
+  logic                           pick_cfg;
   logic                           pick_cqe;
   logic                           issue;
   intr_op_t                       issue_op;
   intr_op_t                       sweep_op;
   intr_op_t                       cqe_op;
+  intr_op_t                       cfg_op;
 
   // stage 1: state and flags
   logic                           s1_valid_r;
   intr_op_t                       s1_r;
-  coal_state_t                    state_ram;
-  coal_cfg_t                      cfg_ram;
+  logic        [      GROUPS-1:0] s1_group_hot_r;
+  logic        [  GROUP_SIZE-1:0] s1_entry_hot_r;
+  logic        [      GROUPS-1:0] s1_pba_hot_r;
+  logic        [     NUM_VEC-1:0] s1_hit;
+  coal_entry_t                    entry_ram;
+  coal_entry_t                    entry;
   coal_state_t                    state;
   logic                           state_ok;
   coal_cfg_t                      cfg;
   logic                           last_wr_valid_r;
   vec_t                           last_wr_vector_r;
-  coal_state_t                    last_wr_state_r;
+  coal_entry_t                    last_wr_entry_r;
+  logic                           prev_wr_valid_r;
+  vec_t                           prev_wr_vector_r;
+  coal_entry_t                    prev_wr_entry_r;
   logic                           state_wr;
   coal_state_t                    state_next;
+  coal_entry_t                    entry_next;
   logic        [             8:0] count_next;
   tick_t                          elapsed;
   func_t                          s1_func;
@@ -143,13 +166,11 @@ module ocn_intr
   logic                           table_wr_hi;
   logic                           table_wr_data;
   logic                           table_wr_mask;
-  logic                           table_first;
   logic        [            63:0] pba_low;
   logic        [            63:0] pba_high;
   logic        [     NUM_VEC-1:0] mask_r;
   logic        [     NUM_VEC-1:0] pba_r;
   logic        [     NUM_VEC-1:0] written_r;
-  logic        [     NUM_VEC-1:0] cfg_set_r;
   logic        [     NUM_VEC-1:0] state_ok_r;
 
   // stage 2: table data, writes and read answers
@@ -159,11 +180,17 @@ module ocn_intr
   logic                           s2_written_r;
   logic                           s2_mask_r;
   logic        [           127:0] s2_pba_r;
+  logic                           s2_lo_wr_r;
+  logic                           s2_hi_wr_r;
   logic                           s2_data_wr_r;
-  logic        [            31:0] s2_data_r;
-  logic        [            29:0] addr_low;
-  logic        [            31:0] addr_high;
-  logic        [            31:0] msg_data;
+  logic        [            63:0] s2_wdata_r;
+  msix_entry_t                    table_ram;
+  msix_entry_t                    table_entry;
+  msix_entry_t                    table_next;
+  logic                           table_wr;
+  logic                           table_fwd_valid_r;
+  vec_t                           table_fwd_vector_r;
+  msix_entry_t                    table_fwd_r;
   logic        [            63:0] pba_word;
   logic        [            63:0] pba_keep;
   msix_msg_t                      send_msg;
@@ -183,6 +210,7 @@ module ocn_intr
   // control requests
   logic                           ctl_busy_r;
   logic                           ctl_step_r;
+  logic                           ctl_apply_r;
   ctl_op_e                        ctl_op_r;
   func_t                          ctl_func_r;
   logic        [            15:0] ctl_index_r;
@@ -191,10 +219,14 @@ module ocn_intr
   logic        [         VEC_W:0] ctl_vcount;
   vec_t                           ctl_vector;
   logic                           ctl_vec_ok;
+  vec_t                           ctl_vector_r;
+  logic                           ctl_vec_ok_r;
   logic                           ctl_tick_ok;
   logic                           ctl_rsp_valid_r;
   ctl_rsp_t                       ctl_rsp_r;
-  logic                           cfg_wr;
+  logic                           cfg_go;
+  logic                           cfg_valid_r;
+  logic                           ctl_done;
   logic                           tick_load;
 
   // cqe events
@@ -371,10 +403,13 @@ module ocn_intr
     pick_bar   = 1'b0;
     pick_clear = 1'b0;
     pick_cqe   = 1'b0;
+    pick_cfg   = 1'b0;
     if (sweep_starved_r && room) begin
       pick_sweep = 1'b1;
     end else if (bar_valid_r && (room || !op_may_send(bar_op_r.kind))) begin
       pick_bar = 1'b1;
+    end else if (cfg_valid_r) begin
+      pick_cfg = 1'b1;
     end else if (clear_valid) begin
       pick_clear = 1'b1;
     end else if (cqe_valid && !cqe_func_rst && room) begin
@@ -384,7 +419,7 @@ module ocn_intr
     end
   end
 
-  assign issue = pick_sweep || pick_bar || pick_clear || pick_cqe;
+  assign issue = pick_sweep || pick_bar || pick_clear || pick_cqe || pick_cfg;
 
   always_comb begin
     sweep_op = '0;
@@ -395,9 +430,16 @@ module ocn_intr
     cqe_op.vector = cqe.vector;
     cqe_op.func = cqe.func;
     cqe_op.admin = cqe.admin;
+    cfg_op = '0;
+    cfg_op.kind = IOP_CFG;
+    cfg_op.vector = ctl_vector_r;
+    cfg_op.func = ctl_func_r;
+    cfg_op.wdata = 64'(ctl_arg_r[$bits(coal_cfg_t)-1:0]);
     issue_op = sweep_op;
     if (pick_bar) begin
       issue_op = bar_op_r;
+    end else if (pick_cfg) begin
+      issue_op = cfg_op;
     end else if (pick_clear) begin
       issue_op = clear_op;
     end else if (pick_cqe) begin
@@ -417,31 +459,18 @@ module ocn_intr
     end
   end
 
-  // coalescing state and settings
+  // coalescing settings and state
   ocn_ram_1r1w #(
-      .WIDTH($bits(coal_state_t)),
+      .WIDTH($bits(coal_entry_t)),
       .DEPTH(NUM_VEC)
-  ) u_state (
+  ) u_coal (
       .i_clk    (i_clk),
-      .i_wr_en  (state_wr),
-      .i_wr_addr(s1_r.vector),
-      .i_wr_data(state_next),
+      .i_wr_en  (last_wr_valid_r),
+      .i_wr_addr(last_wr_vector_r),
+      .i_wr_data(last_wr_entry_r),
       .i_rd_en  (issue),
       .i_rd_addr(issue_op.vector),
-      .o_rd_data(state_ram)
-  );
-
-  ocn_ram_1r1w #(
-      .WIDTH($bits(coal_cfg_t)),
-      .DEPTH(NUM_VEC)
-  ) u_cfg (
-      .i_clk    (i_clk),
-      .i_wr_en  (cfg_wr),
-      .i_wr_addr(ctl_vector),
-      .i_wr_data(ctl_arg_r[16:0]),
-      .i_rd_en  (issue),
-      .i_rd_addr(issue_op.vector),
-      .o_rd_data(cfg_ram)
+      .o_rd_data(entry_ram)
   );
 
   always_ff @(posedge i_clk) begin
@@ -452,28 +481,48 @@ module ocn_intr
     end
   end
 
+  // The flag arrays are read through one-hot selects decoded here, because a
+  // binary vector would drive thousands of multiplexer inputs in stage 1.
   always_ff @(posedge i_clk) begin
     if (issue) begin
       s1_r <= issue_op;
+      s1_group_hot_r <= GROUPS'(1) << issue_op.vector[VEC_W-1:GROUP_W];
+      s1_entry_hot_r <= GROUP_SIZE'(1) << issue_op.vector[GROUP_W-1:0];
+      s1_pba_hot_r <= (issue_op.kind == IOP_PBA_RD) ? GROUPS'(1) << issue_op.vector[VEC_W-1:GROUP_W] : '0;
     end
   end
 
-  // stage 1: the RAM misses only the write of the cycle before
+  for (genvar v = 0; v < NUM_VEC; v++) begin : g_hit
+    assign s1_hit[v] = s1_group_hot_r[v/GROUP_SIZE] && s1_entry_hot_r[v%GROUP_SIZE];
+  end
+
+  // stage 1: writes land a cycle late, so the RAM misses the last two
   always_comb begin
-    state = state_ram;
-    state_ok = state_ok_r[s1_r.vector];
-    if (last_wr_valid_r && last_wr_vector_r == s1_r.vector) begin
-      state = last_wr_state_r;
+    entry = entry_ram;
+    state_ok = flag_at(state_ok_r, s1_group_hot_r, s1_entry_hot_r);
+    if (prev_wr_valid_r && prev_wr_vector_r == s1_r.vector) begin
+      entry = prev_wr_entry_r;
       state_ok = 1'b1;
     end
-    cfg = cfg_set_r[s1_r.vector] ? cfg_ram : COAL_CFG_DEFAULT;
+    if (last_wr_valid_r && last_wr_vector_r == s1_r.vector) begin
+      entry = last_wr_entry_r;
+      state_ok = 1'b1;
+    end
+    if (!state_ok) begin
+      entry = COAL_ENTRY_DEFAULT;
+    end
   end
+
+  assign state = entry.state;
+  assign cfg = entry.cfg;
 
   assign count_next = 9'(state_ok ? state.count : 8'd0) + 9'd1;
   assign elapsed = tick_now_r - state.stamp;
   assign s1_func = (s1_r.kind == IOP_SWEEP) ? state.func : s1_r.func;
   assign s1_fidx = FIDX_W'(s1_func);
-  assign s1_entry_mask = table_wr_mask ? s1_r.wdata[32] : mask_r[s1_r.vector];
+  assign s1_entry_mask = table_wr_mask ? s1_r.wdata[32] : flag_at(
+      mask_r, s1_group_hot_r, s1_entry_hot_r
+  );
   assign s1_masked = s1_entry_mask || i_func_mask[s1_fidx] || !i_msix_en[s1_fidx];
 
   always_comb begin
@@ -498,13 +547,16 @@ module ocn_intr
           s1_fire = state_ok && state.active &&
               (cfg.coal_off || cfg.agg_time == '0 || elapsed >= tick_t'(cfg.agg_time));
           state_wr = s1_fire;
-          s1_pending = state_ok && pba_r[s1_r.vector];
+          s1_pending = state_ok && flag_at(pba_r, s1_group_hot_r, s1_entry_hot_r);
         end
         IOP_CLEAR: begin
           state_wr = s1_r.in_range;
         end
+        IOP_CFG: begin
+          state_wr = 1'b1;
+        end
         IOP_TABLE_WR: begin
-          s1_pending = pba_r[s1_r.vector] && table_wr_mask;
+          s1_pending = flag_at(pba_r, s1_group_hot_r, s1_entry_hot_r) && table_wr_mask;
         end
         default: ;
       endcase
@@ -514,17 +566,30 @@ module ocn_intr
   // a pending bit goes out with the next write of its vector
   assign s1_send = (s1_fire || s1_pending) && !s1_masked;
 
+  always_comb begin
+    entry_next.cfg   = cfg;
+    entry_next.state = state_next;
+    if (s1_r.kind == IOP_CFG) begin
+      entry_next.cfg   = s1_r.wdata[$bits(coal_cfg_t)-1:0];
+      entry_next.state = state;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       last_wr_valid_r <= 1'b0;
+      prev_wr_valid_r <= 1'b0;
     end else begin
       last_wr_valid_r <= state_wr;
+      prev_wr_valid_r <= last_wr_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     last_wr_vector_r <= s1_r.vector;
-    last_wr_state_r  <= state_next;
+    last_wr_entry_r  <= entry_next;
+    prev_wr_vector_r <= last_wr_vector_r;
+    prev_wr_entry_r  <= last_wr_entry_r;
   end
 
   // per-vector flags
@@ -532,84 +597,64 @@ module ocn_intr
   assign table_wr_hi   = s1_valid_r && s1_r.kind == IOP_TABLE_WR && !s1_r.half && s1_r.wstrb[4];
   assign table_wr_data = s1_valid_r && s1_r.kind == IOP_TABLE_WR && s1_r.half && s1_r.wstrb[0];
   assign table_wr_mask = s1_valid_r && s1_r.kind == IOP_TABLE_WR && s1_r.half && s1_r.wstrb[4];
-  assign table_first   = s1_valid_r && s1_r.kind == IOP_TABLE_WR && !written_r[s1_r.vector];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mask_r     <= '1;
       pba_r      <= '0;
       written_r  <= '0;
-      cfg_set_r  <= '0;
       state_ok_r <= '0;
     end else begin
-      if (state_wr) begin
-        state_ok_r[s1_r.vector] <= 1'b1;
-      end
-      if (s1_valid_r && s1_r.kind == IOP_TABLE_WR) begin
-        written_r[s1_r.vector] <= 1'b1;
-      end
-      if (table_wr_mask) begin
-        mask_r[s1_r.vector] <= s1_r.wdata[32];
-      end
-      if (s1_fire && s1_masked) begin
-        pba_r[s1_r.vector] <= 1'b1;
-      end else if (s1_send) begin
-        pba_r[s1_r.vector] <= 1'b0;
-      end
-      if (s1_valid_r && s1_r.kind == IOP_CLEAR && s1_r.in_range && s1_r.flr) begin
-        mask_r[s1_r.vector] <= 1'b1;
-        pba_r[s1_r.vector]  <= 1'b0;
-      end
-      if (cfg_wr) begin
-        cfg_set_r[ctl_vector] <= 1'b1;
+      for (int v = 0; v < NUM_VEC; v++) begin
+        if (s1_hit[v]) begin
+          if (state_wr) begin
+            state_ok_r[v] <= 1'b1;
+          end
+          if (s1_valid_r && s1_r.kind == IOP_TABLE_WR) begin
+            written_r[v] <= 1'b1;
+          end
+          if (table_wr_mask) begin
+            mask_r[v] <= s1_r.wdata[32];
+          end
+          if (s1_fire && s1_masked) begin
+            pba_r[v] <= 1'b1;
+          end else if (s1_send) begin
+            pba_r[v] <= 1'b0;
+          end
+          if (s1_valid_r && s1_r.kind == IOP_CLEAR && s1_r.in_range && s1_r.flr) begin
+            mask_r[v] <= 1'b1;
+            pba_r[v]  <= 1'b0;
+          end
+        end
       end
     end
   end
 
-  // msix table, one RAM per dword. The first write to an entry clears the
-  // other dwords, which read zero until written.
+  // msix table, read in stage 1 and written back whole in stage 2
   ocn_ram_1r1w #(
-      .WIDTH(30),
+      .WIDTH($bits(msix_entry_t)),
       .DEPTH(NUM_VEC)
-  ) u_addr_low (
+  ) u_table (
       .i_clk    (i_clk),
-      .i_wr_en  (table_wr_lo || table_first),
-      .i_wr_addr(s1_r.vector),
-      .i_wr_data(table_wr_lo ? s1_r.wdata[31:2] : '0),
+      .i_wr_en  (table_wr),
+      .i_wr_addr(s2_r.vector),
+      .i_wr_data(table_next),
       .i_rd_en  (s1_valid_r),
       .i_rd_addr(s1_r.vector),
-      .o_rd_data(addr_low)
-  );
-
-  ocn_ram_1r1w #(
-      .WIDTH(32),
-      .DEPTH(NUM_VEC)
-  ) u_addr_high (
-      .i_clk    (i_clk),
-      .i_wr_en  (table_wr_hi || table_first),
-      .i_wr_addr(s1_r.vector),
-      .i_wr_data(table_wr_hi ? s1_r.wdata[63:32] : '0),
-      .i_rd_en  (s1_valid_r),
-      .i_rd_addr(s1_r.vector),
-      .o_rd_data(addr_high)
-  );
-
-  ocn_ram_1r1w #(
-      .WIDTH(32),
-      .DEPTH(NUM_VEC)
-  ) u_data (
-      .i_clk    (i_clk),
-      .i_wr_en  (table_wr_data || table_first),
-      .i_wr_addr(s1_r.vector),
-      .i_wr_data(table_wr_data ? s1_r.wdata[31:0] : '0),
-      .i_rd_en  (s1_valid_r),
-      .i_rd_addr(s1_r.vector),
-      .o_rd_data(msg_data)
+      .o_rd_data(table_ram)
   );
 
   // pba words around the function's first vector of the read
-  assign pba_low  = pba_r[s1_r.vector[9:6]*64+:64];
-  assign pba_high = pba_r[(4'(s1_r.vector[9:6]+1'b1))*64+:64];
+  always_comb begin
+    pba_low  = '0;
+    pba_high = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      if (s1_pba_hot_r[group]) begin
+        pba_low  = pba_r[group*GROUP_SIZE+:GROUP_SIZE];
+        pba_high = pba_r[((group+1)%GROUPS)*GROUP_SIZE+:GROUP_SIZE];
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -630,18 +675,59 @@ module ocn_intr
       s2_r.in_range <= s1_r.in_range;
       s2_r.half <= s1_r.half;
       s2_r.pba_bits <= s1_r.pba_bits;
-      s2_written_r <= written_r[s1_r.vector];
-      s2_mask_r <= mask_r[s1_r.vector];
+      s2_written_r <= flag_at(written_r, s1_group_hot_r, s1_entry_hot_r);
+      s2_mask_r <= flag_at(mask_r, s1_group_hot_r, s1_entry_hot_r);
       s2_pba_r <= {pba_high, pba_low};
+      s2_lo_wr_r <= table_wr_lo;
+      s2_hi_wr_r <= table_wr_hi;
       s2_data_wr_r <= table_wr_data;
-      s2_data_r <= s1_r.wdata[31:0];
+      s2_wdata_r <= s1_r.wdata;
     end
   end
 
-  // stage 2: send and answer
-  assign send_msg.addr = {addr_high, addr_low, 2'b00};
+  // stage 2: table write-back, send and answer
+  // The write of the operation ahead reaches the RAM at the edge that samples
+  // this operation's read, so it is forwarded.
+  always_comb begin
+    table_entry = table_ram;
+    if (table_fwd_valid_r && table_fwd_vector_r == s2_r.vector) begin
+      table_entry = table_fwd_r;
+    end
+    if (!s2_written_r) begin
+      table_entry = '0;
+    end
+    table_next = table_entry;
+    if (s2_lo_wr_r) begin
+      table_next.addr_low = s2_wdata_r[31:2];
+    end
+    if (s2_hi_wr_r) begin
+      table_next.addr_high = s2_wdata_r[63:32];
+    end
+    if (s2_data_wr_r) begin
+      table_next.data = s2_wdata_r[31:0];
+    end
+  end
+
+  assign table_wr = s2_valid_r && s2_r.kind == IOP_TABLE_WR;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      table_fwd_valid_r <= 1'b0;
+    end else begin
+      table_fwd_valid_r <= table_wr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (table_wr) begin
+      table_fwd_vector_r <= s2_r.vector;
+      table_fwd_r <= table_next;
+    end
+  end
+
   // an unmask that writes the data in the same access sends the new data
-  assign send_msg.data = s2_data_wr_r ? s2_data_r : msg_data;
+  assign send_msg.addr = {table_next.addr_high, table_next.addr_low, 2'b00};
+  assign send_msg.data = table_next.data;
   assign send_msg.func = s2_r.func;
   assign send_msg.local_vector = s2_r.vector - i_func_res[FIDX_W'(s2_r.func)].vbase;
 
@@ -687,9 +773,9 @@ module ocn_intr
       end else if (s2_r.kind == IOP_PBA_RD) begin
         rsp_r <= pba_word & pba_keep;
       end else if (s2_r.half) begin
-        rsp_r <= {31'd0, s2_mask_r, s2_written_r ? msg_data : 32'd0};
+        rsp_r <= {31'd0, s2_mask_r, table_entry.data};
       end else begin
-        rsp_r <= s2_written_r ? {addr_high, addr_low, 2'b00} : 64'd0;
+        rsp_r <= {table_entry.addr_high, table_entry.addr_low, 2'b00};
       end
     end
   end
@@ -748,23 +834,42 @@ module ocn_intr
   assign ctl_vector = ctl_vbase + ctl_index_r[VEC_W-1:0];
   assign ctl_vec_ok = 32'(ctl_func_r) < FUNCS && ctl_index_r < 16'(ctl_vcount);
   assign ctl_tick_ok = ctl_arg_r != '0;
-  assign tick_load = ctl_step_r && ctl_op_r == CTL_TICK && ctl_tick_ok;
-  assign cfg_wr = ctl_step_r && ctl_op_r == CTL_VEC_COAL && ctl_vec_ok;
+  assign tick_load = ctl_apply_r && ctl_op_r == CTL_TICK && ctl_tick_ok;
+
+  // A setting is written by its own operation in the vector pipeline and
+  // answered as that operation issues, so every later operation sees it.
+  assign cfg_go = ctl_apply_r && ctl_op_r == CTL_VEC_COAL && ctl_vec_ok_r;
+  assign ctl_done = (ctl_apply_r && !cfg_go) || pick_cfg;
+
+  always_ff @(posedge i_clk) begin
+    if (ctl_step_r) begin
+      ctl_vector_r <= ctl_vector;
+      ctl_vec_ok_r <= ctl_vec_ok;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ctl_busy_r <= 1'b0;
       ctl_step_r <= 1'b0;
+      ctl_apply_r <= 1'b0;
+      cfg_valid_r <= 1'b0;
       ctl_rsp_valid_r <= 1'b0;
       tick_cycles_m1_r <= 32'(DEF_TICK_CYCLES - 1);
     end else begin
-      ctl_step_r <= i_ctl_valid && o_ctl_ready;
+      ctl_step_r  <= i_ctl_valid && o_ctl_ready;
+      ctl_apply_r <= ctl_step_r;
+      if (cfg_go) begin
+        cfg_valid_r <= 1'b1;
+      end else if (pick_cfg) begin
+        cfg_valid_r <= 1'b0;
+      end
       if (i_ctl_valid && o_ctl_ready) begin
         ctl_busy_r <= 1'b1;
       end else if (ctl_rsp_valid_r && i_ctl_rsp_ready) begin
         ctl_busy_r <= 1'b0;
       end
-      if (ctl_step_r) begin
+      if (ctl_done) begin
         ctl_rsp_valid_r <= 1'b1;
       end else if (i_ctl_rsp_ready) begin
         ctl_rsp_valid_r <= 1'b0;
@@ -782,13 +887,13 @@ module ocn_intr
       ctl_index_r <= i_ctl.index;
       ctl_arg_r   <= i_ctl.arg0[31:0];
     end
-    if (ctl_step_r) begin
+    if (ctl_done) begin
       ctl_rsp_r.op <= ctl_op_r;
       ctl_rsp_r.func <= ctl_func_r;
       ctl_rsp_r.index <= ctl_index_r;
       ctl_rsp_r.data <= '0;
       if (ctl_op_r == CTL_VEC_COAL) begin
-        ctl_rsp_r.rc <= ctl_vec_ok ? CR_OK : CR_INVALID;
+        ctl_rsp_r.rc <= ctl_vec_ok_r ? CR_OK : CR_INVALID;
       end else if (ctl_op_r == CTL_TICK) begin
         ctl_rsp_r.rc <= ctl_tick_ok ? CR_OK : CR_INVALID;
       end else begin
@@ -810,7 +915,7 @@ module ocn_intr
       s2_send_r |-> 32'(send_count) < SEND_DEPTH)
   else $error("ocn_intr: write queue overflow");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {pick_sweep, pick_bar, pick_clear, pick_cqe}
+      {pick_sweep, pick_bar, pick_clear, pick_cqe, pick_cfg}
   ))
   else $error("ocn_intr: two operations issued in one slot");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_starved_r && room |-> pick_sweep)
