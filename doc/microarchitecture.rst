@@ -311,17 +311,6 @@ Parked completions replay through a chain queue of 16 entries, at one
 completion every 3 cycles for each CQ. A global count of active chains
 stalls head doorbells and flush operations while 16 chains are active.
 
-``ocn_intr`` keeps up to 4 decided MSI-X writes queued and up to 16 issued
-writes awaiting their responses, shared by all vectors. A vector has no
-limit of its own, so one vector can have several writes outstanding.
-
-Each CQE write response with IEN set queues an event for ``ocn_intr`` and
-is reported on ``intr_push``. ``ocn_intr`` counts these events per function
-until it picks or drops them, and its clear step for a function in reset
-ends only when that count is zero. Otherwise an event of a CQE posted before
-the reset, still queued when the reset ends, would fire its vector or set its
-pending bit after the end.
-
 Tag pool
 ~~~~~~~~
 
@@ -499,6 +488,17 @@ The MSI-X table is one RAM of 94-bit entries. A table write is merged in
 stage 2 with the entry read in stage 1 and written back whole, and the entry
 written in the cycle before is forwarded. An entry that was never written
 reads as zero, and so does any part of it not yet written.
+
+``ocn_intr`` keeps up to 4 decided MSI-X writes queued and up to 16 issued
+writes awaiting their responses, shared by all vectors. A vector has no
+limit of its own, so one vector can have several writes outstanding.
+
+Each CQE write response with IEN set queues an event for ``ocn_intr`` and
+is reported on ``intr_push``. ``ocn_intr`` counts these events per function
+until it picks or drops them, and its clear step for a function in reset
+ends only when that count is zero. Otherwise an event of a CQE posted before
+the reset, still queued when the reset ends, would fire its vector or set its
+pending bit after the end.
 
 Host and buffer ports
 ~~~~~~~~~~~~~~~~~~~~~
