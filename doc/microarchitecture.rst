@@ -150,6 +150,10 @@ Channel                Producer        Consumer         Type                  Ki
 ``intr_clear``         rst_err         intr             ``func_rst_req_t``    stream
 ``intr_clear_done``    intr            rst_err          ``func_t``            pulse
 ``cpl_fatal``          cpl             rst_err          ``func_t``            pulse
+``db_pass``            regs            db_track         ``logic [1:0]``,      pulse
+                                                        ``func_t``
+``cq_db_taken``        cpl             db_track         none                  pulse
+``intr_push``          cpl             intr             ``func_t``            pulse
 =====================  ==============  ===============  ====================  ========
 
 Host port clients issue bursts that the port can put on AXI as they are: at
@@ -222,6 +226,8 @@ Export                      Owner     Readers                   Meaning
 ``rd_idle[FUNCS]``          host_rd   rst_err                   no host read outstanding for the function
 ``wr_idle[FUNCS]``          host_wr   rst_err                   no host write outstanding for the function
 ``dma_idle[FUNCS]``         dma       rst_err                   no transfer queued or active for the function
+``credit_idle[FUNCS]``      fetch_arb rst_err                   no tag credit taken at a grant is held
+``db_idle[FUNCS]``          db_track  rst_err                   no doorbell of the function in flight
 ==========================  ========  ========================  =============================================
 
 The completion engine reads the function ranges for the flush walk of a
@@ -232,21 +238,32 @@ Reset drain
 ~~~~~~~~~~~
 
 ``ocn_rst_err`` leaves the drain step once ``tags_zero``, ``rd_idle``,
-``wr_idle`` and ``dma_idle`` of the function are all high, and also
-``fetch_idle`` from ``ocn_fetch_arb``, which is high while no SQ of the
-function is in service (granted, with its grant done not yet handled).
-The queue walk in ``ocn_qctx`` then waits until every SQ delete of the
-function has finished, which also means that its delete marker has left the
-parser. A delete that finishes while its function is in reset is not
-answered at once. Its response is queued and sent once ``func_rst`` of the
-function is low again. The interrupt clear step ends only when the function
-has no MSI-X write queued in ``ocn_intr`` or awaiting its response.
+``wr_idle``, ``dma_idle``, ``fetch_idle``, ``credit_idle`` and ``db_idle``
+of the function are all high. ``fetch_idle`` from ``ocn_fetch_arb`` is high
+while no SQ of the function is in service (granted, with its grant done not
+yet handled). The queue walk in ``ocn_qctx`` then waits until every SQ
+delete of the function has finished, which also means that its delete
+marker has left the parser. A delete that finishes while its function is in
+reset is not answered at once. Its response is queued and sent once
+``func_rst`` of the function is low again. The interrupt clear step ends
+only when the function has no MSI-X write queued in ``ocn_intr`` or awaiting
+its response.
 
-The drain does not wait explicitly for an SQ tail or CQ head doorbell that
-passed the register checks before the reset, nor for an SQE between the read
-reorder RAM and the parser. These paths are a few cycles long, while the
-completion flush, the queue walk and the interrupt walk after the drain step
-take far longer.
+``credit_idle`` is high while the function holds no tag credit in the
+arbiter. A credit is taken at the grant and comes back either unused with
+the grant done or on ``tag_free`` when the tag is released, which for an SQE
+dropped by the parser follows at once. The level therefore covers every SQE
+of the function from its grant, through a fetch read still queued in
+``ocn_sqe_fetch`` or ``ocn_host_rd`` and the reorder RAM, to the parser.
+
+``db_idle`` comes from ``ocn_rst_db_track``, which counts per function the
+doorbells that ``ocn_regs_db`` has forwarded and that are not yet consumed.
+A tail doorbell counts until the arbiter takes its notify, a head doorbell
+until ``ocn_cpl`` issues it into its pipeline. Both paths keep doorbell
+order, so the tracker keeps the function of each doorbell in an order queue
+of 16 per path and needs no function on the consumer side. ``ocn_regs_db``
+drops a doorbell whose function is in reset at the point where it would be
+forwarded, so the count of a function in reset only falls.
 
 ``fetch_fatal`` and ``cpl_fatal`` also carry the local QID of the SQ or CQ. An
 ``EVT_FATAL`` still pending keeps the QID of the first error behind it.
@@ -350,6 +367,18 @@ write of the live flag in stage 2.
 Parked completions replay through a chain queue of 16 entries, at one
 completion every 3 cycles for each CQ. A global count of active chains
 stalls head doorbells and flush operations while 16 chains are active.
+
+Tag pool
+~~~~~~~~
+
+The tag pool admits one event per cycle into its pipeline. Allocations go
+first, and every other event waits until each output queue has room for the
+events already in the pipeline. A release from ``cpl_release`` is the
+exception. It pushes no output queue, so it is admitted without room and
+ahead of a waiting allocation. The completion engine takes a completion
+only when it has room for its CQE write, and that room comes back only as
+releases are taken, so a release held behind a full ``cpl_req`` queue would
+deadlock the two units under a burst of completions.
 
 Data mover
 ~~~~~~~~~~
@@ -516,6 +545,17 @@ The MSI-X table is one RAM of 94-bit entries. A table write is merged in
 stage 2 with the entry read in stage 1 and written back whole, and the entry
 written in the cycle before is forwarded. An entry that was never written
 reads as zero, and so does any part of it not yet written.
+
+``ocn_intr`` keeps up to 4 decided MSI-X writes queued and up to 16 issued
+writes awaiting their responses, shared by all vectors. A vector has no
+limit of its own, so one vector can have several writes outstanding.
+
+Each CQE write response with IEN set queues an event for ``ocn_intr`` and
+is reported on ``intr_push``. ``ocn_intr`` counts these events per function
+until it picks or drops them, and its clear step for a function in reset
+ends only when that count is zero. Otherwise an event of a CQE posted before
+the reset, still queued when the reset ends, would fire its vector or set its
+pending bit after the end.
 
 Host and buffer ports
 ~~~~~~~~~~~~~~~~~~~~~

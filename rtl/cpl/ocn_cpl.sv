@@ -16,6 +16,7 @@ module ocn_cpl
     input  logic   i_cq_db_valid,
     output logic   o_cq_db_ready,
     input  cq_db_t i_cq_db,
+    output logic   o_cq_db_taken,
 
     // SQ heads from the fetch engine
     input  logic     i_sq_head_valid,
@@ -53,6 +54,8 @@ module ocn_cpl
     output logic         o_intr_evt_valid,
     input  logic         i_intr_evt_ready,
     output intr_evt_t    o_intr_evt,
+    output logic         o_intr_push_valid,
+    output func_t        o_intr_push_func,
 
     // events
     output logic o_evt_valid,
@@ -315,6 +318,7 @@ module ocn_cpl
   end
 
   assign issue = pick_pop || pick_flush || pick_qb || pick_db || pick_cpl;
+  assign o_cq_db_taken = pick_db;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -765,6 +769,8 @@ module ocn_cpl
       .o_intr_evt_valid   (o_intr_evt_valid),
       .i_intr_evt_ready   (i_intr_evt_ready),
       .o_intr_evt         (o_intr_evt),
+      .o_intr_push_valid  (o_intr_push_valid),
+      .o_intr_push_func   (o_intr_push_func),
       .o_cpl_fatal_valid  (o_cpl_fatal_valid),
       .o_cpl_fatal        (o_cpl_fatal),
       .o_cpl_fatal_qid    (o_cpl_fatal_qid)
