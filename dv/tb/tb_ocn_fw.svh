@@ -15,6 +15,7 @@ class tb_fw;
   xfer_msg_t xfer_q[$];
   longint last_xfer_cycle;
   xfer_done_t done_log[$];
+  longint cpl_count;
 
   // admin commands
   adm_cmd_t adm_q[$];
@@ -66,6 +67,7 @@ class tb_fw;
     this.last_xfer_cycle = 0;
     this.adm_flush_count = 0;
     this.manual = 1'b0;
+    this.cpl_count = 0;
     reset();
   endfunction
 
@@ -417,6 +419,7 @@ class tb_fw;
     // transfer messages
     if (vif.xfer_valid && vif.xfer_ready) begin
       ocn_model_xfer_msg(cycle, SRC_FW, xfer_q[0]);
+      if (xfer_q[0].kind == XM_CPL) cpl_count++;
       last_xfer_cycle = cycle;
       void'(xfer_q.pop_front());
     end

@@ -51,6 +51,7 @@ class tb_host_sw;
   tb_cqe fresh[$];
   int default_poll;
   longint next_any;
+  longint head_writes;
 
   function new(tb_axi_mem host, tb_bar bar);
     this.host = host;
@@ -59,6 +60,7 @@ class tb_host_sw;
     this.collect = 1'b0;
     this.default_poll = 1;
     this.next_any = 0;
+    this.head_writes = 0;
   endfunction
 
   function int key(int func, int qid);
@@ -168,6 +170,7 @@ class tb_host_sw;
     if (release_to != c.rung && ((release_to - c.rung + c.size) % c.size) <= ((c.head - c.rung + c.size) % c.size)) begin
       void'(bar.write32(c.func, 32'h1000 + 8 * c.qid + 4, release_to));
       c.rung = release_to;
+      head_writes++;
     end
   endfunction
 

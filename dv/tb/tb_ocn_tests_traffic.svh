@@ -1298,7 +1298,8 @@ class tb_ocn_tests_traffic;
     tb_func_cfg list[$];
     int per_func = IO_POOL / 8;
     int admin_before;
-    env.watchdog = 5_000_000;
+    // the whole test takes about 100,000 cycles, so a hang is cut off well inside the CI time-out
+    env.watchdog = 400_000;
     env.sw.default_poll = 16;
     for (int f = 0; f < 64; f++) list.push_back(simple_cfg(f, f <= 8 ? 1 : 0, 1024, f <= 8 ? 1024 : 2));
     setup(list);
@@ -1324,7 +1325,7 @@ class tb_ocn_tests_traffic;
       repeat (4) env.sw.post(f, 0, base.sqe(8'h0C, base.new_cid(), 0, 0, 0));
       repeat (2) env.sw.post(f, 0, base.sqe(8'h0A, base.new_cid(), 0, 0, 0, 32'h7));
     end
-    wait_settled(5000, 2_000_000);
+    wait_settled(5000, 200_000);
     $display("tb: settled at cycle %0d", env.cycle);
     check(env.be.cmd_log.size() == 8 * per_func, $sformatf(
           "%0d I/O commands held at the back end, expected %0d", env.be.cmd_log.size(), 8 * per_func));
@@ -1347,8 +1348,53 @@ class tb_ocn_tests_traffic;
     env.be.release_all();
     env.fw.release_admin();
     env.fw.release_aers();
+    wait_released(20000);
+    if (tb_ocn_check_pkg::failed) return;
     finish();
     check(be_count(8) == 1, "the refused I/O command never ran");
+  endtask
+
+  function void report_ports(string when);
+    string full = "";
+    foreach (env.sw.cqs[k]) begin
+      tb_cq c = env.sw.cqs[k];
+      if ((c.head - c.rung + c.size) % c.size == c.size - 1)
+        full = {full, $sformatf(" %0d/%0d", c.func, c.qid)};
+    end
+    if (full == "") full = " none";
+    $display("tb: %s at cycle %0d, %0d I/O commands without CQE", when, env.cycle, inflight.size());
+    $display("tb:   back end sent %0d transfers and %0d completions, %0d messages waiting, valid %0b ready %0b",
+             env.be.xfer_count, env.be.cpl_count, env.be.xfer_q.size(), env.be.vif.xfer_valid,
+             env.be.vif.xfer_ready);
+    $display("tb:   firmware sent %0d completions, %0d messages waiting, valid %0b ready %0b",
+             env.fw.cpl_count, env.fw.xfer_q.size(), env.fw.vif.xfer_valid, env.fw.vif.xfer_ready);
+    $display("tb:   host port %0d CQE writes, AW valid %0b ready %0b, W valid %0b ready %0b, %0d B due",
+             mon.cq_writes, env.host.vif.awvalid, env.host.vif.awready, env.host.vif.wvalid,
+             env.host.vif.wready, env.host.b_wait.size() + int'(env.host.b_active));
+    $display("tb:   host software rang %0d CQ heads, full CQs:%s", env.sw.head_writes, full);
+  endfunction
+
+  // CQEs of released commands, with a stop once they cease to come
+  task automatic wait_released(int quiet_limit);
+    longint last_completed = completed;
+    longint last_change = env.cycle;
+    report_ports("release");
+    while (inflight.size() > 0 && !tb_ocn_check_pkg::failed) begin
+      @(posedge env.sys.clk);
+      drain();
+      if (completed != last_completed) begin
+        last_completed = completed;
+        last_change = env.cycle;
+      end
+      if (env.cycle - last_change > quiet_limit) begin
+        report_ports("stuck");
+        void'(ocn_model_pending());
+        tb_fail($sformatf("%0d commands without CQE and none for %0d cycles, waiting for: %s",
+                          inflight.size(), quiet_limit, ocn_model_pending_text()));
+        return;
+      end
+    end
+    report_ports("drained");
   endtask
 
   // bytes of each function through one direction of the data mover, against DMA weights

@@ -39,12 +39,15 @@ class tb_host_monitor;
   bit w_last[$];
   int ar_func[int];
   bit ar_data[int];
+  // every CQ of the traffic tests sits below the data pool
+  longint cq_writes;
 
   function new(virtual tb_ocn_axi_if vif, longint unsigned data_lo, longint unsigned data_hi);
     this.vif = vif;
     this.data_lo = data_lo;
     this.data_hi = data_hi;
     this.on = 1'b0;
+    this.cq_writes = 0;
   endfunction
 
   function void clear();
@@ -61,6 +64,7 @@ class tb_host_monitor;
     if (vif.awvalid && vif.awready) begin
       aw_func.push_back(int'(vif.awuser));
       aw_data.push_back(is_data(vif.awaddr));
+      if (vif.awaddr < data_lo) cq_writes++;
     end
     if (vif.wvalid && vif.wready) begin
       w_strb.push_back(vif.wstrb);
