@@ -2185,8 +2185,9 @@ outstanding. The drain cannot end while firmware or the back end holds a tag
 of f. At the end every SQ and CQ of f, admin queues included, is removed, and
 the coalescing count and timer of every vector of f are cleared. A timer
 that runs out during the drain may fire, and every MSI-X write of f has its
-response before the end, so none is issued for f after it until a new CQE
-of f is posted.
+response before the end. After the end a vector of f fires only for CQEs
+posted after the end on a CQ bound to it, or, after a controller reset,
+through a PBA bit that the reset kept.
 
 .. list-table:: At the end of the drain
    :header-rows: 1
