@@ -232,14 +232,15 @@ Each line is a failing test, a feature not yet built, a target not yet met
 or measured, or a weakness found by a test or by reading the RTL.
 
 - top_tag_full_depth reaches 4,096 commands in flight and the credits
-  refuse the next I/O and admin command, but after the release 3,696
-  commands still have no CQE after 2,000,000 cycles. Whether the block, the
-  back-end model's release or the test is at fault is not yet found.
-- top_flr fails: an MSI-X write of a vector of the function in FLR is issued
-  without a CQE write response before it that the model can match. An
-  earlier form of this failure (a PBA bit left set at the end of the FLR) was
-  fixed in the interrupt unit, and whether the RTL or the model is wrong now
-  is not settled.
+  refuse the next I/O and admin command, but once everything is released the
+  block takes only 28 back-end and 28 firmware completions and then holds
+  both message queues off for good, with no host write outstanding and no
+  CQ full. The fault is in the RTL, and 3,696 commands never get a CQE.
+- top_flr fails because the block issues an MSI-X write of a vector of a
+  function about 2,500 cycles after its FLR ended, with no CQE posted since
+  on a CQ bound to that vector, which the specification forbids. An
+  earlier form of this failure (a PBA bit left set at the end of the FLR)
+  was fixed in the interrupt unit.
 - make synth has not completed on the full-size build. Its technology
   mapping ran for about three hours on a shared machine without finishing,
   so no cell count, area, macro count or slack is reported, and no path has
