@@ -1298,7 +1298,7 @@ class tb_ocn_tests_traffic;
     tb_func_cfg list[$];
     int per_func = IO_POOL / 8;
     int admin_before;
-    // the whole test takes about 100,000 cycles, so a hang is cut off well inside the CI time-out
+    // the release comes at about 64,000 cycles, and this limit ends a hang well inside the CI time-out
     if (!$test$plusargs("WATCHDOG=")) env.watchdog = 400_000;
     env.sw.default_poll = 16;
     for (int f = 0; f < 64; f++) list.push_back(simple_cfg(f, f <= 8 ? 1 : 0, 1024, f <= 8 ? 1024 : 2));
