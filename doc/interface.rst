@@ -2377,7 +2377,3 @@ This differs from the specification above in the current build.
 * In top_flr (seed 1) the block issues an MSI-X write of local vector 1 of
   a function about 2,500 cycles after its FLR ended, with no CQE posted
   since on a CQ bound to that vector, against `Controller reset and FLR`_.
-* In top_tag_full_depth (seed 1), once all 4,096 tags are released
-  together, the block stops taking completions on both message queues after
-  28 of each, with no host write outstanding and no CQ full, so 3,696
-  commands never get their CQE.

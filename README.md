@@ -232,11 +232,6 @@ run.
 Each line is a failing test, a feature not yet built, a target not yet met
 or measured, or a weakness found by a test or by reading the RTL.
 
-- top_tag_full_depth reaches 4,096 commands in flight and the credits
-  refuse the next I/O and admin command, but once everything is released the
-  block takes only 28 back-end and 28 firmware completions and then holds
-  both message queues off for good, with no host write outstanding and no
-  CQ full. The fault is in the RTL, and 3,696 commands never get a CQE.
 - top_flr fails because the block issues an MSI-X write of a vector of a
   function about 2,500 cycles after its FLR ended, with no CQE posted since
   on a CQ bound to that vector, which the specification forbids. An
