@@ -232,11 +232,6 @@ run.
 Each line is a failing test, a feature not yet built, a target not yet met
 or measured, or a weakness found by a test or by reading the RTL.
 
-- top_flr fails because the block issues an MSI-X write of a vector of a
-  function about 2,500 cycles after its FLR ended, with no CQE posted since
-  on a CQ bound to that vector, which the specification forbids. An
-  earlier form of this failure (a PBA bit left set at the end of the FLR)
-  was fixed in the interrupt unit.
 - make synth has not completed on the full-size build. Its technology
   mapping ran for about three hours on a shared machine without finishing,
   so no cell count, area, macro count or slack is reported, and no path has
@@ -269,9 +264,6 @@ or measured, or a weakness found by a test or by reading the RTL.
   allows at most 2 reads queued at the host port. top_drain_inflight shows
   one such read when the host holds ARREADY low. The reference model does
   not check late reads.
-- MSI-X writes of one vector were seen leaving about one per host write
-  round trip (roughly 250 cycles) in an FLR trace. This has not been
-  investigated against the throughput of interrupts per vector.
 - top_sgl_fairness has not been run against a planted fault, so it is not
   shown that it would catch a missing per-burst charge, because the SGL
   function is also held back by its limit of 4 list reads.
