@@ -2185,8 +2185,9 @@ outstanding. The drain cannot end while firmware or the back end holds a tag
 of f. At the end every SQ and CQ of f, admin queues included, is removed, and
 the coalescing count and timer of every vector of f are cleared. A timer
 that runs out during the drain may fire, and every MSI-X write of f has its
-response before the end, so none is issued for f after it until a new CQE
-of f is posted.
+response before the end. After the end a vector of f fires only for CQEs
+posted after the end on a CQ bound to it, or, after a controller reset,
+through a PBA bit that the reset kept.
 
 .. list-table:: At the end of the drain
    :header-rows: 1
@@ -2373,6 +2374,6 @@ Known issues
 
 This differs from the specification above in the current build.
 
-* In top_flr an MSI-X write of a vector of a function in FLR is seen
-  without a CQE write response before it that the model can match. Whether
-  the block or the model departs from this specification is not settled.
+* In top_flr (seed 1) the block issues an MSI-X write of local vector 1 of
+  a function about 2,500 cycles after its FLR ended, with no CQE posted
+  since on a CQ bound to that vector, against `Controller reset and FLR`_.
