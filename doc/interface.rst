@@ -2368,12 +2368,3 @@ The light-function limit also holds for the completions of such a function
 while other functions saturate the host write channel. The AW of its CQE
 write follows the handshake of its completion message, and the AW of its
 MSI-X write follows the CQE's B response, each by at most L + 600 cycles.
-
-Known issues
-------------
-
-This differs from the specification above in the current build.
-
-* In top_flr (seed 1) the block issues an MSI-X write of local vector 1 of
-  a function about 2,500 cycles after its FLR ended, with no CQE posted
-  since on a CQ bound to that vector, against `Controller reset and FLR`_.
