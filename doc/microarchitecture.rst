@@ -392,7 +392,10 @@ chunk one of its 16 chunk ids. The transfer goes back to the tail of its
 list only when the chunk's translation has ended, so a transfer has at most
 one chunk in translation and its chunks reach the pipe in order.
 
-Chunks of both directions share one command context lookup. The PSDT of the
+Chunks of both directions share one command context lookup. The request
+is registered after the pick and leaves the data mover a cycle later,
+because its tag addresses every bank of the tag pool's context RAMs, so the
+context arrives three cycles after the pick. The PSDT of the
 context sends a chunk to the PRP or the SGL queue (4 entries each), and the
 PI setup of the chunk is written to a table by chunk id. The block index of
 the setup is the chunk offset divided by the host block size. For 520 and
@@ -601,7 +604,11 @@ one ``ocn_pi`` with its CRC stages and its align shifter. The scheduler holds
 the cut settling, and ``ocn_sgl`` the walker's burst limit stage. The whole
 ``ocn_dma`` did not finish technology mapping in the time available, so its
 own dispatch logic (context lookup, block index, segment queues and SGL
-length sums) and ``ocn_dma_done`` have not been timed.
+length sums) and ``ocn_dma_done`` have not been timed alone. In the
+full-size run made before the wrapper change, the lookup request, decided
+by the pick and the queue room check and sent straight to the tag pool,
+failed by 3,631.5 ps on its fanout into the context RAM banks. It now
+leaves from a register.
 
 The flow does not buffer a net that drives macro pins before placement, and
 the tag-indexed RAMs of 4,096 entries are built from up to 64 register-file

@@ -92,6 +92,7 @@ module ocn_dma
 
   localparam int FIDX_W = (FUNCS > 1) ? $clog2(FUNCS) : 1;
   localparam int OUT_DEPTH = 4;
+  localparam int CTX_LAT = LOOKUP_LAT + 1;
   localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int ACTIVE_W = TAG_W + 1;
   localparam int DONE_W = $clog2(DIR_IDS + 1);
@@ -165,9 +166,11 @@ module ocn_dma
   logic [1:0] pick_grant;
   logic pick_index;
   logic issue;
-  logic [LOOKUP_LAT-1:0] lk_valid_r;
-  cut_t lk_cut_r[LOOKUP_LAT];
-  logic [$clog2(LOOKUP_LAT+1)-1:0] lk_pend;
+  logic lk_req_valid_r;
+  (* keep *) tag_t lk_req_tag_r;
+  logic [CTX_LAT-1:0] lk_valid_r;
+  cut_t lk_cut_r[CTX_LAT];
+  logic [$clog2(CTX_LAT+1)-1:0] lk_pend;
   logic [OUT_CNT_W-1:0] prp_count;
   logic [OUT_CNT_W-1:0] sgl_count;
   logic prp_in_ready;
@@ -311,7 +314,7 @@ module ocn_dma
 
   always_comb begin
     lk_pend = '0;
-    for (int i = 0; i < LOOKUP_LAT; i++) begin
+    for (int i = 0; i < CTX_LAT; i++) begin
       lk_pend = lk_pend + $bits(lk_pend)'(lk_valid_r[i]);
     end
   end
@@ -320,26 +323,32 @@ module ocn_dma
   assign issue = pick_valid && OUT_CNT_W'(prp_count + OUT_CNT_W'(lk_pend)) < OUT_CNT_W'(OUT_DEPTH) &&
       (!SGL_EN || OUT_CNT_W'(sgl_count + OUT_CNT_W'(lk_pend)) < OUT_CNT_W'(OUT_DEPTH));
   assign cut_ready = issue ? pick_grant : 2'b00;
-  assign o_cmd_ctx_rd_valid = issue;
-  assign o_cmd_ctx_rd_tag = cut[pick_index].tag;
+
+  // The lookup request leaves from flops, one cycle after the pick, because
+  // its tag addresses every bank of the tag pool's context RAMs.
+  assign o_cmd_ctx_rd_valid = lk_req_valid_r;
+  assign o_cmd_ctx_rd_tag = lk_req_tag_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      lk_req_valid_r <= 1'b0;
       lk_valid_r <= '0;
     end else begin
-      lk_valid_r <= {lk_valid_r[LOOKUP_LAT-2:0], issue};
+      lk_req_valid_r <= issue;
+      lk_valid_r <= {lk_valid_r[CTX_LAT-2:0], issue};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    lk_cut_r[0] <= cut[pick_index];
-    for (int i = 1; i < LOOKUP_LAT; i++) begin
+    lk_req_tag_r <= cut[pick_index].tag;
+    lk_cut_r[0]  <= cut[pick_index];
+    for (int i = 1; i < CTX_LAT; i++) begin
       lk_cut_r[i] <= lk_cut_r[i-1];
     end
   end
 
-  assign lk_done = lk_valid_r[LOOKUP_LAT-1];
-  assign lk_cut  = lk_cut_r[LOOKUP_LAT-1];
+  assign lk_done = lk_valid_r[CTX_LAT-1];
+  assign lk_cut  = lk_cut_r[CTX_LAT-1];
   assign to_sgl  = SGL_EN && i_cmd_ctx_rd_data.psdt == 2'b01;
 
   // a command of unknown length takes the end of the transfer as its host length
@@ -364,11 +373,11 @@ module ocn_dma
   // blocks, so for 520 and 4104 byte blocks the divide by 65 or 513 is a
   // multiply by its inverse modulo 2^16.
   always_ff @(posedge i_clk) begin
-    idx_520_r <= BLK_IDX_W'(lk_cut_r[0].offset[XLEN_W-1:3]) -
-        BLK_IDX_W'({lk_cut_r[0].offset[XLEN_W-1:3], 6'd0}) +
-        BLK_IDX_W'({lk_cut_r[0].offset[XLEN_W-1:3], 12'd0});
-    idx_4104_r <= BLK_IDX_W'(lk_cut_r[0].offset[XLEN_W-1:3]) -
-        BLK_IDX_W'({lk_cut_r[0].offset[XLEN_W-1:3], 9'd0});
+    idx_520_r <= BLK_IDX_W'(lk_cut_r[CTX_LAT-2].offset[XLEN_W-1:3]) -
+        BLK_IDX_W'({lk_cut_r[CTX_LAT-2].offset[XLEN_W-1:3], 6'd0}) +
+        BLK_IDX_W'({lk_cut_r[CTX_LAT-2].offset[XLEN_W-1:3], 12'd0});
+    idx_4104_r <= BLK_IDX_W'(lk_cut_r[CTX_LAT-2].offset[XLEN_W-1:3]) -
+        BLK_IDX_W'({lk_cut_r[CTX_LAT-2].offset[XLEN_W-1:3], 9'd0});
   end
 
   always_comb begin
