@@ -637,6 +637,14 @@ module tb_tag_pool;
       4: m.offset = m.offset + xlen_t'(8);
       default: m.total_len = chance(50) ? '0 : xlen_t'(MDTS_BYTES + 512);
     endcase
+
+    // Half the bad requests of a PI command are whole in offset and range
+    // but end one PI tuple short of a block, so only the block rule refuses
+    // them.
+    if (m_cmd[t].pi.en && s_pieces[t] != 0 && chance(50)) begin
+      m = req_msg(t, 0);
+      m.length = m.length - xlen_t'(8);
+    end
     return m;
   endfunction
 
