@@ -120,6 +120,7 @@ With two or more functions:
 | Arbitration Burst | top_arb_burst |
 | Weighted round robin classes charged by SQEs fetched | top_wrr_charge |
 | Tag partition with shared overflow and cap, a stalled function starving only itself, admin-only tags | top_tag_partition |
+| All 4,096 tags held over 64 functions, the next I/O and admin command refused by their credits, then every command released at once | top_tag_full_depth |
 | Data mover deficit round robin in bytes by DMA weight, both directions | top_dma_drr |
 | A flooding function and one never draining its CQ beside a light function | top_isolation |
 | Constrained-random traffic on fixed seeds: many functions and queues, queue sizes from 2 entries, lengths up to MDTS, PRP lists, random host latency, back-end completions out of order with transfers cut at random byte offsets, error statuses and back-pressure | top_random_1, top_random_2, top_random_3 |
@@ -171,7 +172,60 @@ runs in `$(BUILD)/synth`, and the path details are written to
 `$(BUILD)/synth/timing.rpt`.
 
 The reset input is left untimed, because its buffer tree is only built at
-placement. Place and route is not part of make synth.
+placement. Place and route is not part of make synth. `make synth
+TOP=<module>` runs the same flow, config and SDC on one unit, whose ports
+then get the same 30% budgets. The design is mapped hierarchically, each
+unit above the flow's keep size on its own and with the flow's area script,
+because flat mapping with the speed script did not finish in several hours.
+The slack is printed as synthesized and again after the flow's electrical
+repair (repair_design). Without placement that repair only resizes gates
+and builds no buffer tree, so a net of hundreds of loads must be split in
+the RTL.
+
+The full-size run below was made on the tree before the timing fixes of
+the units, on a shared machine (about two hours). Its failing paths were
+then fixed unit by unit and checked with `make synth TOP=<module>`.
+
+| make synth, full-size default build | Figure |
+|---|---|
+| cells | 1,391,520 |
+| area | 420,051 um2 (of which 875 register-file macros) |
+| worst setup slack, reg2reg, as synthesized and resized | -26,088.6 ps, -10,380.0 ps |
+| worst setup slack, in2reg and reg2out | +745.4 ps, +882.1 ps |
+| failing endpoints after resizing | 19,581 in ocn_tag_pool, ocn_intr, ocn_fetch_arb, ocn_dma, ocn_cpl, ocn_host_rd, ocn_qctx, ocn_sqe_fetch, and from ocn_dma into ocn_tag_pool |
+
+The causes were nets into RAM macro pins (an address, write mask or lane
+select driving up to 492 macro pins), the interrupt unit's 1,024-way flag
+selects, and the data mover's context lookup request decided in the same
+cycle as it addressed every bank of the tag pool's context RAMs. The RAM
+wrappers now give every bank its own address and mask and every group of 8
+banks its own write data, the tag pool and completion engine address each
+RAM from its own register copy, the interrupt unit reads its flags through
+registered one-hot selects, and the lookup request is registered. After
+these changes every unit synthesized alone meets 533 MHz at the slow corner
+(worst slack of any group, resized):
+
+| Unit | Worst slack | Unit | Worst slack |
+|---|---|---|---|
+| ocn_tag_pool | +132.3 ps | ocn_dma_sched | +344.0 ps |
+| ocn_qctx | +104.8 ps | ocn_dma_h2b | +287.5 ps |
+| ocn_cpl | +56.6 ps | ocn_dma_b2h | +365.2 ps |
+| ocn_intr | +404.0 ps | ocn_pi | +688.6 ps |
+| ocn_sqe_fetch | +479.4 ps | ocn_prp | +740.4 ps |
+| ocn_cmd_parse | +100.3 ps | ocn_sgl | +551.3 ps |
+| ocn_be_if | +847.8 ps | ocn_host_rd | +400.0 ps |
+| ocn_fw_if | +755.9 ps | ocn_host_wr | +569.1 ps |
+| ocn_regs | +615.8 ps | ocn_buf_axi | +737.2 ps |
+| ocn_rst_err | +376.4 ps | | |
+
+Each unit figure was taken when that unit's fixes were made. Those taken
+before the switch to hierarchical mapping with the area script used flat
+mapping and the speed script. The small changes merged afterwards (the
+reset drain's doorbell and credit tracking, the tag pool's release rule,
+the interrupt unit's event count, the registered lookup request) have not
+been synthesized. ocn_fetch_arb and the top of ocn_dma have no unit figure,
+and the full-size build has not been synthesized again after the fixes
+(see Known issues).
 
 With OCN_RAM_MACROS defined, as syn/config.mk does, the RAM wrappers build
 every array over 4,096 bits from the platform's macros and keep smaller
@@ -228,7 +282,7 @@ seconds and the order of the jobs.
 | Target | CPU time | Estimated wall time on two cores |
 |---|---|---|
 | make lint | 31 s | 25 s |
-| make test | 3,040 s, plus top_tag_full_depth held for its 600 s wall-clock limit | 30 min |
+| make test | 3,040 s, plus about 90 s for top_tag_full_depth, which used to run to its 600 s wall-clock limit | 26 min |
 | make elab | 89 s | 65 s |
 | make mutants-ci | 3,450 s, estimated from 8 of its 41 mutant runs and the unit builds of make test | 29 min |
 
@@ -269,26 +323,20 @@ run.
 Each line is a failing test, a feature not yet built, a target not yet met
 or measured, or a weakness found by a test or by reading the RTL.
 
-- make synth has not completed on the full-size build. Its technology
-  mapping ran for about three hours on a shared machine without finishing,
-  so no cell count, area, macro count or slack is reported, and no path has
-  been fixed from it. In unit-level runs outside make synth (ocn_intr and
-  ocn_tag_pool synthesized alone), the worst paths start on nets of several
-  hundred loads that only placement buffers (up to 13.2 ns and 26.1 ns of
-  negative slack before buffering). ocn_fw_if met timing in such a run with
-  688 ps to spare. The data path units synthesized alone meet 533 MHz at
-  the slow corner once the RAM wrappers give every macro bank its own
-  inputs (Microarchitecture, Timing of the data path units). The dispatch
-  logic at the top of ocn_dma and ocn_dma_done have not been timed, because
-  ocn_dma as a whole did not finish technology mapping in the time
-  available.
-- make synth TOP=ocn_fetch_arb did not finish. Its technology mapping was
-  stopped after 70 minutes, so the arbiter has no cell count or slack. By
-  reading the RTL, the arbiter's list unit writes its next and previous link
-  RAMs at an address chosen late in its write stage, and the lane mask of
-  the register file macro behind them is the same heavy load that made the
-  tail RAM write of ocn_sqe_fetch fail by 107 ps before that write was
-  registered. The link RAM writes have not been registered.
+- Timing at 533 MHz is not shown for the whole design after the fixes. The
+  only full-size make synth run was made before them and failed by
+  10,380.0 ps after resizing (see Synthesis). Every unit synthesized alone
+  meets timing, except that ocn_fetch_arb and the top of ocn_dma (its
+  dispatch logic and ocn_dma_done) have no unit figure, because their
+  technology mapping did not finish in the time available. Paths between
+  units are timed only in the full-size run, and the unit runs bound them
+  only through the 30% port budgets. By reading the RTL, the arbiter's list
+  unit writes its next and previous link RAMs at an address chosen late in
+  its write stage, which drives the macros' lane mask, the same kind of net
+  that made the tail RAM write of ocn_sqe_fetch fail by 107 ps before it
+  was registered. The link RAM writes have not been registered. Before
+  placement the flow builds no buffer tree, so the figures are without wire
+  load and without buffering of nets into macro pins.
 - make coverage has not completed a run over the whole suite. A partial
   report over three lean top-level tests and the cmd_parse, cpl and dma unit
   tests gave 86.1% of lines and 85.5% of branches of rtl/, below the 90%
@@ -328,8 +376,7 @@ or measured, or a weakness found by a test or by reading the RTL.
   before its final checks, which takes about 270,000 cycles and 1 GB.
 - On a two-core machine, lint, test and elab are estimated at about 32
   minutes, far above the ten minutes aimed at, and mutants-ci at about 29
-  minutes more (see Build and test). top_tag_full_depth has no passing run
-  to set a watchdog from, so it runs until its 600 s wall-clock limit.
+  minutes more (see Build and test).
 - Mutants m012 and m043 survive and are waived as equivalent, with their
   reasons in dv/mutants/waivers.txt. Mutant m037 survives its unit test and
   is proved equivalent by eqy (dv/mutants/m037.eqy), which the mutant run
