@@ -216,16 +216,16 @@ these changes every unit synthesized alone meets 533 MHz at the slow corner
 | ocn_be_if | +847.8 ps | ocn_host_rd | +400.0 ps |
 | ocn_fw_if | +755.9 ps | ocn_host_wr | +569.1 ps |
 | ocn_regs | +615.8 ps | ocn_buf_axi | +737.2 ps |
-| ocn_rst_err | +376.4 ps | | |
+| ocn_rst_err | +376.4 ps | ocn_fetch_arb | -348.9 ps (fails) |
 
 Each unit figure was taken when that unit's fixes were made. Those taken
 before the switch to hierarchical mapping with the area script used flat
 mapping and the speed script. The small changes merged afterwards (the
 reset drain's doorbell and credit tracking, the tag pool's release rule,
 the interrupt unit's event count, the registered lookup request) have not
-been synthesized. ocn_fetch_arb and the top of ocn_dma have no unit figure,
-and the full-size build has not been synthesized again after the fixes
-(see Known issues).
+been synthesized. The top of ocn_dma has no unit figure, ocn_fetch_arb
+still fails, and the full-size build has not been synthesized again after
+the fixes (see Known issues).
 
 With OCN_RAM_MACROS defined, as syn/config.mk does, the RAM wrappers build
 every array over 4,096 bits from the platform's macros and keep smaller
@@ -323,20 +323,27 @@ run.
 Each line is a failing test, a feature not yet built, a target not yet met
 or measured, or a weakness found by a test or by reading the RTL.
 
+- ocn_fetch_arb fails 533 MHz when synthesized alone (make synth
+  TOP=ocn_fetch_arb): -300.4 ps reg2reg, from the list unit's write stage
+  (w_addr_r) through the per-function list flags into the selector's
+  deficit update (deficit_r), and -348.9 ps in2reg, from the function
+  configuration input through the same flags, with the 30% input budget.
+  Only one attempt was made on this unit (the SQ state select moved out of
+  the list's write stage). A fix needs the selector to work from registered
+  list flags without picking a list that the write stage is emptying.
 - Timing at 533 MHz is not shown for the whole design after the fixes. The
   only full-size make synth run was made before them and failed by
-  10,380.0 ps after resizing (see Synthesis). Every unit synthesized alone
-  meets timing, except that ocn_fetch_arb and the top of ocn_dma (its
-  dispatch logic and ocn_dma_done) have no unit figure, because their
-  technology mapping did not finish in the time available. Paths between
-  units are timed only in the full-size run, and the unit runs bound them
-  only through the 30% port budgets. By reading the RTL, the arbiter's list
-  unit writes its next and previous link RAMs at an address chosen late in
-  its write stage, which drives the macros' lane mask, the same kind of net
-  that made the tail RAM write of ocn_sqe_fetch fail by 107 ps before it
-  was registered. The link RAM writes have not been registered. Before
-  placement the flow builds no buffer tree, so the figures are without wire
-  load and without buffering of nets into macro pins.
+  10,380.0 ps after resizing (see Synthesis). Every other unit synthesized
+  alone meets timing, but the top of ocn_dma (its dispatch logic and
+  ocn_dma_done) has no unit figure, because ocn_dma did not finish
+  technology mapping in the time available. Paths between units are timed
+  only in the full-size run, and the unit runs bound them only through the
+  30% port budgets. By reading the RTL, the arbiter's list unit also writes
+  its next and previous link RAMs at an address chosen late in its write
+  stage, which drives the macros' lane mask, the kind of net that made the
+  tail RAM write of ocn_sqe_fetch fail by 107 ps before it was registered.
+  Before placement the flow builds no buffer tree, so the figures are
+  without wire load and without buffering of nets into macro pins.
 - make coverage has not completed a run over the whole suite. A partial
   report over three lean top-level tests and the cmd_parse, cpl and dma unit
   tests gave 86.1% of lines and 85.5% of branches of rtl/, below the 90%
