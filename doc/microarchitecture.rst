@@ -281,9 +281,11 @@ DRR a function with fetch reads outstanding counts as backlogged.
 
 Under weighted round robin each class of a function keeps a signed credit in
 SQEs. A grant is charged its full count at the pick, and the SQEs it did not
-fetch are refunded when its grant done returns. Classes with an SQ queued and
-credit left are served high first. When no queued class has credit left,
-every class gets its weight (HPW + 1, MPW + 1 or LPW + 1) added in one step,
+fetch are refunded when its grant done returns, one cycle after the list
+unit reports it, to both the class credit and the function's deficit.
+Classes with an SQ queued and credit left are served high first. When no
+queued class has credit left, every class gets its weight (HPW + 1, MPW + 1
+or LPW + 1) added in one step,
 and a class with no SQ queued is capped at twice its weight. A class that
 overdraws by part of a burst sits out refills until the debt is paid, so the
 class shares hold in SQEs fetched whatever the burst and however short the

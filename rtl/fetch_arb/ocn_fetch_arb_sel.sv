@@ -49,7 +49,7 @@ module ocn_fetch_arb_sel
   // candidate stage
   logic          [   FUNCS-1:0]               elig_r;
   logic          [   FUNCS-1:0]               backlog_r;
-  pick_t                                      cand_r        [FUNCS];
+  pick_t                                      cand_r         [FUNCS];
 
   // pick stage
   logic          [   FUNCS-1:0]               lock;
@@ -64,10 +64,15 @@ module ocn_fetch_arb_sel
   pick_t                                      pick_r;
   logic                                       refill_r;
 
+  // refunds, applied a cycle after they arrive
+  logic          [   FUNCS-1:0]               refund_hit_r;
+  list_t                                      refund_list_r;
+  fcnt_t                                      refund_count_r;
+
   // per-function arbitration state
-  logic          [         1:0]               lock_r        [FUNCS];
-  deficit_t                                   deficit_r     [FUNCS];
-  class_credit_t [WCLASSES-1:0]               class_credit_r[FUNCS];
+  logic          [         1:0]               lock_r         [FUNCS];
+  deficit_t                                   deficit_r      [FUNCS];
+  class_credit_t [WCLASSES-1:0]               class_credit_r [FUNCS];
   logic          [   FUNCS-1:0][WCLASSES-1:0] class_ready;
 
   // credits left after the pick still being applied
@@ -214,6 +219,24 @@ module ocn_fetch_arb_sel
     end
   end
 
+  // A refund is decoded into a per-function hit and registered before it
+  // reaches the deficit and class credit adders, because it is formed late
+  // in the list unit's write stage.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refund_hit_r <= '0;
+    end else begin
+      for (int f = 0; f < FUNCS; f++) begin
+        refund_hit_r[f] <= i_refund_valid && i_refund_func == func_t'(f);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    refund_list_r  <= i_refund_list;
+    refund_count_r <= i_refund_count;
+  end
+
   // per-function state, updated from the pick and refill registers
   for (genvar f = 0; f < FUNCS; f++) begin : g_state
     logic hit;
@@ -223,7 +246,7 @@ module ocn_fetch_arb_sel
 
     assign hit = pick_valid_r && pick_r.func == func_t'(f);
     assign take = hit ? 4'(pick_r.count) : 4'd0;
-    assign refund = (i_refund_valid && i_refund_func == func_t'(f)) ? 4'(i_refund_count) : 4'd0;
+    assign refund = refund_hit_r[f] ? 4'(refund_count_r) : 4'd0;
     assign quantum = (refill_r && !positive[f]) ? deficit_t'({2'b00, i_cfg[f].quantum}) : '0;
 
     // An idle function holds exactly its quantum, so new work is picked at
@@ -276,9 +299,8 @@ module ocn_fetch_arb_sel
       end
       assign charge = (hit && pick_r.list == list_t'(int'(LIST_HIGH) + c)) ?
           class_credit_t'(pick_r.count) : '0;
-      assign credit_back = (i_refund_valid && i_refund_func == func_t'(f) &&
-                            i_refund_list == list_t'(int'(LIST_HIGH) + c)) ?
-          class_credit_t'(i_refund_count) : '0;
+      assign credit_back = (refund_hit_r[f] && refund_list_r == list_t'(int'(LIST_HIGH) + c)) ?
+          class_credit_t'(refund_count_r) : '0;
 
       always_comb begin
         refilled = class_credit_r[f][c];
