@@ -208,6 +208,12 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
 
   // enable again with the admin registers as the reset left them
   task automatic reenable(int func);
+    // The model ends the reset when firmware takes its event, so the enable
+    // waits for that rather than for the event to be offered.
+    while (env.fw.vif.evt_valid && env.fw.vif.evt.etype == EVT_RESET_DONE &&
+           int'(env.fw.vif.evt.func) == func && !failed())
+      @(posedge env.sys.clk);
+    @(posedge env.sys.clk);
     void'(env.sw.add_sq(func, 0, ASQ_BASE + 64'h1000 * longint'(func), 16));
     void'(env.sw.add_cq(func, 0, ACQ_BASE + 64'h1000 * longint'(func), 16));
     env.write32(func, 32'h14, CC_ENABLE);
