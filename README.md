@@ -216,7 +216,7 @@ these changes every unit synthesized alone meets 533 MHz at the slow corner
 | ocn_be_if | +847.8 ps | ocn_host_rd | +400.0 ps |
 | ocn_fw_if | +755.9 ps | ocn_host_wr | +569.1 ps |
 | ocn_regs | +615.8 ps | ocn_buf_axi | +737.2 ps |
-| ocn_rst_err | +376.4 ps | ocn_fetch_arb | -348.9 ps (fails) |
+| ocn_rst_err | +376.4 ps | ocn_fetch_arb | -185.4 ps (fails) |
 
 Each unit figure was taken when that unit's fixes were made. Those taken
 before the switch to hierarchical mapping with the area script used flat
@@ -324,13 +324,15 @@ Each line is a failing test, a feature not yet built, a target not yet met
 or measured, or a weakness found by a test or by reading the RTL.
 
 - ocn_fetch_arb fails 533 MHz when synthesized alone (make synth
-  TOP=ocn_fetch_arb): -300.4 ps reg2reg, from the list unit's write stage
-  (w_addr_r) through the per-function list flags into the selector's
-  deficit update (deficit_r), and -348.9 ps in2reg, from the function
-  configuration input through the same flags, with the 30% input budget.
-  Only one attempt was made on this unit (the SQ state select moved out of
-  the list's write stage). A fix needs the selector to work from registered
-  list flags without picking a list that the write stage is emptying.
+  TOP=ocn_fetch_arb) after two attempts. The first moved the SQ state
+  select out of the list unit's write stage and left -300.4 ps reg2reg,
+  from that stage through the SQE refunds into the selector's deficit
+  update. The second registered the refunds and left -108.3 ps reg2reg,
+  from the list unit's SQ metadata RAM output through the credit return
+  into the per-queue I/O credit counts (io_used_r of ocn_fetch_arb_credit),
+  and -185.4 ps in2reg, from the function configuration input into the same
+  counts with the 30% input budget. The credit return would need to be
+  registered in the credit unit.
 - Timing at 533 MHz is not shown for the whole design after the fixes. The
   only full-size make synth run was made before them and failed by
   10,380.0 ps after resizing (see Synthesis). Every other unit synthesized
