@@ -286,6 +286,10 @@ seconds and the order of the jobs.
 | make elab | 89 s | 65 s |
 | make mutants-ci | 3,450 s, estimated from 8 of its 41 mutant runs and the unit builds of make test | 29 min |
 
+A full .ci/run on a fresh clone with JOBS left at the core count took 16
+minutes of wall time on an eight-core machine, with about 101 minutes of CPU
+time in all.
+
 In make test, about 1,990 CPU seconds go to compiling the testbenches (30 s
 for the run-time library, 400 s for the top level, 230 s for the lean build
 and 1,330 s for the 24 unit testbenches) and about 1,050 s to running them. The five measured-target
