@@ -139,11 +139,11 @@ data byte and interrupt of them is checked against the reference model.
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Unloaded doorbell-to-dispatch latency, host latency 533 cycles | at most 581 cycles | 568 cycles | make test (top_latency) |
-| Host data bytes of a PRP function against a one-byte-SGL function at equal weight, 30,000 cycles | the share in doc/interface.rst (Transfers) | 464,384 against 1,638 bytes (99.6%) | make test (top_sgl_fairness) |
+| Host data bytes of a PRP function against a one-byte-SGL function at equal weight, 30,000 cycles | the share in doc/interface.rst (Transfers) | 451,584 against 1,648 bytes (99.6%) | make test (top_sgl_fairness) |
 | 4 KB random reads, one function, 64 SQs at depth 32: host W channel busy | at least 90% | 100.0% | make test (top_throughput) |
 | the same: cycles per completed command | at most 142 | 129.9 | make test (top_throughput) |
-| Light function doorbell to dispatch, 99.9th percentile, another function saturating reads | at most 1,133 cycles | 701 cycles | make test (top_light_latency_reads) |
-| the same, another function saturating writes | at most 1,133 cycles | 818 cycles | make test (top_light_latency_writes) |
+| Light function doorbell to dispatch, 99.9th percentile, another function saturating reads | at most 1,133 cycles | 696 cycles | make test (top_light_latency_reads) |
+| the same, another function saturating writes | at most 1,133 cycles | 841 cycles | make test (top_light_latency_writes) |
 | Host data bytes per function, eight functions at equal DMA weight, four with 4 KB and four with 128 KB reads, 200,000 cycles | 12.5% plus or minus 1.5% each | 12.3% to 12.7% | make test (top_fairness) |
 | Weighted round robin classes over 20,000 SQEs, weights 4, 2 and 1, share over weight share | 0.98 to 1.02 | high 1.000, medium 1.000, low 1.000 | make test (top_wrr) |
 | Line and branch coverage of rtl/ | at least 90% of each | not yet measured over the full suite (see known issues) | make coverage |
