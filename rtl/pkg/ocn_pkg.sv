@@ -1,19 +1,60 @@
 package ocn_pkg;
 
-  // sizes
+  // sizes, each settable by a define for the reduced builds
+`ifdef OCN_NUM_FUNC
+  localparam int NUM_FUNC = `OCN_NUM_FUNC;
+`else
   localparam int NUM_FUNC = 64;
+`endif
+`ifdef OCN_NUM_IOQ
+  localparam int NUM_IOQ = `OCN_NUM_IOQ;
+`else
   localparam int NUM_IOQ = 1024;
+`endif
   localparam int NUM_QSLOT = NUM_IOQ + NUM_FUNC;
+`ifdef OCN_NUM_VEC
+  localparam int NUM_VEC = `OCN_NUM_VEC;
+`else
   localparam int NUM_VEC = 1024;
+`endif
+`ifdef OCN_NUM_NS
+  localparam int NUM_NS = `OCN_NUM_NS;
+`else
   localparam int NUM_NS = 256;
+`endif
+`ifdef OCN_NUM_TAG
+  localparam int NUM_TAG = `OCN_NUM_TAG;
+`else
   localparam int NUM_TAG = 4096;
-  localparam int HOST_RD_SLOTS = 128;
+`endif
+`ifdef OCN_FETCH_RD_SLOTS
+  localparam int FETCH_RD_SLOTS = `OCN_FETCH_RD_SLOTS;
+`else
   localparam int FETCH_RD_SLOTS = 32;
+`endif
+`ifdef OCN_LIST_RD_SLOTS
+  localparam int LIST_RD_SLOTS = `OCN_LIST_RD_SLOTS;
+`else
   localparam int LIST_RD_SLOTS = 16;
+`endif
+`ifdef OCN_DATA_RD_SLOTS
+  localparam int DATA_RD_SLOTS = `OCN_DATA_RD_SLOTS;
+`else
   localparam int DATA_RD_SLOTS = 80;
+`endif
+  localparam int HOST_RD_SLOTS = FETCH_RD_SLOTS + LIST_RD_SLOTS + DATA_RD_SLOTS;
+`ifdef OCN_HOST_WR_SLOTS
+  localparam int HOST_WR_SLOTS = `OCN_HOST_WR_SLOTS;
+`else
   localparam int HOST_WR_SLOTS = 64;
+`endif
   localparam int ABORT_ENTRIES = 16;
   localparam int MAX_FETCH_SQES = 8;
+
+  // index width of a count, at least one bit
+  function automatic int index_width(int count);
+    return (count > 1) ? $clog2(count) : 1;
+  endfunction
 
   // fixed latency of every context lookup port, request to data
   localparam int LOOKUP_LAT = 2;
@@ -32,11 +73,11 @@ package ocn_pkg;
   localparam int DEF_TICK_CYCLES = 53300;
 
   // widths
-  localparam int FUNC_W = 6;
-  localparam int QIDX_W = 11;
-  localparam int VEC_W = 10;
-  localparam int TAG_W = 12;
-  localparam int NSIDX_W = 8;
+  localparam int FUNC_W = index_width(NUM_FUNC);
+  localparam int QIDX_W = index_width(NUM_QSLOT);
+  localparam int VEC_W = index_width(NUM_VEC);
+  localparam int TAG_W = index_width(NUM_TAG);
+  localparam int NSIDX_W = index_width(NUM_NS);
   localparam int QPTR_W = 12;
   localparam int QID_W = 16;
   localparam int CID_W = 16;
@@ -50,7 +91,7 @@ package ocn_pkg;
   localparam int SQE_W = 512;
   localparam int CQE_W = 128;
   localparam int FCNT_W = 4;
-  localparam int HOST_ID_W = 7;
+  localparam int HOST_ID_W = index_width((HOST_RD_SLOTS > HOST_WR_SLOTS) ? HOST_RD_SLOTS : HOST_WR_SLOTS);
   localparam int BUF_ID_W = 6;
   localparam int BAR_ADDR_W = 22;
   localparam int BAR_DATA_W = 64;
