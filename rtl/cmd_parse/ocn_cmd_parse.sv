@@ -288,7 +288,7 @@ module ocn_cmd_parse
     end
   end
 
-  assign entry_nsidx = i_sqe.sqe[39:32] - 8'd1;
+  assign entry_nsidx = i_sqe.sqe[32+:NSIDX_W] - NSIDX_W'(1);
 
   always_comb begin
     s1_in = '0;

@@ -438,7 +438,7 @@ module ocn_cpl
     end
   end
 
-  // Address copies for the tag RAMs and the 1,088 live flags. A create has
+  // Address copies for the tag RAMs and the live flags. A create has
   // its slot decoded by groups of 32 a stage ahead of the flag write.
   (* keep *)
   always_ff @(posedge i_clk) begin
@@ -450,8 +450,8 @@ module ocn_cpl
       live_rd_cq_r <= s1_r.cq;
     end
     if (s1_valid_r && s1_r.kind == CO_CREATE) begin
-      create_low_r   <= s1_r.cq[LIVE_LOW_W-1:0];
-      create_group_r <= LIVE_GROUPS'(1) << s1_r.cq[QIDX_W-1:LIVE_LOW_W];
+      create_low_r   <= LIVE_LOW_W'(s1_r.cq);
+      create_group_r <= LIVE_GROUPS'(1) << (int'(s1_r.cq) >> LIVE_LOW_W);
     end
   end
 
@@ -816,8 +816,8 @@ module ocn_cpl
   // pipeline invariants
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s2_valid_r && s2_r.kind == CO_CREATE |->
-      create_low_r == s2_r.cq[LIVE_LOW_W-1:0]
-      && create_group_r == LIVE_GROUPS'(1) << s2_r.cq[QIDX_W-1:LIVE_LOW_W])
+      create_low_r == LIVE_LOW_W'(s2_r.cq)
+      && create_group_r == LIVE_GROUPS'(1) << (int'(s2_r.cq) >> LIVE_LOW_W))
   else $error("ocn_cpl: predecoded create slot out of step");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s2_valid_r && s2_r.kind == CO_FLUSH |-> live_rd_cq_r == s2_r.cq)

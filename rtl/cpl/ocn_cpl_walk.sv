@@ -49,7 +49,7 @@ module ocn_cpl_walk
   logic        [ FIDX_W-1:0] fidx;
 
   assign fidx = FIDX_W'(func_r);
-  assign io_count = i_func_res[fidx].qcount;
+  assign io_count = QIDX_W'(i_func_res[fidx].qcount);
 
   // chains per function, so the flush knows when the function's last one ends
   always_ff @(posedge i_clk) begin

@@ -67,7 +67,9 @@ module ocn_intr
   localparam int SEND_COUNT_W = $clog2(SEND_DEPTH + 1);
   localparam int GROUP_W = 6;
   localparam int GROUP_SIZE = 2 ** GROUP_W;
-  localparam int GROUPS = NUM_VEC / GROUP_SIZE;
+  localparam int GROUPS = (NUM_VEC + GROUP_SIZE - 1) / GROUP_SIZE;
+  localparam int FLAG_BITS = GROUPS * GROUP_SIZE;
+  localparam int LEFT_W = ((VEC_W > 10) ? VEC_W : 10) + 2;
 
   function automatic logic op_may_send(intr_op_e kind);
     return kind == IOP_CQE || kind == IOP_SWEEP || kind == IOP_TABLE_WR;
@@ -77,8 +79,10 @@ module ocn_intr
   function automatic logic flag_at(logic [NUM_VEC-1:0] flags, logic [GROUPS-1:0] group_hot,
                                    logic [GROUP_SIZE-1:0] entry_hot);
     logic [GROUPS-1:0] group_bits;
+    logic [FLAG_BITS-1:0] padded;
+    padded = FLAG_BITS'(flags);
     for (int group = 0; group < GROUPS; group++) begin
-      group_bits[group] = |(flags[group*GROUP_SIZE+:GROUP_SIZE] & entry_hot);
+      group_bits[group] = |(padded[group*GROUP_SIZE+:GROUP_SIZE] & entry_hot);
     end
     return |(group_bits & group_hot);
   endfunction
@@ -102,7 +106,7 @@ module ocn_intr
   logic        [         VEC_W:0] acc_vcount;
   logic        [             9:0] acc_entry;
   logic        [             3:0] acc_word;
-  logic        [       VEC_W+1:0] acc_left;
+  logic        [      LEFT_W-1:0] acc_left;
   logic                           bar_valid_r;
   intr_op_t                       bar_op_r;
   intr_op_t                       bar_next;
@@ -170,6 +174,7 @@ module ocn_intr
   logic        [            63:0] pba_high;
   logic        [     NUM_VEC-1:0] mask_r;
   logic        [     NUM_VEC-1:0] pba_r;
+  logic        [   FLAG_BITS-1:0] pba_flags;
   logic        [     NUM_VEC-1:0] written_r;
   logic        [     NUM_VEC-1:0] state_ok_r;
 
@@ -248,7 +253,7 @@ module ocn_intr
   // could otherwise reach a vector after the clear walk has passed it and
   // leave a count or a PBA bit behind the reset.
   assign cqe_local = {1'b0, cqe_in.vector - i_func_res[FIDX_W'(cqe_in.func)].vbase};
-  assign cqe_owned = cqe_local < i_func_res[FIDX_W'(cqe_in.func)].vcount;
+  assign cqe_owned = cqe_local < (VEC_W + 1)'(i_func_res[FIDX_W'(cqe_in.func)].vcount);
   assign cqe_in_pop = cqe_in_valid && (!cqe_valid || pick_cqe || cqe_func_rst);
   assign cqe_func_rst = i_func_rst[FIDX_W'(cqe.func)];
 
@@ -304,10 +309,10 @@ module ocn_intr
   );
 
   assign acc_vbase  = i_func_res[FIDX_W'(acc.func)].vbase;
-  assign acc_vcount = i_func_res[FIDX_W'(acc.func)].vcount;
+  assign acc_vcount = (VEC_W + 1)'(i_func_res[FIDX_W'(acc.func)].vcount);
   assign acc_entry  = acc.offset[13:4];
   assign acc_word   = acc.offset[6:3];
-  assign acc_left   = {1'b0, acc_vcount} - {2'b00, acc_word, 6'd0};
+  assign acc_left   = LEFT_W'(acc_vcount) - LEFT_W'({acc_word, 6'd0});
 
   always_comb begin
     bar_next = '0;
@@ -317,13 +322,13 @@ module ocn_intr
     bar_next.wstrb = acc.wstrb;
     if (acc.region_pba) begin
       bar_next.kind = IOP_PBA_RD;
-      bar_next.vector = acc_vbase + {acc_word, 6'd0};
-      bar_next.in_range = acc.offset[14:7] == '0 && !acc_left[VEC_W+1] && acc_left != '0;
-      bar_next.pba_bits = (acc_left >= (VEC_W + 2)'(64)) ? 7'd64 : 7'(acc_left);
+      bar_next.vector = acc_vbase + VEC_W'({acc_word, 6'd0});
+      bar_next.in_range = acc.offset[14:7] == '0 && !acc_left[LEFT_W-1] && acc_left != '0;
+      bar_next.pba_bits = (acc_left >= LEFT_W'(64)) ? 7'd64 : 7'(acc_left);
     end else begin
       bar_next.kind = acc.write ? IOP_TABLE_WR : IOP_TABLE_RD;
-      bar_next.vector = acc_vbase + acc_entry;
-      bar_next.in_range = {1'b0, acc_entry} < acc_vcount && acc.offset[14] == 1'b0;
+      bar_next.vector = acc_vbase + VEC_W'(acc_entry);
+      bar_next.in_range = LEFT_W'(acc_entry) < LEFT_W'(acc_vcount) && acc.offset[14] == 1'b0;
     end
   end
 
@@ -372,7 +377,7 @@ module ocn_intr
     if (clear_start_r) begin
       clear_next_r <= {1'b0, i_func_res[FIDX_W'(clear_func_r)].vbase};
       clear_end_r <= {1'b0, i_func_res[FIDX_W'(clear_func_r)].vbase} +
-          i_func_res[FIDX_W'(clear_func_r)].vcount;
+          (VEC_W + 1)'(i_func_res[FIDX_W'(clear_func_r)].vcount);
     end else if (pick_clear) begin
       clear_next_r <= clear_next_r + 1'b1;
     end
@@ -486,9 +491,9 @@ module ocn_intr
   always_ff @(posedge i_clk) begin
     if (issue) begin
       s1_r <= issue_op;
-      s1_group_hot_r <= GROUPS'(1) << issue_op.vector[VEC_W-1:GROUP_W];
-      s1_entry_hot_r <= GROUP_SIZE'(1) << issue_op.vector[GROUP_W-1:0];
-      s1_pba_hot_r <= (issue_op.kind == IOP_PBA_RD) ? GROUPS'(1) << issue_op.vector[VEC_W-1:GROUP_W] : '0;
+      s1_group_hot_r <= GROUPS'(1) << (int'(issue_op.vector) >> GROUP_W);
+      s1_entry_hot_r <= GROUP_SIZE'(1) << GROUP_W'(issue_op.vector);
+      s1_pba_hot_r <= (issue_op.kind == IOP_PBA_RD) ? GROUPS'(1) << (int'(issue_op.vector) >> GROUP_W) : '0;
     end
   end
 
@@ -645,13 +650,15 @@ module ocn_intr
   );
 
   // pba words around the function's first vector of the read
+  assign pba_flags = FLAG_BITS'(pba_r);
+
   always_comb begin
     pba_low  = '0;
     pba_high = '0;
     for (int group = 0; group < GROUPS; group++) begin
       if (s1_pba_hot_r[group]) begin
-        pba_low  = pba_r[group*GROUP_SIZE+:GROUP_SIZE];
-        pba_high = pba_r[((group+1)%GROUPS)*GROUP_SIZE+:GROUP_SIZE];
+        pba_low  = pba_flags[group*GROUP_SIZE+:GROUP_SIZE];
+        pba_high = pba_flags[((group+1)%GROUPS)*GROUP_SIZE+:GROUP_SIZE];
       end
     end
   end
@@ -755,7 +762,7 @@ module ocn_intr
       .o_func_busy    (send_busy)
   );
 
-  assign pba_word = 64'(s2_pba_r >> s2_r.vector[5:0]);
+  assign pba_word = 64'(s2_pba_r >> GROUP_W'(s2_r.vector));
   assign pba_keep = (s2_r.pba_bits[6]) ? '1 : ((64'd1 << s2_r.pba_bits[5:0]) - 64'd1);
 
   always_ff @(posedge i_clk) begin
@@ -830,7 +837,7 @@ module ocn_intr
   // control requests: coalescing settings and the tick
   assign o_ctl_ready = i_rst_n && !ctl_busy_r;
   assign ctl_vbase = i_func_res[FIDX_W'(ctl_func_r)].vbase;
-  assign ctl_vcount = i_func_res[FIDX_W'(ctl_func_r)].vcount;
+  assign ctl_vcount = (VEC_W + 1)'(i_func_res[FIDX_W'(ctl_func_r)].vcount);
   assign ctl_vector = ctl_vbase + ctl_index_r[VEC_W-1:0];
   assign ctl_vec_ok = 32'(ctl_func_r) < FUNCS && ctl_index_r < 16'(ctl_vcount);
   assign ctl_tick_ok = ctl_arg_r != '0;

@@ -78,6 +78,9 @@ package ocn_pkg;
   localparam int VEC_W = index_width(NUM_VEC);
   localparam int TAG_W = index_width(NUM_TAG);
   localparam int NSIDX_W = index_width(NUM_NS);
+  localparam int IOQ_W = index_width(NUM_IOQ);
+  localparam int IOQ_COUNT_W = index_width(NUM_IOQ + 1);
+  localparam int VEC_COUNT_W = index_width(NUM_VEC + 1);
   localparam int QPTR_W = 12;
   localparam int QID_W = 16;
   localparam int CID_W = 16;
@@ -93,7 +96,7 @@ package ocn_pkg;
   localparam int FCNT_W = 4;
   localparam int HOST_ID_W = index_width((HOST_RD_SLOTS > HOST_WR_SLOTS) ? HOST_RD_SLOTS : HOST_WR_SLOTS);
   localparam int BUF_ID_W = 6;
-  localparam int BAR_ADDR_W = 22;
+  localparam int BAR_ADDR_W = 16 + FUNC_W;
   localparam int BAR_DATA_W = 64;
   localparam int BAR_ID_W = 8;
 
@@ -219,10 +222,10 @@ package ocn_pkg;
 
   // function resource ranges
   typedef struct packed {
-    logic [QIDX_W-2:0] qbase;
-    logic [QIDX_W-1:0] qcount;
+    logic [IOQ_W-1:0] qbase;
+    logic [IOQ_COUNT_W-1:0] qcount;
     vec_t vbase;
-    logic [VEC_W:0] vcount;
+    logic [VEC_COUNT_W-1:0] vcount;
   } func_res_t;
 
   // doorbells
@@ -548,6 +551,12 @@ package ocn_pkg;
     CTL_TICK = 5'd19,
     CTL_ADMIN_CREATE = 5'd20
   } ctl_op_e;
+
+  // fields of CTL_FUNC_RES, sized for the largest pools
+  localparam int RES_QBASE_W = 10;
+  localparam int RES_QCOUNT_W = 11;
+  localparam int RES_VBASE_W = 10;
+  localparam int RES_VCOUNT_W = 11;
 
   typedef struct packed {
     ctl_op_e op;

@@ -113,8 +113,8 @@ module ocn_qctx
     func_res_t res;
     res.qbase  = '0;
     res.vbase  = '0;
-    res.qcount = (func == 0) ? QIDX_W'(NUM_IOQ) : '0;
-    res.vcount = (func == 0) ? (VEC_W + 1)'(NUM_VEC) : '0;
+    res.qcount = (func == 0) ? IOQ_COUNT_W'(NUM_IOQ) : '0;
+    res.vcount = (func == 0) ? VEC_COUNT_W'(NUM_VEC) : '0;
     return res;
   endfunction
 
@@ -536,10 +536,10 @@ module ocn_qctx
         func_res_r[f] <= res_default(f);
       end
     end else if (state_r == E_EVAL && eval_ok && job_r == JOB_CTL && req_r.op == CTL_FUNC_RES) begin
-      func_res_r[req_r.func].qbase  <= req_r.arg0[QIDX_W-2:0];
-      func_res_r[req_r.func].qcount <= req_r.arg0[16+:QIDX_W];
+      func_res_r[req_r.func].qbase  <= req_r.arg0[0+:IOQ_W];
+      func_res_r[req_r.func].qcount <= req_r.arg0[16+:IOQ_COUNT_W];
       func_res_r[req_r.func].vbase  <= req_r.arg0[32+:VEC_W];
-      func_res_r[req_r.func].vcount <= req_r.arg0[48+:VEC_W+1];
+      func_res_r[req_r.func].vcount <= req_r.arg0[48+:VEC_COUNT_W];
     end
   end
 
@@ -639,15 +639,17 @@ module ocn_qctx
       qid_ok_r <= qid_in && qid_sum < (QIDX_W + 1)'(NUM_IOQ);
       cqid_ok_r <= cqid_in && cqid_sum < (QIDX_W + 1)'(NUM_IOQ);
       func_ok_r <= 32'(req_r.func) < FUNCS;
-      res_ok_r  <= req_r.arg0[16+:QIDX_W] <= QIDX_W'(NUM_IOQ)
-          && (QIDX_W + 1)'(req_r.arg0[0+:QIDX_W-1]) + (QIDX_W + 1)'(req_r.arg0[16+:QIDX_W])
-          <= (QIDX_W + 1)'(NUM_IOQ)
-          && req_r.arg0[48+:VEC_W+1] <= (VEC_W + 1)'(NUM_VEC)
-          && (VEC_W + 2)'(req_r.arg0[32+:VEC_W]) + (VEC_W + 2)'(req_r.arg0[48+:VEC_W+1])
-          <= (VEC_W + 2)'(NUM_VEC);
+      res_ok_r  <= req_r.arg0[16+:RES_QCOUNT_W] <= RES_QCOUNT_W'(NUM_IOQ)
+          && (RES_QCOUNT_W + 1)'(req_r.arg0[0+:RES_QBASE_W])
+          + (RES_QCOUNT_W + 1)'(req_r.arg0[16+:RES_QCOUNT_W])
+          <= (RES_QCOUNT_W + 1)'(NUM_IOQ)
+          && req_r.arg0[48+:RES_VCOUNT_W] <= RES_VCOUNT_W'(NUM_VEC)
+          && (RES_VCOUNT_W + 1)'(req_r.arg0[32+:RES_VBASE_W])
+          + (RES_VCOUNT_W + 1)'(req_r.arg0[48+:RES_VCOUNT_W])
+          <= (RES_VCOUNT_W + 1)'(NUM_VEC);
       base_ok_r <= req_r.arg0[11:0] == '0;
       vector_r <= res_r.vbase + req_r.arg1[16+:VEC_W];
-      vec_ok_r <= (VEC_W + 1)'(req_r.arg1[16+:VEC_W]) < res_r.vcount;
+      vec_ok_r <= (RES_VCOUNT_W + 1)'(req_r.arg1[16+:RES_VBASE_W]) < (RES_VCOUNT_W + 1)'(res_r.vcount);
       if (job_r == JOB_ADM) begin
         size_ok_r <= req_r.arg0[QPTR_W-1:0] != '0 && req_r.arg1[QPTR_W-1:0] != '0;
         qidx_r    <= admin_qidx(req_r.func);
@@ -881,8 +883,8 @@ module ocn_qctx
 
   always_ff @(posedge i_clk) begin
     if (state_r == E_WALK_INIT) begin
-      walk_ptr_r   <= qidx_t'(res_r.qbase);
-      walk_left_r  <= ((QIDX_W + 1)'(res_r.qcount) > walk_room) ? QIDX_W'(walk_room) : res_r.qcount;
+      walk_ptr_r <= qidx_t'(res_r.qbase);
+      walk_left_r  <= ((QIDX_W + 1)'(res_r.qcount) > walk_room) ? QIDX_W'(walk_room) : QIDX_W'(res_r.qcount);
       walk_admin_r <= 1'b1;
     end else if (walk_move) begin
       if (walk_left_r != '0) begin

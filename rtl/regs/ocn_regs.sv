@@ -163,9 +163,9 @@ module ocn_regs
   bar_acc_t                       s2_r;
   region_e                        s2_region_r;
   logic                           s2_func_ok_r;
-  logic        [      QIDX_W-2:0] s2_qbase_r;
-  logic        [      QIDX_W-1:0] s2_qcount_r;
-  logic        [         VEC_W:0] s2_vcount_r;
+  logic        [       IOQ_W-1:0] s2_qbase_r;
+  logic        [ IOQ_COUNT_W-1:0] s2_qcount_r;
+  logic        [ VEC_COUNT_W-1:0] s2_vcount_r;
   logic                           s2_rst_r;
   logic                           s2_flr_r;
   logic                           s2_cc_r;
@@ -559,7 +559,7 @@ module ocn_regs
     msix_push = 1'b0;
     if (s2_valid_r && !s2_blocked) begin
       if (s2_region_r == RG_MSIX) begin
-        msix_push = (VEC_W + 1)'(s2_r.word[10:1]) < s2_vcount_r && (!s2_r.write || msix_strb != '0);
+        msix_push = RES_VCOUNT_W'(s2_r.word[10:1]) < RES_VCOUNT_W'(s2_vcount_r) && (!s2_r.write || msix_strb != '0);
       end else if (s2_region_r == RG_PBA) begin
         msix_push = !s2_r.write;
       end

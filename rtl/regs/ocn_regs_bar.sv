@@ -232,7 +232,7 @@ module ocn_regs_bar
   always_comb begin
     o_acc.write = pick_write;
     o_acc.err   = pick_write ? aw_q.burst != BURST_INCR : ar_q.burst != BURST_INCR;
-    o_acc.func  = pick_write ? wr_addr[21:16] : rd_addr[21:16];
+    o_acc.func  = pick_write ? wr_addr[BAR_ADDR_W-1:16] : rd_addr[BAR_ADDR_W-1:16];
     o_acc.word  = pick_write ? wr_addr[15:3] : rd_addr[15:3];
     o_acc.wdata = w_q.data;
     o_acc.wstrb = pick_write ? w_q.strb : '0;

@@ -8,15 +8,15 @@ module ocn_regs_db
     input logic i_rst_n,
 
     // doorbell beat of a ready function
-    input logic               i_valid,
-    input func_t              i_func,
-    input logic  [      11:0] i_word,
-    input logic               i_sq_wr,
-    input logic               i_cq_wr,
-    input logic  [      15:0] i_sq_value,
-    input logic  [      15:0] i_cq_value,
-    input logic  [QIDX_W-2:0] i_qbase,
-    input logic  [QIDX_W-1:0] i_qcount,
+    input logic                    i_valid,
+    input func_t                   i_func,
+    input logic  [           11:0] i_word,
+    input logic                    i_sq_wr,
+    input logic                    i_cq_wr,
+    input logic  [           15:0] i_sq_value,
+    input logic  [           15:0] i_cq_value,
+    input logic  [      IOQ_W-1:0] i_qbase,
+    input logic  [IOQ_COUNT_W-1:0] i_qcount,
 
     // room for the beats in flight ahead of this unit and one more
     input  logic [1:0] i_inflight,

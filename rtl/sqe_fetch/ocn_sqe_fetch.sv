@@ -119,8 +119,8 @@ module ocn_sqe_fetch
   logic                           abort_valid_r;
   fetch_op_t                      abort_r;
   fidx_t                          ctl_fidx;
-  logic         [     QIDX_W-2:0] ctl_qbase;
-  logic         [     QIDX_W-1:0] ctl_qcount;
+  logic         [      IOQ_W-1:0] ctl_qbase;
+  logic         [IOQ_COUNT_W-1:0] ctl_qcount;
   logic                           ctl_func_ok;
   logic                           ctl_io_ok;
   logic                           ctl_found;

@@ -128,7 +128,7 @@ module ocn_tag_step
           18'd0,
           src_match && (i_cur.phase == PH_HELD || i_cur.phase == PH_DONE),
           i_event.from_fw,
-          i_event.tag
+          12'(i_event.tag)
         }
     };
 

@@ -1400,4 +1400,35 @@ module ocn_top
       .o_be_done      (o_be_done)
   );
 
+  // size checks
+  // The control request fields, the event info and the fetch arbiter's
+  // overflow sum are laid out for the largest sizes, and the host read slot
+  // groups must sit on boundaries of their own size because the reorder RAM
+  // takes a slot's bank address from the low bits of its ID.
+  if (NUM_FUNC < 1 || NUM_FUNC > 64) begin : g_check_func
+    $error("ocn_top: NUM_FUNC must be 1 to 64");
+  end
+  if (NUM_IOQ < 1 || NUM_IOQ > 1024 || NUM_VEC < 1 || NUM_VEC > 1024) begin : g_check_pools
+    $error("ocn_top: NUM_IOQ and NUM_VEC must be 1 to 1024");
+  end
+  if (NUM_NS > 256 || $countones(NUM_NS) != 1) begin : g_check_ns
+    $error("ocn_top: NUM_NS must be a power of two up to 256");
+  end
+  if (NUM_TAG > 4096 || NUM_TAG <= ADMIN_TAGS * NUM_FUNC) begin : g_check_tags
+    $error("ocn_top: NUM_TAG must be at most 4096 and leave I/O tags after the admin tags");
+  end
+  if (FETCH_RD_SLOTS < DEF_FETCH_LIMIT || FETCH_RD_SLOTS > 63
+      || DATA_RD_SLOTS < 1 || DATA_RD_SLOTS > 127) begin : g_check_slot_counts
+    $error("ocn_top: FETCH_RD_SLOTS must be 6 to 63 and DATA_RD_SLOTS 1 to 127");
+  end
+  if ($countones(LIST_RD_SLOTS) != 1 || $countones(FETCH_RD_SLOTS) != 1) begin : g_check_slot_size
+    $error("ocn_top: LIST_RD_SLOTS and FETCH_RD_SLOTS must be powers of two");
+  end
+  if (DATA_RD_SLOTS % LIST_RD_SLOTS != 0) begin : g_check_list_base
+    $error("ocn_top: DATA_RD_SLOTS must be a multiple of LIST_RD_SLOTS");
+  end
+  if ((DATA_RD_SLOTS + LIST_RD_SLOTS) % FETCH_RD_SLOTS != 0) begin : g_check_fetch_base
+    $error("ocn_top: DATA_RD_SLOTS + LIST_RD_SLOTS must be a multiple of FETCH_RD_SLOTS");
+  end
+
 endmodule

@@ -3,18 +3,29 @@
 
 #include <stdint.h>
 
-/* sizes */
+/* sizes, overridden by the same defines as the RTL for a reduced build */
+#ifndef OCN_NUM_FUNC
 #define OCN_NUM_FUNC 64u
+#endif
+#ifndef OCN_NUM_IOQ
 #define OCN_NUM_IOQ 1024u
+#endif
+#ifndef OCN_NUM_VEC
 #define OCN_NUM_VEC 1024u
+#endif
+#ifndef OCN_NUM_NS
 #define OCN_NUM_NS 256u
+#endif
+#ifndef OCN_NUM_TAG
+#define OCN_NUM_TAG 4096u
+#endif
 #define OCN_MAX_QUEUE_ENTRIES 4096u
 #define OCN_MDTS_BYTES (2u * 1024u * 1024u)
 #define OCN_SQE_BYTES 64u
 #define OCN_CQE_BYTES 16u
 
 /* bar0 function windows */
-#define OCN_BAR_SIZE 0x400000u
+#define OCN_BAR_SIZE ((uint32_t)OCN_NUM_FUNC << 16)
 #define OCN_FUNC_SHIFT 16
 #define OCN_FUNC_WINDOW 0x10000u
 #define OCN_FUNC_BASE(f) ((uint32_t)(f) << OCN_FUNC_SHIFT)
