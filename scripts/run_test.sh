@@ -1,10 +1,10 @@
 #!/bin/bash
-# usage: scripts/run_test.sh NAME | --build-top | --build-lean | --build-runtime
+# usage: scripts/run_test.sh NAME | --build-top | --build-lean | --build-small | --build-runtime
 # BUILD/test/NAME/result gets one of pass, check, assertion, build, timeout or
 # crash, then the reason. A top-level NAME of the form lean/TEST runs TEST on
-# the build with SGL, PI and virtualization left out. SIM_LIMIT, or else the
-# second column of dv/tb/tests.list, ends the run as failed at that simulated
-# time.
+# the build with SGL, PI and virtualization left out, and small/TEST on the
+# reduced sizes of rtl/ocn_small.f. SIM_LIMIT, or else the second column of
+# dv/tb/tests.list, ends the run as failed at that simulated time.
 set -u
 build=$(realpath -m "${BUILD:-build}")/test
 seed=${SEED:-1}
@@ -48,10 +48,11 @@ flags=(--cc --exe --build --build-jobs 1 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
   -MAKEFLAGS "VM_GLOBAL_FAST= VM_GLOBAL_SLOW=" -LDFLAGS "$runtime/libverilated.a"
   "${options[@]}" dv/tb/tb_main.cpp rtl/lint_waivers.vlt -f rtl/ocn.f)
 
-if [ "$1" = --build-top ] || [ "$1" = --build-lean ]; then
-  top=top
-  # rtl/ocn_lean.f sets the parameters and reads rtl/ocn.f itself
-  [ "$1" = --build-lean ] && top=lean && flags=("${flags[@]/#rtl\/ocn.f/rtl/ocn_lean.f}")
+case $1 in
+  --build-top | --build-lean | --build-small)
+  top=${1#--build-}
+  # rtl/ocn_lean.f and rtl/ocn_small.f set their parameters or sizes and read rtl/ocn.f
+  [ "$top" != top ] && flags=("${flags[@]/#rtl\/ocn.f/rtl/ocn_$top.f}")
   mkdir -p "$build/$top"
   exec 9>"$build/$top.lock"
   flock 9
@@ -63,7 +64,8 @@ if [ "$1" = --build-top ] || [ "$1" = --build-lean ]; then
   verilator "${flags[@]}" --build-jobs "$jobs" --output-groups 8 -f dv/tb/tb.f \
     --top-module "${TOP_TB:-tb_ocn}" -Mdir "$build/$top/obj" -o tb >"$build/$top/build.log" 2>&1
   exit
-fi
+  ;;
+esac
 
 name=$1
 out=$build/$name
@@ -90,9 +92,11 @@ if [ -f "dv/unit/$name/tb.f" ]; then
   plusargs=()
 else
   top=top
-  [ "${name%%/*}" = lean ] && top=lean
+  case $name in
+    lean/* | small/*) top=${name%%/*} ;;
+  esac
   binary=$build/$top/obj/tb
-  plusargs=("+TEST=${name#lean/}")
+  plusargs=("+TEST=${name#*/}")
   flock -s "$build/$top.lock" true
   [ -x "$binary" ] || finish "build error, see $build/$top/build.log"
 fi

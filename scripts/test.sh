@@ -23,13 +23,15 @@ tests=("${units[@]}" "${tops[@]}")
 mkdir -p "$build"
 bash scripts/run_test.sh --build-runtime
 
-# One queue of JOBS slots: the top-level build, the unit tests, the lean
-# build, then the top-level tests, which wait for their build.
-lean=()
-printf '%s\n' "${tops[@]}" | grep -q '^lean/' && lean=(--build-lean)
+# One queue of JOBS slots: the top-level build, the unit tests, the lean and
+# reduced builds, then the top-level tests, which wait for their build.
+variants=()
+for variant in lean small; do
+  printf '%s\n' "${tops[@]}" | grep -q "^$variant/" && variants+=("--build-$variant")
+done
 {
   [ ${#tops[@]} -gt 0 ] && echo --build-top
-  printf '%s\n' "${units[@]}" "${lean[@]}" "${tops[@]}"
+  printf '%s\n' "${units[@]}" "${variants[@]}" "${tops[@]}"
 } | xargs -r -P "${JOBS:-2}" -I{} bash scripts/run_test.sh {}
 
 # reference model on its own cases

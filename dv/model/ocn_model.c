@@ -5,7 +5,21 @@
 #include <stdlib.h>
 #include <string.h>
 
-enum { NF = 64, NIOQ = 1024, NQ = 1088, NV = 1024, NNS = 256, NTAG = 4096, ADMIN_TAGS = 6 };
+/* largest sizes, which size the tables */
+enum { MAX_NF = 64, MAX_NQ = 1088, MAX_NV = 1024, MAX_NNS = 256, MAX_NTAG = 4096, ADMIN_TAGS = 6 };
+
+/* sizes of the build, set by ocn_model_sizes before ocn_model_init */
+static int NF = 64, NIOQ = 1024, NQ = 1088, NV = 1024, NNS = 256, NTAG = 4096;
+static int fetch_rd_slots = 32, data_rd_slots = 80;
+
+/* field widths of the port messages */
+static int func_w = 6, tag_w = 12, nsidx_w = 8;
+
+static int index_width(int count) {
+  int width = 0;
+  while ((1 << width) < count) width++;
+  return width ? width : 1;
+}
 
 #define MDTS_BYTES (2u * 1024u * 1024u)
 #define CAP_VALUE 0x0040002014030FFFull
@@ -383,20 +397,20 @@ typedef struct {
 #define NBURST 4096
 
 static int cfg_sgl, cfg_pi, cfg_virt;
-static fn_t fns[NF];
-static sq_t sqs[NQ];
-static cq_t cqs[NQ];
-static vec_t vecs[NV];
+static fn_t fns[MAX_NF];
+static sq_t sqs[MAX_NQ];
+static cq_t cqs[MAX_NQ];
+static vec_t vecs[MAX_NV];
 static struct {
   int valid;
   uint64_t nsze;
   int blk4k, pi_type, pi_ext;
-} nss[NNS];
-static uint8_t attached[NF][NNS];
+} nss[MAX_NNS];
+static uint8_t attached[MAX_NF][MAX_NNS];
 static struct {
   int xdir, lba, pi, bcast;
 } opattr[256];
-static int tag_cmd[NTAG];
+static int tag_cmd[MAX_NTAG];
 static long long cpl_seq_next[2];
 /* cycles per coalescing tick */
 static long long tick_cycles = 53300;
@@ -459,8 +473,8 @@ static void state_reset(void) {
     fns[f].func_mask = 0;
     for (i = 0; i < 8; i++) fns[f].evt_state[i] = ARM_ON;
   }
-  fns[0].qcount = 1024;
-  fns[0].vcount = 1024;
+  fns[0].qcount = (unsigned)NIOQ;
+  fns[0].vcount = (unsigned)NV;
   memset(sqs, 0, sizeof sqs);
   memset(cqs, 0, sizeof cqs);
   for (q = 0; q < NQ; q++) {
@@ -494,6 +508,21 @@ static void state_reset(void) {
   memset(buf_bursts, 0, sizeof buf_bursts);
 }
 
+void ocn_model_sizes(int num_func, int num_ioq, int num_vec, int num_ns, int num_tag, int fetch_slots,
+                     int data_slots) {
+  NF = num_func;
+  NIOQ = num_ioq;
+  NQ = num_ioq + num_func;
+  NV = num_vec;
+  NNS = num_ns;
+  NTAG = num_tag;
+  fetch_rd_slots = fetch_slots;
+  data_rd_slots = data_slots;
+  func_w = index_width(num_func);
+  tag_w = index_width(num_tag);
+  nsidx_w = index_width(num_ns);
+}
+
 void ocn_model_init(int sgl_en, int pi_en, int virt_en) {
   cfg_sgl = sgl_en;
   cfg_pi = pi_en;
@@ -525,7 +554,7 @@ static void img_forget_pending(image_t *img) {
 
 void ocn_model_hw_reset(long long cycle) {
   int f;
-  int msix_en[NF], func_mask[NF];
+  int msix_en[MAX_NF], func_mask[MAX_NF];
   note(cycle, "hardware reset");
   for (f = 0; f < NF; f++) {
     msix_en[f] = fns[f].msix_en;
@@ -1176,7 +1205,7 @@ static void dword_write(long long cycle, int f, unsigned offset, uint32_t value)
 }
 
 void ocn_model_bar_write(long long cycle, int addr, long long data, int strb) {
-  int f = (addr >> 16) & 63;
+  int f = (addr >> 16) & ((1 << func_w) - 1);
   unsigned offset = (unsigned)addr & 0xFFF8u;
   int half;
   if (!cfg_virt && f != 0) return;
@@ -1246,7 +1275,7 @@ static void bar_expect(int f, unsigned offset, uint64_t *expect, uint64_t *dont_
 }
 
 void ocn_model_bar_read(long long cycle, int addr, long long data) {
-  int f = (addr >> 16) & 63;
+  int f = (addr >> 16) & ((1 << func_w) - 1);
   unsigned offset = (unsigned)addr & 0xFFF8u;
   uint64_t expect, dont_care;
   uint64_t unknown = 0;
@@ -1358,8 +1387,8 @@ static void abort_settled(int id, int aborted) {
 }
 
 void ocn_model_ctl_req(long long cycle, const uint32_t *req) {
-  int op = (int)bits(req, 150, 5);
-  int f = (int)bits(req, 144, 6);
+  int op = (int)bits(req, 144 + func_w, 5);
+  int f = (int)bits(req, 144, func_w);
   unsigned index = (unsigned)bits(req, 128, 16);
   uint64_t arg0 = bits(req, 64, 64), arg1 = bits(req, 0, 64);
   fn_t *fn = &fns[f];
@@ -1448,7 +1477,7 @@ void ocn_model_ctl_req(long long cycle, const uint32_t *req) {
     case OP_FUNC_RES: {
       unsigned qbase = (unsigned)(arg0 & 0x3FF), qcount = (unsigned)((arg0 >> 16) & 0x7FF);
       unsigned vbase = (unsigned)((arg0 >> 32) & 0x3FF), vcount = (unsigned)((arg0 >> 48) & 0x7FF);
-      if (qcount > 1024 || vcount > 1024 || qbase + qcount > 1024 || vbase + vcount > 1024)
+      if ((int)qcount > NIOQ || (int)vcount > NV || (int)(qbase + qcount) > NIOQ || (int)(vbase + vcount) > NV)
         rc = RC(CR_INVALID);
       else {
         fn->qbase = qbase;
@@ -1480,7 +1509,7 @@ void ocn_model_ctl_req(long long cycle, const uint32_t *req) {
     case OP_ARB:
       break;
     case OP_FETCH_LIMIT:
-      if ((arg0 & 0x3F) < 1 || (arg0 & 0x3F) > 32) rc = RC(CR_INVALID);
+      if ((arg0 & 0x3F) < 1 || (int)(arg0 & 0x3F) > fetch_rd_slots) rc = RC(CR_INVALID);
       break;
     case OP_NS_FORMAT: {
       unsigned pi_type = (unsigned)((arg1 >> 2) & 3);
@@ -1553,7 +1582,7 @@ void ocn_model_ctl_req(long long cycle, const uint32_t *req) {
         fn->evt_state[index & 7] = ARM_REARMING;
       break;
     case OP_HOST_LIMITS:
-      if ((arg0 & 0x7F) == 0 || (arg0 & 0x7F) > 80) rc = RC(CR_INVALID);
+      if ((arg0 & 0x7F) == 0 || (int)(arg0 & 0x7F) > data_rd_slots) rc = RC(CR_INVALID);
       break;
     case OP_TICK:
       if ((arg0 & 0xFFFFFFFFull) == 0)
@@ -1569,8 +1598,8 @@ void ocn_model_ctl_req(long long cycle, const uint32_t *req) {
 }
 
 void ocn_model_ctl_rsp(long long cycle, const uint32_t *rsp) {
-  int op = (int)bits(rsp, 57, 5);
-  int f = (int)bits(rsp, 51, 6);
+  int op = (int)bits(rsp, 51 + func_w, 5);
+  int f = (int)bits(rsp, 51, func_w);
   unsigned index = (unsigned)bits(rsp, 35, 16);
   int rc = (int)bits(rsp, 32, 3);
   uint32_t data = (uint32_t)bits(rsp, 0, 32);
@@ -1701,9 +1730,9 @@ static void check_tag_limits(long long cycle, int f, int admin) {
 }
 
 void ocn_model_adm_cmd(long long cycle, const uint32_t *msg) {
-  int kind = (int)bits(msg, 530, 1);
-  int f = (int)bits(msg, 524, 6);
-  unsigned tag = (unsigned)bits(msg, 512, 12);
+  int kind = (int)bits(msg, 512 + tag_w + func_w, 1);
+  int f = (int)bits(msg, 512 + tag_w, func_w);
+  unsigned tag = (unsigned)bits(msg, 512, tag_w);
   uint8_t sqe[64];
   int id;
   if (kind) {
@@ -1724,11 +1753,11 @@ void ocn_model_adm_cmd(long long cycle, const uint32_t *msg) {
 }
 
 void ocn_model_be_cmd(long long cycle, const uint32_t *msg) {
-  int kind = (int)bits(msg, 579, 1);
-  int f = (int)bits(msg, 573, 6);
-  unsigned tag = (unsigned)bits(msg, 561, 12);
-  unsigned sqid = (unsigned)bits(msg, 545, 16);
-  unsigned nsidx = (unsigned)bits(msg, 537, 8);
+  int kind = (int)bits(msg, 553 + nsidx_w + tag_w + func_w, 1);
+  int f = (int)bits(msg, 553 + nsidx_w + tag_w, func_w);
+  unsigned tag = (unsigned)bits(msg, 553 + nsidx_w, tag_w);
+  unsigned sqid = (unsigned)bits(msg, 537 + nsidx_w, 16);
+  unsigned nsidx = (unsigned)bits(msg, 537, nsidx_w);
   uint32_t host_len = (uint32_t)bits(msg, 513, 24);
   int pi_en = (int)bits(msg, 512, 1);
   uint8_t sqe[64];
@@ -1862,7 +1891,7 @@ static void expect_done(int source, unsigned tag, int code, unsigned status, int
 #define MAX_SEGS 4096
 
 static void xfer_request(long long cycle, int source, const uint32_t *msg) {
-  unsigned tag = (unsigned)bits(msg, 184, 12);
+  unsigned tag = (unsigned)bits(msg, 184, tag_w);
   int dir = (int)bits(msg, 183, 1);
   uint32_t offset = (uint32_t)bits(msg, 159, 24);
   uint32_t length = (uint32_t)bits(msg, 135, 24);
@@ -2038,7 +2067,7 @@ static void stray(long long cycle, int source, unsigned tag, int func, int reaso
 }
 
 static void xfer_completion(long long cycle, int source, const uint32_t *msg) {
-  unsigned tag = (unsigned)bits(msg, 184, 12);
+  unsigned tag = (unsigned)bits(msg, 184, tag_w);
   uint32_t dw0 = (uint32_t)bits(msg, 47, 32), dw1 = (uint32_t)bits(msg, 15, 32);
   unsigned status = (unsigned)bits(msg, 0, 15);
   int id = tag_cmd[tag];
@@ -2072,7 +2101,7 @@ static void xfer_completion(long long cycle, int source, const uint32_t *msg) {
 }
 
 void ocn_model_xfer_msg(long long cycle, int source, const uint32_t *msg) {
-  if (bits(msg, 196, 1))
+  if (bits(msg, 184 + tag_w, 1))
     xfer_completion(cycle, source, msg);
   else
     xfer_request(cycle, source, msg);
@@ -2089,7 +2118,7 @@ static int bytes_written(image_t *img, uint64_t addr, uint64_t length) {
 }
 
 void ocn_model_xfer_done(long long cycle, int source, const uint32_t *msg) {
-  unsigned tag = (unsigned)bits(msg, 17, 12);
+  unsigned tag = (unsigned)bits(msg, 17, tag_w);
   int code = (int)bits(msg, 15, 2);
   unsigned status = (unsigned)bits(msg, 0, 15);
   int i, found = -1;
@@ -2142,8 +2171,8 @@ void ocn_model_xfer_done(long long cycle, int source, const uint32_t *msg) {
 /* events in */
 
 void ocn_model_evt(long long cycle, const uint32_t *msg) {
-  int etype = (int)bits(msg, 38, 3);
-  int f = (int)bits(msg, 32, 6);
+  int etype = (int)bits(msg, 32 + func_w, 3);
+  int f = (int)bits(msg, 32, func_w);
   uint32_t info = (uint32_t)bits(msg, 0, 32);
   int i;
   for (i = 0; i < nevxs; i++)

@@ -15,6 +15,8 @@ extern "C" {
  */
 
 /* setup and status */
+void ocn_model_sizes(int num_func, int num_ioq, int num_vec, int num_ns, int num_tag, int fetch_slots,
+                     int data_slots);
 void ocn_model_init(int sgl_en, int pi_en, int virt_en);
 void ocn_model_hw_reset(long long cycle);
 void ocn_model_set_verbose(int level);

@@ -222,6 +222,7 @@ module tb_ocn;
     if (!$value$plusargs("HOST_JITTER=%d", jitter)) jitter = 25;
     if (!$value$plusargs("STALL=%d", stall)) stall = 10;
     if (!$value$plusargs("MODEL_VERBOSE=%d", verbose)) verbose = 0;
+    ocn_model_sizes(NUM_FUNC, NUM_IOQ, NUM_VEC, NUM_NS, NUM_TAG, FETCH_RD_SLOTS, DATA_RD_SLOTS);
     ocn_model_init(int'(SGL_EN), int'(PI_EN), int'(VIRT_EN));
     ocn_model_set_verbose(verbose);
     env = new(sys, host_if, buf_if, bar_if, fw_if, be_if, latency, jitter);

@@ -14,7 +14,7 @@ interface tb_ocn_axi_if (
   logic [7:0] awlen;
   logic [2:0] awsize;
   logic [1:0] awburst;
-  logic [5:0] awuser;
+  logic [ocn_pkg::FUNC_W-1:0] awuser;
   logic wvalid;
   logic wready;
   logic [255:0] wdata;
@@ -31,7 +31,7 @@ interface tb_ocn_axi_if (
   logic [7:0] arlen;
   logic [2:0] arsize;
   logic [1:0] arburst;
-  logic [5:0] aruser;
+  logic [ocn_pkg::FUNC_W-1:0] aruser;
   logic rvalid;
   logic rready;
   logic [7:0] rid;

@@ -163,8 +163,8 @@ class tb_bar;
     if (cur != null) begin
       vif.awid   <= 8'(id);
       vif.arid   <= 8'(id);
-      vif.awaddr <= 22'(cur.addr);
-      vif.araddr <= 22'(cur.addr);
+      vif.awaddr <= ocn_pkg::BAR_ADDR_W'(cur.addr);
+      vif.araddr <= ocn_pkg::BAR_ADDR_W'(cur.addr);
       vif.awsize <= 3'(cur.size);
       vif.arsize <= 3'(cur.size);
       vif.wdata  <= cur.data;

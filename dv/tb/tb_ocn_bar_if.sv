@@ -7,7 +7,7 @@ interface tb_ocn_bar_if (
   logic awvalid;
   logic awready;
   logic [7:0] awid;
-  logic [21:0] awaddr;
+  logic [ocn_pkg::BAR_ADDR_W-1:0] awaddr;
   logic [7:0] awlen;
   logic [2:0] awsize;
   logic [1:0] awburst;
@@ -23,7 +23,7 @@ interface tb_ocn_bar_if (
   logic arvalid;
   logic arready;
   logic [7:0] arid;
-  logic [21:0] araddr;
+  logic [ocn_pkg::BAR_ADDR_W-1:0] araddr;
   logic [7:0] arlen;
   logic [2:0] arsize;
   logic [1:0] arburst;

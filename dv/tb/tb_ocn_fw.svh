@@ -87,8 +87,8 @@ class tb_fw;
     func_qcount.delete();
     func_vcount.delete();
     func_coal.delete();
-    func_qcount[0] = 1024;
-    func_vcount[0] = 1024;
+    func_qcount[0] = NUM_IOQ;
+    func_vcount[0] = NUM_VEC;
     adm_state = ADM_IDLE;
   endfunction
 

@@ -3,6 +3,15 @@ package tb_ocn_pkg;
   import tb_ocn_check_pkg::*;
 
   // reference model
+  import "DPI-C" function void ocn_model_sizes(
+    input int num_func,
+    input int num_ioq,
+    input int num_vec,
+    input int num_ns,
+    input int num_tag,
+    input int fetch_slots,
+    input int data_slots
+  );
   import "DPI-C" function void ocn_model_init(
     input int sgl_en,
     input int pi_en,
@@ -61,33 +70,33 @@ package tb_ocn_pkg;
   );
   import "DPI-C" function void ocn_model_ctl_req(
     input longint cycle,
-    input bit [154:0] req
+    input bit [$bits(ctl_req_t)-1:0] req
   );
   import "DPI-C" function void ocn_model_ctl_rsp(
     input longint cycle,
-    input bit [61:0] rsp
+    input bit [$bits(ctl_rsp_t)-1:0] rsp
   );
   import "DPI-C" function void ocn_model_adm_cmd(
     input longint cycle,
-    input bit [530:0] msg
+    input bit [$bits(adm_cmd_t)-1:0] msg
   );
   import "DPI-C" function void ocn_model_be_cmd(
     input longint cycle,
-    input bit [579:0] msg
+    input bit [$bits(be_cmd_t)-1:0] msg
   );
   import "DPI-C" function void ocn_model_xfer_msg(
     input longint cycle,
     input int source,
-    input bit [196:0] msg
+    input bit [$bits(xfer_msg_t)-1:0] msg
   );
   import "DPI-C" function void ocn_model_xfer_done(
     input longint cycle,
     input int source,
-    input bit [28:0] msg
+    input bit [$bits(xfer_done_t)-1:0] msg
   );
   import "DPI-C" function void ocn_model_evt(
     input longint cycle,
-    input bit [40:0] msg
+    input bit [$bits(evt_t)-1:0] msg
   );
   import "DPI-C" function void ocn_model_host_wbeat(
     input longint cycle,

@@ -67,11 +67,14 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
           "%s for function %0d index %0d answered %s", op.name(), func, index, rc.name()));
   endtask
 
-  // eight queues and eight vectors per function
+  // eight queues and eight vectors per function, fewer where the pools are smaller
   task automatic split_funcs(int count);
+    int queues = NUM_IOQ / count < 8 ? NUM_IOQ / count : 8;
+    int vectors = NUM_VEC / count < 8 ? NUM_VEC / count : 8;
     for (int f = 0; f < count; f++)
       ctl_ok(CTL_FUNC_RES, f, 0,
-             longint'(8 * f) | longint'(8) << 16 | longint'(8 * f) << 32 | longint'(8) << 48);
+             longint'(queues * f) | longint'(queues) << 16 | longint'(vectors * f) << 32 |
+             longint'(vectors) << 48);
   endtask
 
   task automatic up(int func, int cq_size = 64, int sq_size = 64);

@@ -278,11 +278,14 @@ class tb_ocn_tests_sgl_pi extends tb_ocn_tests;
     return n;
   endfunction
 
-  // function resources split evenly, so each function has 16 queues and 16 vectors
+  // function resources split evenly, 16 queues and 16 vectors each at most
   task automatic split_functions(int count);
     ctl_rc_e rc;
+    int queues = NUM_IOQ / count < 16 ? NUM_IOQ / count : 16;
+    int vectors = NUM_VEC / count < 16 ? NUM_VEC / count : 16;
     for (int f = 0; f < count; f++) begin
-      longint unsigned arg = longint'(16 * f) | 64'd16 << 16 | longint'(16 * f) << 32 | 64'd16 << 48;
+      longint unsigned arg = longint'(queues * f) | longint'(queues) << 16 |
+          longint'(vectors * f) << 32 | longint'(vectors) << 48;
       env.fw.ctl(CTL_FUNC_RES, f, 0, arg, 64'd0, rc);
       check(rc == CR_OK, $sformatf("function %0d resources answered %s", f, rc.name()));
     end

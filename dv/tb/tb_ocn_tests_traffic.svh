@@ -32,7 +32,10 @@ class tb_ocn_tests_traffic;
   localparam longint unsigned MSIX_ADDR = 64'hFD00_0000;
   localparam int unsigned CC_RR = 32'h0046_0001;
   localparam int unsigned CC_WRR = 32'h0046_0801;
-  localparam int IO_POOL = 4096 - 6 * 64;
+  localparam int IO_POOL = NUM_TAG - 6 * NUM_FUNC;
+  // queues and vectors of each function, 16 unless the pools are smaller
+  localparam int FUNC_QUEUES = NUM_IOQ / NUM_FUNC < 16 ? NUM_IOQ / NUM_FUNC : 16;
+  localparam int FUNC_VECTORS = NUM_VEC / NUM_FUNC < 16 ? NUM_VEC / NUM_FUNC : 16;
 
   function new(tb_ocn_tests base);
     this.base = base;
@@ -290,10 +293,10 @@ class tb_ocn_tests_traffic;
   function tb_func_cfg simple_cfg(int func, int nsq, int size, int cq_size = 0);
     tb_func_cfg c = new;
     c.func = func;
-    c.qbase = func * 16;
-    c.qcount = 16;
-    c.vbase = func * 16;
-    c.vcount = 16;
+    c.qbase = func * FUNC_QUEUES;
+    c.qcount = FUNC_QUEUES;
+    c.vbase = func * FUNC_VECTORS;
+    c.vcount = FUNC_VECTORS;
     c.wrr = 1'b0;
     c.arb = 32'h0000_0007;
     c.cq_ids.push_back(1);
@@ -319,7 +322,8 @@ class tb_ocn_tests_traffic;
       funcs.push_back(list[i].func);
     end
     // function 0 starts with every queue and vector, so it is always narrowed
-    if (!cfgs.exists(0)) func_res(0, 1008, 16, 1008, 16);
+    if (!cfgs.exists(0))
+      func_res(0, NUM_IOQ - FUNC_QUEUES, FUNC_QUEUES, NUM_VEC - FUNC_VECTORS, FUNC_VECTORS);
     foreach (funcs[i]) begin
       tb_func_cfg c = cfgs[funcs[i]];
       func_res(c.func, c.qbase, c.qcount, c.vbase, c.vcount);
@@ -527,10 +531,10 @@ class tb_ocn_tests_traffic;
     int ncq = rng.range(1, max_cq);
     int nsq = rng.range(1, max_sq);
     c.func = func;
-    c.qbase = func * 16;
-    c.qcount = 16;
-    c.vbase = func * 16;
-    c.vcount = 16;
+    c.qbase = func * FUNC_QUEUES;
+    c.qcount = FUNC_QUEUES;
+    c.vbase = func * FUNC_VECTORS;
+    c.vcount = FUNC_VECTORS;
     c.wrr = rng.percent(50);
     c.arb = rng.range(0, 7) | rng.range(0, 7) << 8 | rng.range(0, 7) << 16 | rng.range(0, 7) << 24;
     for (int q = 1; q <= ncq; q++) begin
@@ -629,7 +633,7 @@ class tb_ocn_tests_traffic;
     int total;
     int depth;
     int max_bytes;
-    int order[64];
+    int order[NUM_FUNC];
     int held = 0;
     tb_func_cfg list[$];
     rng = new(longint'(seed));
@@ -663,6 +667,10 @@ class tb_ocn_tests_traffic;
         max_bytes = 2097152;
       end
     endcase
+    // fewer functions and queues where the pools are smaller
+    if (nfunc > NUM_FUNC) nfunc = NUM_FUNC;
+    if (max_sq > FUNC_QUEUES) max_sq = FUNC_QUEUES;
+    if (max_cq > FUNC_QUEUES) max_cq = FUNC_QUEUES;
     // seeds from 100 on run four times the traffic
     if (seed >= 100) total *= 4;
     $display("tb: random traffic seed %0d, %0d functions, %0d commands", seed, nfunc, total);
@@ -671,7 +679,7 @@ class tb_ocn_tests_traffic;
 
     // functions in random order, each with its own queues and settings
     foreach (order[i]) order[i] = i;
-    for (int i = 63; i > 0; i--) begin
+    for (int i = NUM_FUNC - 1; i > 0; i--) begin
       int k = rng.range(0, i);
       int t = order[i];
       order[i] = order[k];
@@ -697,11 +705,11 @@ class tb_ocn_tests_traffic;
                                        longint'(rng.range(8, 600)) << 16);
       ctl_ok(CTL_FETCH_WEIGHT, f, 0, rng.range(1, 8));
       ctl_ok(CTL_DMA_WEIGHT, f, 0, rng.range(4096, 65536));
-      if (rng.percent(30)) ctl_ok(CTL_FETCH_LIMIT, f, 0, rng.range(1, 32));
+      if (rng.percent(30)) ctl_ok(CTL_FETCH_LIMIT, f, 0, rng.range(1, FETCH_RD_SLOTS));
       // an asynchronous event request, answered by the first event of the function
       env.sw.post(f, 0, base.sqe(8'h0C, base.new_cid(), 0, 0, 0));
     end
-    if (rng.percent(30)) ctl_ok(CTL_HOST_LIMITS, 0, 0, rng.range(8, 80) | rng.range(1, 24) << 26);
+    if (rng.percent(30)) ctl_ok(CTL_HOST_LIMITS, 0, 0, rng.range(8, DATA_RD_SLOTS) | rng.range(1, 24) << 26);
     // the host looks at each CQ at its own pace
     foreach (env.sw.cqs[k]) env.sw.cqs[k].poll_period = rng.range(1, 120);
 
