@@ -3,12 +3,12 @@ JOBS ?= $(shell nproc)
 SEED ?= 1
 TEST_TIMEOUT ?= 600
 TOP_TB ?= tb_ocn
-BUILDS := rtl/ocn.f rtl/ocn_lean.f
+BUILDS := rtl/ocn.f rtl/ocn_lean.f rtl/ocn_small.f
 
 export BUILD JOBS SEED TEST_TIMEOUT TOP_TB
 export TMPDIR := /tmp
 
-.PHONY: lint test test-seeds elab coverage model synth mutants mutants-ci clean
+.PHONY: lint test test-seeds elab coverage model synth pnr gate mutants mutants-ci clean
 
 lint:
 	@bash scripts/check.sh lint $(BUILDS)
@@ -45,6 +45,14 @@ model:
 TOP ?= ocn_top
 synth:
 	@bash scripts/synth.sh $(TOP)
+
+# place and route of the reduced build for ASAP7, outside CI; TOP=<module> for one unit
+pnr:
+	@bash scripts/pnr.sh $(TOP)
+
+# netlist of make pnr: one top-level test and the reset from unknown state, outside CI
+gate:
+	@bash scripts/gate.sh
 
 mutants:
 	@bash scripts/mutant_run.sh --all

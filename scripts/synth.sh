@@ -7,6 +7,7 @@ work=$(realpath -m "${BUILD:-build}")/synth/$top
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work"
   NUM_CORES="$(nproc)" OCN_TOP="$top")
 export TMPDIR=/tmp
+export OCN_RESET_UNTIMED=1
 mkdir -p "$work"
 cd "$work" || exit 1
 

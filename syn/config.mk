@@ -5,8 +5,11 @@ OCN_TOP ?= ocn_top
 export DESIGN_NAME = $(OCN_TOP)
 export DESIGN_NICKNAME = $(OCN_TOP)
 
+# the build's file list, whose sizes are set by +define+ lines over rtl/ocn.f
+OCN_LIST ?= rtl/ocn.f
 export VERILOG_FILES = $(addprefix $(OCN_ROOT)/,$(shell grep -v -e '^[-+#/]' -e '^$$' $(OCN_ROOT)/rtl/ocn.f))
-export VERILOG_DEFINES = -D OCN_RAM_MACROS
+export VERILOG_DEFINES = -D OCN_RAM_MACROS \
+  $(patsubst +define+%,-D %,$(shell grep '^+define+' $(OCN_ROOT)/$(OCN_LIST)))
 export SDC_FILE = $(OCN_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
@@ -32,3 +35,11 @@ export ADDITIONAL_LEFS = $(foreach macro,$(OCN_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(OCN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# place and route (make pnr), sized for the reduced build
+export CORE_UTILIZATION ?= 30
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY ?= 0.55
+export TNS_END_PERCENT = 100
+export HOLD_SLACK_MARGIN ?= 10
+export SETUP_SLACK_MARGIN ?= 10

@@ -10,9 +10,11 @@ set_output_delay -clock clk -max $io_delay_max [all_outputs]
 set_output_delay -clock clk -min $io_delay_min [all_outputs]
 
 # The synchronous reset fans out to every control register and gets no
-# buffer tree before placement, so it is left untimed here and timed once
-# the tree is built.
-set_false_path -from [get_ports i_rst_n]
+# buffer tree before placement, so make synth (OCN_RESET_UNTIMED=1) leaves it
+# untimed. Place and route builds the tree and times it.
+if {[info exists ::env(OCN_RESET_UNTIMED)] && $::env(OCN_RESET_UNTIMED)} {
+  set_false_path -from [get_ports i_rst_n]
+}
 
 group_path -name in2reg -from [all_inputs -no_clocks] -to [all_registers]
 group_path -name reg2out -from [all_registers] -to [all_outputs]
