@@ -50,7 +50,7 @@ synth:
 pnr:
 	@bash scripts/pnr.sh $(TOP)
 
-# netlist of make pnr: one top-level test and the reset from unknown state, outside CI
+# synthesized netlist of the reduced build: reset from unknown state and one top-level test, outside CI
 gate:
 	@bash scripts/gate.sh
 

@@ -1,21 +1,22 @@
 #!/bin/bash
 # usage: scripts/gate.sh [test]
-# Runs the synthesized netlist of make pnr: the top-level test (top_prp_page
-# unless named) in Verilator against the reference model, and the reset from
-# unknown state in Icarus. GATE_NETLIST overrides the netlist.
+# Runs the synthesized netlist of the reduced build, from make synth
+# OCN_LIST=rtl/ocn_small.f: the reset from unknown state in Icarus, and the
+# top-level test (top_prp_page unless named) in Verilator against the
+# reference model. GATE_NETLIST overrides the netlist.
 set -u
 root=$(pwd)
 test=${1:-top_prp_page}
 list=${OCN_LIST:-rtl/ocn_small.f}
 build=$(realpath -m "${BUILD:-build}")
 work=$build/gate
-netlist=${GATE_NETLIST:-$build/pnr/ocn_top/results/asap7/ocn_top/base/1_synth.v}
+netlist=${GATE_NETLIST:-$build/synth/$(basename "$list" .f)/ocn_top/results/asap7/ocn_top/base/1_2_yosys.v}
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 mkdir -p "$work"
 status=0
 
 if [ ! -f "$netlist" ]; then
-  echo "FAIL gate: no netlist $netlist (run make pnr first)"
+  echo "FAIL gate: no netlist $netlist (run make synth OCN_LIST=$list first)"
   exit 1
 fi
 defines=$(grep '^+define+' "$list")

@@ -1,11 +1,15 @@
 #!/bin/bash
 # usage: scripts/synth.sh [module]
+# OCN_LIST names the build (rtl/ocn.f unless set), and a build other than the
+# default gets its own folder.
 set -u
 root=$(pwd)
 top=${1:-ocn_top}
+list=${OCN_LIST:-rtl/ocn.f}
 work=$(realpath -m "${BUILD:-build}")/synth/$top
+[ "$list" != rtl/ocn.f ] && work=$(realpath -m "${BUILD:-build}")/synth/$(basename "$list" .f)/$top
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work"
-  NUM_CORES="$(nproc)" OCN_TOP="$top")
+  NUM_CORES="$(nproc)" OCN_TOP="$top" OCN_LIST="$list")
 export TMPDIR=/tmp
 export OCN_RESET_UNTIMED=1
 mkdir -p "$work"
