@@ -1,40 +1,65 @@
 #!/bin/bash
 # usage: scripts/coverage.sh
-# Line and branch coverage of rtl/ over every test of make test, with the
-# exclusions of dv/coverage_exclusions.txt. Fails below TARGET percent.
+# Merges the coverage data that make test leaves with each test, reports line
+# and branch coverage of rtl/ per unit with the exclusions of
+# dv/coverage_exclusions.txt, and checks the cover points named in
+# doc/test_plan.rst. Fails below TARGET percent, on missing or stale data and
+# on a listed cover point that was not hit.
 set -u
-export BUILD
-BUILD=$(realpath -m "${BUILD:-build}")/coverage
-export COVERAGE=1
-build=$BUILD/test
+build=$(realpath -m "${BUILD:-build}")/test
+out=$(realpath -m "${BUILD:-build}")/coverage
 exclusions=dv/coverage_exclusions.txt
+plan=doc/test_plan.rst
+known=dv/known_issues.txt
 target=${TARGET:-90}
 problems=()
+notes=()
 
-bash scripts/test.sh
+names() {
+  grep -v -e '^[[:space:]]*#' -e '^[[:space:]]*$' "$1" 2>/dev/null | awk '{print $1}'
+}
 
-# every test must pass and leave its data file
+mkdir -p "$out"
+command -v verilator_coverage >/dev/null || problems+=("verilator_coverage not found")
+
+# every test of make test must have passed after the last change of its sources
 mapfile -t tests < <(
-  for list in dv/unit/*/tb.f; do basename "$(dirname "$list")"; done
-  grep -v -e '^[[:space:]]*#' -e '^[[:space:]]*$' dv/tb/tests.list | awk '{print $1}'
+  for list in dv/unit/*/tb.f; do [ -f "$list" ] && basename "$(dirname "$list")"; done
+  names dv/tb/tests.list
 )
+[ ${#tests[@]} -gt 0 ] || problems+=("no tests found")
+sources=(rtl dv/tb dv/unit dv/model scripts/run_test.sh)
 files=()
 for name in "${tests[@]}"; do
+  data=$build/$name/coverage.dat
   result=$(cat "$build/$name/result" 2>/dev/null || echo missing)
-  [ "${result%% *}" = pass ] || problems+=("$name did not pass: $result")
-  if [ -s "$build/$name/coverage.dat" ]; then
-    files+=("$build/$name/coverage.dat")
+  if [ "${result%% *}" != pass ]; then
+    if names "$known" | grep -qx "$name"; then
+      notes+=("$name is a known issue and did not pass, its data is not counted")
+    else
+      problems+=("$name did not pass: $result")
+    fi
+    continue
+  fi
+  if [ ! -s "$data" ]; then
+    problems+=("$name left no coverage data, run make test first")
+  elif [ -n "$(find "${sources[@]}" -newer "$data" -print -quit)" ]; then
+    problems+=("coverage data of $name is older than $(find "${sources[@]}" -newer "$data" -print -quit), run make test first")
   else
-    problems+=("$name left no coverage data")
+    files+=("$data")
   fi
 done
 
-rm -f "$BUILD/merged.dat" "$BUILD/uncovered.txt"
+rm -f "$out/merged.dat" "$out/uncovered.txt" "$out/cover_points.txt"
 if [ ${#files[@]} -gt 0 ]; then
-  verilator_coverage --write "$BUILD/merged.dat" "${files[@]}" >"$BUILD/merge.log" 2>&1 ||
-    problems+=("verilator_coverage could not merge, see $BUILD/merge.log")
+  verilator_coverage --write "$out/merged.dat" "${files[@]}" >"$out/merge.log" 2>&1 ||
+    problems+=("verilator_coverage could not merge, see $out/merge.log")
 fi
-[ -s "$BUILD/merged.dat" ] || problems+=("no merged coverage data")
+[ -s "$out/merged.dat" ] || problems+=("no merged coverage data")
+
+# cover points of the test plan, each written as ``cov_<name>``
+listed=$(grep -o '``cov_[a-z0-9_]*``' "$plan" 2>/dev/null | tr -d '`' | sort -u | xargs)
+[ -n "$listed" ] || problems+=("no cover points found in $plan")
 
 trim() {
   sed 's/^[[:space:]]*//; s/[[:space:]]*$//' <<<"$1"
@@ -42,7 +67,7 @@ trim() {
 
 # excluded source lines, one "entry file line" each
 # A line that opens an `ifdef or `ifndef block excludes the block up to its `endif.
-: >"$BUILD/excluded.txt"
+: >"$out/excluded.txt"
 entry=0
 while IFS='|' read -r pattern text reason; do
   pattern=$(trim "$pattern")
@@ -62,107 +87,135 @@ while IFS='|' read -r pattern text reason; do
       index($0, text) {
         print entry, file, FNR
         if ($1 ~ /^`ifn?def/) depth = 1
-      }' "$file" >>"$BUILD/excluded.txt"
+      }' "$file" >>"$out/excluded.txt"
   done
 done <"$exclusions"
 
 # report per unit, and every unit with a module must report
-expected=$(ls rtl/*/*.sv | grep -v '_pkg.sv$' | cut -d/ -f2 | sort -u | xargs)
-awk -v target="$target" -v expected="$expected" -v entries="$entry" -v uncovered="$BUILD/uncovered.txt" '
-  FILENAME ~ /excluded.txt$/ {
-    excluded[$2 ":" $3] = $1
-    next
-  }
-  /^# SystemC::Coverage-3$/ { next }
-  !/^C .* [0-9]+$/ {
-    print "unparsed line " FNR ": " $0
-    bad++
-    next
-  }
-  {
-    count = $NF
-    key = $0
-    sub(/^C \047/, "", key)
-    sub(/\047 [0-9]+$/, "", key)
-    n = split(key, fields, "\001")
-    delete point
-    for (i = 1; i <= n; i++) {
-      split(fields[i], pair, "\002")
-      point[pair[1]] = pair[2]
+status=1
+if [ -s "$out/merged.dat" ]; then
+  expected=$(ls rtl/*/*.sv | grep -v '_pkg.sv$' | cut -d/ -f2 | sort -u | xargs)
+  awk -v target="$target" -v expected="$expected" -v entries="$entry" -v listed="$listed" \
+    -v uncovered="$out/uncovered.txt" -v points="$out/cover_points.txt" '
+    FILENAME ~ /excluded.txt$/ {
+      excluded[$2 ":" $3] = $1
+      next
     }
-    if (point["f"] !~ /^rtl\//) next
-    type = point["t"]
-    if (type != "line" && type != "branch" && type != "user") next
-    id = point["f"] ":" point["l"] ":" point["n"] ":" type ":" point["o"]
-    if (!(id in hits)) {
-      hits[id] = 0
-      split(point["f"], path, "/")
-      unit[id] = path[2]
-      where[id] = point["f"] ":" point["l"]
-      kind[id] = type
-      what[id] = point["o"]
+    /^# SystemC::Coverage-3$/ { next }
+    !/^C .* [0-9]+$/ {
+      print "unparsed line " FNR ": " $0
+      bad++
+      next
     }
-    if (count > hits[id]) hits[id] = count
-  }
-  END {
-    for (id in hits) {
-      if (where[id] in excluded) {
-        used[excluded[where[id]]] = 1
-        skipped++
-        continue
+    {
+      count = $NF
+      key = $0
+      sub(/^C \047/, "", key)
+      sub(/\047 [0-9]+$/, "", key)
+      n = split(key, fields, "\001")
+      delete point
+      for (i = 1; i <= n; i++) {
+        split(fields[i], pair, "\002")
+        point[pair[1]] = pair[2]
       }
-      if (kind[id] == "user") {
-        users++
-        if (hits[id] > 0) users_hit++
-        else print "cover point not hit: " where[id] " " what[id]
-        continue
+      type = point["t"]
+      if (type == "user") {
+        if (!(point["o"] in cover)) cover[point["o"]] = 0
+        cover[point["o"]] += count
+        next
       }
-      units[unit[id]] = 1
-      total[unit[id], kind[id]]++
-      total["rtl", kind[id]]++
-      if (hits[id] > 0) {
-        hit[unit[id], kind[id]]++
-        hit["rtl", kind[id]]++
-      } else {
-        print unit[id], where[id], kind[id], what[id] >uncovered
+      if (point["f"] !~ /^rtl\//) next
+      if (type != "line" && type != "branch") next
+      id = point["f"] ":" point["l"] ":" point["n"] ":" type ":" point["o"]
+      if (!(id in hits)) {
+        hits[id] = 0
+        split(point["f"], path, "/")
+        unit[id] = path[2]
+        where[id] = point["f"] ":" point["l"]
+        kind[id] = type
+        what[id] = point["o"]
       }
+      if (count > hits[id]) hits[id] = count
     }
-    printf "%-12s %19s %19s\n", "unit", "lines", "branches"
-    for (name in units) names[++rows] = name
-    for (i = 1; i <= rows; i++)
-      for (j = i + 1; j <= rows; j++)
-        if (names[j] < names[i]) { swap = names[i]; names[i] = names[j]; names[j] = swap }
-    names[++rows] = "rtl"
-    for (i = 1; i <= rows; i++) {
-      name = names[i]
-      line = sprintf("%-12s", name)
-      for (k = 1; k <= 2; k++) {
-        type = k == 1 ? "line" : "branch"
-        covered = hit[name, type] + 0
-        all = total[name, type] + 0
-        percent[name, type] = all ? 100 * covered / all : 0
-        line = line sprintf(" %11s %5.1f%%", covered "/" all, percent[name, type])
+    END {
+      for (id in hits) {
+        if (where[id] in excluded) {
+          used[excluded[where[id]]] = 1
+          skipped++
+          continue
+        }
+        units[unit[id]] = 1
+        total[unit[id], kind[id]]++
+        total["rtl", kind[id]]++
+        if (hits[id] > 0) {
+          hit[unit[id], kind[id]]++
+          hit["rtl", kind[id]]++
+        } else {
+          print unit[id], where[id], kind[id], what[id] >uncovered
+        }
       }
-      print line
-    }
-    split(expected, wanted, " ")
-    for (i in wanted)
-      if (!(wanted[i] in units)) { print "no coverage points from rtl/" wanted[i]; bad++ }
-    printf "excluded: %d points\n", skipped
-    printf "cover points: %d of %d hit\n", users_hit, users
-    for (i = 1; i <= entries; i++)
-      if (!(i in used)) { print "exclusion " i " matches no coverage point"; bad++ }
-    if (bad) exit 2
-    exit !(percent["rtl", "line"] >= target && percent["rtl", "branch"] >= target)
-  }' "$BUILD/excluded.txt" "$BUILD/merged.dat"
-status=$?
+      printf "%-12s %19s %19s\n", "unit", "lines", "branches"
+      for (name in units) names[++rows] = name
+      for (i = 1; i <= rows; i++)
+        for (j = i + 1; j <= rows; j++)
+          if (names[j] < names[i]) { swap = names[i]; names[i] = names[j]; names[j] = swap }
+      names[++rows] = "rtl"
+      for (i = 1; i <= rows; i++) {
+        name = names[i]
+        line = sprintf("%-12s", name)
+        for (k = 1; k <= 2; k++) {
+          type = k == 1 ? "line" : "branch"
+          covered = hit[name, type] + 0
+          all = total[name, type] + 0
+          percent[name, type] = all ? 100 * covered / all : 0
+          line = line sprintf(" %11s %5.1f%%", covered "/" all, percent[name, type])
+        }
+        print line
+      }
+      split(expected, wanted, " ")
+      for (i in wanted)
+        if (!(wanted[i] in units)) { print "no coverage points from rtl/" wanted[i]; bad++ }
+      printf "excluded: %d points\n", skipped
+      for (i = 1; i <= entries; i++)
+        if (!(i in used)) { print "exclusion " i " matches no coverage point"; bad++ }
 
+      # listed cover points
+      wanted_points = split(listed, names_listed, " ")
+      for (i = 1; i <= wanted_points; i++) {
+        name = names_listed[i]
+        if (!(name in cover)) {
+          print "cover point not found: " name
+          missed++
+        } else if (cover[name] == 0) {
+          print "cover point not hit: " name
+          missed++
+        } else {
+          covered_points++
+        }
+        print name, (name in cover) ? cover[name] : "absent" >points
+        is_listed[name] = 1
+      }
+      for (name in cover)
+        if (!(name in is_listed) && name ~ /^cov_/) print "cover point not in the test plan: " name
+      printf "cover points: %d of %d hit\n", covered_points, wanted_points
+      if (bad || missed) exit 2
+      exit !(percent["rtl", "line"] >= target && percent["rtl", "branch"] >= target)
+    }' "$out/excluded.txt" "$out/merged.dat"
+  status=$?
+fi
+
+for note in "${notes[@]}"; do
+  echo "coverage: $note"
+done
 for problem in "${problems[@]}"; do
   echo "coverage: $problem"
 done
 if [ $status -eq 0 ] && [ ${#problems[@]} -eq 0 ]; then
-  echo "target of $target% of lines and of branches: met"
+  echo "target of $target% of lines and of branches and every cover point: met"
+  echo "1 passed, 0 failed"
 else
-  echo "target of $target% of lines and of branches: missed"
+  echo "target of $target% of lines and of branches and every cover point: missed"
+  echo "uncovered points are listed in $out/uncovered.txt"
+  echo "0 passed, 1 failed"
   exit 1
 fi

@@ -59,7 +59,7 @@ if [ "${1:-}" = --one ]; then
   }
   cp "$dir/mutated" "$dir/tree/$file"
 
-  (cd "$dir/tree" && BUILD=$dir/build SIM_LIMIT=$((2 * end)) bash scripts/run_test.sh "$test") \
+  (cd "$dir/tree" && BUILD=$dir/build SIM_LIMIT=$((2 * end)) COVERAGE=0 bash scripts/run_test.sh "$test") \
     >/dev/null
   result=$(cat "$dir/build/test/$test/result" 2>/dev/null || echo "crash, no result")
 

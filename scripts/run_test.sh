@@ -4,22 +4,25 @@
 # crash, then the reason. A top-level NAME of the form lean/TEST runs TEST on
 # the build with SGL, PI and virtualization left out. SIM_LIMIT, or else the
 # second column of dv/tb/tests.list, ends the run as failed at that simulated
-# time.
+# time. Builds count line, branch and cover points, and each run leaves
+# BUILD/test/NAME/coverage.dat, unless COVERAGE is 0.
 set -u
 build=$(realpath -m "${BUILD:-build}")/test
 seed=${SEED:-1}
 jobs=${JOBS:-$(nproc)}
 
 # the Verilator run-time library is compiled once and shared by every build
+coverage_on=1
+[ "${COVERAGE:-1}" = 0 ] && coverage_on=0
 runtime=${RUNTIME:-$build/runtime}
-[ -n "${COVERAGE:-}" ] && runtime=$runtime-coverage
+[ $coverage_on = 1 ] && runtime=$runtime-coverage
 runtime=$(realpath -m "$runtime")
 
 options=(--timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique --prefix Vtb
   -CFLAGS -DVL_TIME_CONTEXT)
 library=(verilated verilated_dpi verilated_threads verilated_timing verilated_random verilated_probdist)
 coverage=()
-if [ -n "${COVERAGE:-}" ]; then
+if [ $coverage_on = 1 ]; then
   options+=(--coverage-line --coverage-user)
   library+=(verilated_cov verilated_covergroup)
 fi
@@ -69,7 +72,7 @@ name=$1
 out=$build/$name
 mkdir -p "$out"
 rm -f "$out/result" "$out/run.log" "$out/coverage.dat"
-[ -n "${COVERAGE:-}" ] && coverage=("+verilator+coverage+file+$out/coverage.dat")
+[ $coverage_on = 1 ] && coverage=("+verilator+coverage+file+$out/coverage.dat")
 
 finish() {
   echo "$1" >"$out/result"
