@@ -21,6 +21,8 @@ commands in flight, on a 256-bit data path at 533 MHz.
      - faults found in the architecture plan and their fixes and tests
    * - :doc:`protocol_models`
      - the Murphi models of the doorbell, fetch and completion protocols
+   * - :doc:`test_plan`
+     - the cover points that the test suite must reach
 
 .. toctree::
    :hidden:
@@ -29,3 +31,4 @@ commands in flight, on a 256-bit data path at 533 MHz.
    microarchitecture
    design_review
    protocol_models
+   test_plan

@@ -6,6 +6,8 @@ dv/tb/tb_ocn_bar_if.sv
 dv/tb/tb_ocn_fw_if.sv
 dv/tb/tb_ocn_be_if.sv
 dv/tb/tb_ocn_pkg.sv
+dv/tb/tb_ocn_cover.sv
+dv/tb/tb_ocn_cover_units.sv
 dv/tb/tb_ocn.sv
 dv/model/ocn_model.c
 dv/model/ocn_model_sgl.c

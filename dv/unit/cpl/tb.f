@@ -9,3 +9,4 @@ rtl/cpl/ocn_cpl_out.sv
 rtl/cpl/ocn_cpl_walk.sv
 rtl/cpl/ocn_cpl.sv
 dv/unit/cpl/tb_cpl.sv
+dv/tb/tb_ocn_cover_units.sv

@@ -23,3 +23,4 @@ rtl/pi/ocn_pi_pack.sv
 rtl/pi/ocn_pi.sv
 rtl/dma/ocn_dma.sv
 dv/unit/dma/tb_dma.sv
+dv/tb/tb_ocn_cover_units.sv

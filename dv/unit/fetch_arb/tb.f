@@ -10,3 +10,4 @@ rtl/fetch_arb/ocn_fetch_arb_sel.sv
 rtl/fetch_arb/ocn_fetch_arb_list.sv
 rtl/fetch_arb/ocn_fetch_arb.sv
 dv/unit/fetch_arb/tb_fetch_arb.sv
+dv/tb/tb_ocn_cover_units.sv

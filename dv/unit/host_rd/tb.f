@@ -7,3 +7,4 @@ rtl/host_rd/ocn_host_rd_stream.sv
 rtl/host_rd/ocn_host_rd_reorder.sv
 rtl/host_rd/ocn_host_rd.sv
 dv/unit/host_rd/tb_host_rd.sv
+dv/tb/tb_ocn_cover_units.sv

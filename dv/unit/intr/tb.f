@@ -7,3 +7,4 @@ rtl/intr/ocn_intr_pkg.sv
 rtl/intr/ocn_intr_send.sv
 rtl/intr/ocn_intr.sv
 dv/unit/intr/tb_intr.sv
+dv/tb/tb_ocn_cover_units.sv

@@ -8,3 +8,4 @@ rtl/prp/ocn_prp_walk.sv
 rtl/prp/ocn_prp_gen.sv
 rtl/prp/ocn_prp.sv
 dv/unit/prp/tb_prp.sv
+dv/tb/tb_ocn_cover_units.sv

@@ -9,3 +9,4 @@ rtl/sgl/ocn_sgl_fill.sv
 rtl/sgl/ocn_sgl_emit.sv
 rtl/sgl/ocn_sgl.sv
 dv/unit/sgl/tb_sgl.sv
+dv/tb/tb_ocn_cover_units.sv

@@ -7,3 +7,4 @@ rtl/sqe_fetch/ocn_sqe_fetch_pkg.sv
 rtl/sqe_fetch/ocn_sqe_fetch_emit.sv
 rtl/sqe_fetch/ocn_sqe_fetch.sv
 dv/unit/sqe_fetch/tb_sqe_fetch.sv
+dv/tb/tb_ocn_cover_units.sv

@@ -12,3 +12,4 @@ rtl/tag_pool/ocn_tag_intake.sv
 rtl/tag_pool/ocn_tag_step.sv
 rtl/tag_pool/ocn_tag_pool.sv
 dv/unit/tag_pool/tb_tag_pool.sv
+dv/tb/tb_ocn_cover_units.sv
