@@ -441,6 +441,46 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
     finish();
   endtask
 
+  // Stop posting and clear CC.EN, so the commands still in flight end with
+  // the reset drain instead of running through the block for another
+  // 2,048 x 130 cycles. Every CQE and byte written before is still compared.
+  task automatic end_by_reset(int func, int unsigned cc, int limit);
+    int keys[$];
+    int n = 0;
+    run_queues(1'b0);
+    env.cycles(4);
+    env.write32(func, 32'h14, cc & ~32'h1);
+    foreach (env.sw.sqs[k]) if (env.sw.sqs[k].func == func) keys.push_back(k);
+    foreach (keys[i]) env.sw.sqs.delete(keys[i]);
+    keys.delete();
+    foreach (env.sw.cqs[k]) if (env.sw.cqs[k].func == func) keys.push_back(k);
+    foreach (keys[i]) env.sw.cqs.delete(keys[i]);
+    while (!(env.fw.vif.evt_valid && env.fw.vif.evt.etype == EVT_RESET_DONE &&
+             int'(env.fw.vif.evt.func) == func) && !tb_ocn_check_pkg::failed) begin
+      @(posedge env.sys.clk);
+      if (++n > limit) begin
+        void'(ocn_model_pending());
+        tb_fail($sformatf(
+                "no reset done event for function %0d in %0d cycles, model waits for: %s",
+                func,
+                limit,
+                ocn_model_pending_text()
+                ));
+        return;
+      end
+    end
+    env.wait_idle(limit);
+    check(all_w == env.host.write_beats - host_w_base && all_ar == env.host.reads - host_ar_base,
+          $sformatf(
+          "port monitor saw %0d W beats and %0d ARs, host memory %0d and %0d",
+          all_w,
+          all_ar,
+          env.host.write_beats - host_w_base,
+          env.host.reads - host_ar_base
+          ));
+    finish();
+  endtask
+
   function void long_watchdog();
     if (!$test$plusargs("WATCHDOG=")) env.watchdog = 2_000_000;
   endfunction
@@ -479,7 +519,7 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
         "measure: throughput w_busy=%s%% cycles_per_command=%0d.%01d commands=%0d window=%0d host_latency=%0d+-%0d%% limit_busy=90%% limit_cycles=142",
         permille(w_busy, window_cycles), cycles_x10 / 10, cycles_x10 % 10, cqe_writes,
         window_cycles, env.host.latency, env.host.jitter_pct);
-    drain(600000);
+    end_by_reset(0, CC_RR, 200000);
     check(w_busy * 10 >= window_cycles * 9, $sformatf(
           "host W channel busy %s%% of %0d cycles, target at least 90%%",
           permille(
