@@ -28,10 +28,18 @@ mapfile -t tests < <(
   names dv/tb/tests.list
 )
 [ ${#tests[@]} -gt 0 ] || problems+=("no tests found")
-sources=(rtl dv/tb dv/unit dv/model scripts/run_test.sh)
+# the sources of a unit test are its folder and its file list, those of a
+# top-level test the RTL, the testbench and the model
+top_sources=(rtl dv/tb dv/model scripts/run_test.sh)
 files=()
 for name in "${tests[@]}"; do
   data=$build/$name/coverage.dat
+  if [ -f "dv/unit/$name/tb.f" ]; then
+    mapfile -t sources < <(grep -v -e '^[-+]' -e '^[[:space:]]*$' "dv/unit/$name/tb.f")
+    sources+=("dv/unit/$name" scripts/run_test.sh)
+  else
+    sources=("${top_sources[@]}")
+  fi
   result=$(cat "$build/$name/result" 2>/dev/null || echo missing)
   if [ "${result%% *}" != pass ]; then
     if names "$known" | grep -qx "$name"; then

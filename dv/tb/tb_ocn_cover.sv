@@ -121,7 +121,9 @@ module tb_ocn_cover
   assign be_xfer_hs = i_be_xfer_valid && o_be_xfer_ready;
   assign be_done_hs = o_be_done_valid && i_be_done_ready;
 
-  // outstanding work per function, cleared by a hardware reset
+  // Outstanding work per function, cleared by a hardware reset. Admin
+  // commands held by firmware are left out of busy, because event requests
+  // stay there for the whole run.
   func_t        host_rd_func    [HOST_IDS];
   func_t        host_wr_func    [HOST_IDS];
   int unsigned  host_out        [NUM_FUNC];
@@ -169,11 +171,8 @@ module tb_ocn_cover
       if (fw_xfer_hs && i_fw_xfer.kind == XM_CPL) tag_busy[i_fw_xfer.tag] <= 1'b0;
       for (int f = 0; f < NUM_FUNC; f++) begin
         held[f] <= held[f] + int'(be_cmd_hs && o_be_cmd.kind == CM_CMD && o_be_cmd.func == func_t'(f))
-            + int'(adm_hs && o_fw_adm.kind == CM_CMD && o_fw_adm.func == func_t'(f))
             - int'(be_xfer_hs && i_be_xfer.kind == XM_CPL && tag_busy[i_be_xfer.tag]
-                   && tag_func[i_be_xfer.tag] == func_t'(f))
-            - int'(fw_xfer_hs && i_fw_xfer.kind == XM_CPL && tag_busy[i_fw_xfer.tag]
-                   && tag_func[i_fw_xfer.tag] == func_t'(f));
+                   && !tag_admin[i_be_xfer.tag] && tag_func[i_be_xfer.tag] == func_t'(f));
         admin_held[f] <= admin_held[f]
             + int'(adm_hs && o_fw_adm.kind == CM_CMD && o_fw_adm.func == func_t'(f))
             - int'(fw_xfer_hs && i_fw_xfer.kind == XM_CPL && tag_busy[i_fw_xfer.tag]
