@@ -507,6 +507,28 @@ class tb_ocn_tests;
     check(env.sw.cqs[env.sw.key(0, 1)].consumed == 14, "CQEs missing after the wrap");
     check(ocn_model_msix_sent(0, 1) == 14, $sformatf(
           "%0d MSI-X writes on vector 1, expected 14", ocn_model_msix_sent(0, 1)));
+
+    // the smallest and the largest queues, each SQ and CQ wrapped
+    create_cq(0, 2, 2, 0, 1'b0);
+    create_sq(0, 2, 2, 2);
+    for (int i = 0; i < 5; i++) begin
+      cid = new_cid();
+      env.sw.post(0, 2, sqe(8'h00, cid, 1, 0, 0));
+      wait_cqe(0, 2, 2, cid, e);
+    end
+    create_cq(0, 3, 4096, 0, 1'b0);
+    create_sq(0, 3, 4096, 3);
+    for (int batch = 0; batch < 4096 / 128 + 1; batch++) begin
+      for (int i = 0; i < 128; i++) begin
+        cid = new_cid();
+        env.sw.post(0, 3, sqe(8'h00, cid, 1, 0, 0), i == 127);
+      end
+      wait_cqe(0, 3, 3, cid, e);
+    end
+    env.wait_idle();
+    check(env.sw.cqs[env.sw.key(0, 2)].consumed == 5 &&
+              env.sw.cqs[env.sw.key(0, 3)].consumed == 4096 + 128,
+          "CQEs missing after the wraps of the smallest and largest queues");
     finish();
   endtask
 
@@ -720,6 +742,21 @@ class tb_ocn_tests;
     env.wait_idle();
     check(ocn_model_events_seen(0, int'(EVT_STRAY_CPL)) == 1,
           "no stray completion event after reset");
+
+    // reset again at idle, with a BAR read queued for the first cycle after it
+    env.sys.rst_n <= 1'b0;
+    env.cycles(2);
+    cap = env.bar.read(0, 32'h0, 3);
+    env.cycles(18);
+    env.sys.rst_n <= 1'b1;
+    env.wait_op(cap);
+    check(cap.ar_cycle == env.reset_end + 1, $sformatf(
+          "BAR read offered at the first cycle after the idle reset was accepted %0d cycles late",
+          cap.ar_cycle - env.reset_end - 1
+          ));
+    check(cap.rdata == 64'h0040_0020_1403_0FFF, $sformatf(
+          "CAP reads 0x%016h after the idle reset", cap.rdata));
+    env.wait_idle();
 
     // the block starts again from nothing
     data_next = DATA_BASE + 64'h100_0000;

@@ -74,12 +74,12 @@ function is used.
 | PRP of two pages with a nonzero PRP1 offset | top_prp_two_pages |
 | PRP list | top_prp_list |
 | PRP list entered at page offset 0xFF0 chaining to further list pages, transfer ending mid-page, and a chain pointer with a page offset refused | top_prp_chain |
-| CQ phase wrap | top_cq_wrap |
+| CQ phase wrap, and SQ and CQ wraps at 2 and 4,096 entries | top_cq_wrap |
 | CQ shared by three SQs filling while the host lags one slot | top_cq_shared |
 | MSI-X delivery, masking and PBA | top_msix |
 | Doorbell beyond the queue size ignored and raised as an event | top_db_range |
 | Completion sent right behind its transfer request | top_cpl_behind_xfer |
-| Hardware reset in mid-traffic, access in the first cycle after | top_hw_reset |
+| Hardware reset in mid-traffic and at idle, access in the first cycle after each | top_hw_reset |
 | Host read error on data, reported as Data Transfer Error | top_host_error |
 | Controller reset and FLR of an idle function, each followed at once by an access | top_reset_alone |
 | FLR of a VF with commands at the back end and data in flight, other functions compared and the light function's latency checked | top_flr |
@@ -249,12 +249,13 @@ the targets below and closes with one line `N passed, N failed`.
 | Target | What it does |
 |---|---|
 | make lint | Verilator -Wall and slang on the default build and on the build with SGL, PI and virtualization left out (rtl/ocn_lean.f); waivers with reasons in rtl/lint_waivers.vlt |
-| make test | every unit test and every top-level test in dv/tb/tests.list, Verilator with assertions on, random initial state, fixed seed, and the reference model on its own cases in dv/cases (model_cases) |
+| make test | every unit test and every top-level test in dv/tb/tests.list, Verilator with assertions and coverage on, random initial state, fixed seed, and the reference model on its own cases in dv/cases (model_cases) |
 | make elab | Yosys (read_slang) on both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| make coverage | the coverage data left by make test merged with verilator_coverage, the figures of rtl/ printed per unit and the cover points of doc/test_plan.rst checked; fails below 90% of lines or of branches, on a listed cover point not hit, on a test that did not pass, and on missing or stale data |
+| make formal | the SymbiYosys proofs |
 | make test-seeds SEEDS="4 5 6" | the random traffic test on further seeds, outside CI |
 | make mutants-ci | the drawn RTL mutants of the units listed in dv/mutants/enabled.txt (deliberate test bugs, applied only to copies) |
 | make model | the two Murphi models in dv/murphi (outside CI; needs the rumur package) |
-| make coverage | every test of make test rebuilt with Verilator line and branch coverage and run at its CI seed, the data merged with verilator_coverage, and the figures of rtl/ printed per unit; fails below 90% of lines or of branches, on a failed test or on missing data (outside CI) |
 | make synth | synthesis of the full-size default build for ASAP7 in the stock OpenROAD flow, then OpenSTA at 533 MHz at the slow corner (outside CI; needs the flow in FLOW_HOME) |
 
 make test runs its builds and tests in one queue of JOBS slots (JOBS is the
@@ -264,8 +265,12 @@ tests, which wait for their build. dv/tb/tests.list is kept in order of run
 time, longest first. The Verilator run-time library is compiled once per
 build folder and linked into every testbench. Generated C++ is compiled at
 -O1, code that Verilator marks as run once at -O0, and a unit testbench as a
-single file. Tracing and coverage are off, and random initial state stays on.
-make lint and make elab check their two file lists side by side.
+single file. Tracing is off and random initial state stays on. Every build
+counts Verilator's line, branch and user coverage points (toggle coverage is
+off), so each test leaves build/test/NAME/coverage.dat, and make coverage,
+run after make test, only merges and checks these files. The mutant runs
+build without coverage (COVERAGE=0). make lint and make elab check their two
+file lists side by side.
 
 A top-level test with a second column in dv/tb/tests.list fails as a watchdog
 once its run passes that simulated time, which is three times that of its
