@@ -740,6 +740,25 @@ module ocn_cmd_parse
   assign o_ctl_rsp = rsp_r;
 
 `ifndef SYNTHESIS
+  // SQs whose delete marker has entered, until their delete ends
+  logic [NUM_QSLOT-1:0] marker_seen_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      marker_seen_r <= '0;
+    end else begin
+      marker_seen_r <= marker_seen_r & i_sq_deleting;
+      if (sqe_go && i_sqe.kind == SQM_DELETE) begin
+        marker_seen_r[i_sqe.qidx] <= 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sqe_go && i_sqe.kind == SQM_SQE |-> !marker_seen_r[i_sqe.qidx])
+  else $error("ocn_cmd_parse: SQE behind the delete marker of its SQ");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sqe_go && i_sqe.kind == SQM_DELETE |-> i_sq_deleting[i_sqe.qidx] && !marker_seen_r[i_sqe.qidx])
+  else $error("ocn_cmd_parse: delete marker for an SQ not being deleted");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       sqe_go && i_sqe.kind == SQM_SQE |-> tag_valid_r)
   else $error("ocn_cmd_parse: sqe taken without a tag");

@@ -59,6 +59,10 @@ package ocn_pkg;
   // fixed latency of every context lookup port, request to data
   localparam int LOOKUP_LAT = 2;
 
+  // doorbells tracked between the register checks and their consumers, per path
+  localparam int DB_ORDER_DEPTH = 16;
+  localparam int DB_COUNT_W = $clog2(DB_ORDER_DEPTH + 1);
+
   // admin-only tags per function: four asynchronous event requests plus two others
   localparam int AER_LIMIT = 4;
   localparam int ADMIN_TAGS = AER_LIMIT + 2;

@@ -9,16 +9,18 @@ module ocn_qctx_del
     input logic [QSLOTS-1:0] i_sq_deleting,
 
     // arbiter, fetch engine, parser and tag pool
-    input  logic  i_sq_idle_valid,
-    input  qidx_t i_sq_idle,
-    output logic  o_del_mark_valid,
-    input  logic  i_del_mark_ready,
+    input logic i_sq_idle_valid,
+    input qidx_t i_sq_idle,
+    input logic [DB_COUNT_W-1:0] i_sq_db_inflight,
+    input logic i_sq_db_taken,
+    output logic o_del_mark_valid,
+    input logic i_del_mark_ready,
     output qidx_t o_del_mark,
-    input  logic  i_del_passed_valid,
-    input  qidx_t i_del_passed,
-    output logic  o_sq_outst_rd_valid,
+    input logic i_del_passed_valid,
+    input qidx_t i_del_passed,
+    output logic o_sq_outst_rd_valid,
     output qidx_t o_sq_outst_rd_qidx,
-    input  logic  i_sq_outst_rd_data,
+    input logic i_sq_outst_rd_data,
 
     // drained SQs back to the control engine
     output logic  o_fin_valid,
@@ -32,6 +34,13 @@ module ocn_qctx_del
 
   logic                   idle_push;
   logic                   idle_in_ready;
+  logic                   idle_valid;
+  qidx_t                  idle_qidx;
+  logic                   idle_pop;
+  logic                   mark_valid_r;
+  qidx_t                  mark_qidx_r;
+  logic  [DB_COUNT_W-1:0] mark_wait_r;
+  logic                   mark_fire;
   logic                   passed_push;
   logic                   passed_in_ready;
   logic                   passed_valid;
@@ -68,11 +77,46 @@ module ocn_qctx_del
       .i_in_valid (idle_push),
       .o_in_ready (idle_in_ready),
       .i_in_data  (i_sq_idle),
-      .o_out_valid(o_del_mark_valid),
-      .i_out_ready(i_del_mark_ready),
-      .o_out_data (o_del_mark),
+      .o_out_valid(idle_valid),
+      .i_out_ready(idle_pop),
+      .o_out_data (idle_qidx),
       .o_count    ()
   );
+
+  // The marker waits for every tail doorbell in flight when its SQ leaves the
+  // idle queue. Those include every doorbell of the SQ, because the register
+  // unit forwards none once the SQ is marked deleting, and the path keeps
+  // doorbell order, so a count of notifies taken is enough.
+  assign mark_fire = mark_valid_r && mark_wait_r == '0 && i_del_mark_ready;
+  assign idle_pop  = idle_valid && (!mark_valid_r || mark_fire);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_valid_r <= 1'b0;
+      mark_wait_r  <= '0;
+    end else begin
+      if (idle_pop) begin
+        mark_valid_r <= 1'b1;
+        mark_wait_r  <= i_sq_db_inflight - DB_COUNT_W'(i_sq_db_taken);
+      end else begin
+        if (mark_fire) begin
+          mark_valid_r <= 1'b0;
+        end
+        if (mark_valid_r && i_sq_db_taken && mark_wait_r != '0) begin
+          mark_wait_r <= mark_wait_r - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (idle_pop) begin
+      mark_qidx_r <= idle_qidx;
+    end
+  end
+
+  assign o_del_mark_valid = mark_valid_r && mark_wait_r == '0;
+  assign o_del_mark = mark_qidx_r;
 
   // SQs whose marker has left the parser, and SQs polled with commands left
   ocn_fifo_ram #(
@@ -163,6 +207,11 @@ module ocn_qctx_del
       o_del_mark
   ))
   else $error("ocn_qctx_del: del_mark changed while stalled");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sq_db_taken |-> i_sq_db_inflight != '0)
+  else $error("ocn_qctx_del: doorbell notify taken with none in flight");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mark_valid_r && mark_wait_r != '0 |-> mark_wait_r <= i_sq_db_inflight)
+  else $error("ocn_qctx_del: marker waits for more doorbells than are in flight");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) idle_push |-> idle_in_ready)
   else $error("ocn_qctx_del: idle queue overflow");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) passed_push |-> passed_in_ready)

@@ -50,6 +50,7 @@ module ocn_regs
     output logic    o_db_ctx_rd_valid,
     output qidx_t   o_db_ctx_rd_qidx,
     input  db_ctx_t i_db_ctx_rd_data,
+    input  logic [NUM_QSLOT-1:0] i_sq_deleting,
 
     // admin queue create
     output logic     o_adm_create_valid,
@@ -611,6 +612,7 @@ module ocn_regs
       .o_db_ctx_rd_valid(o_db_ctx_rd_valid),
       .o_db_ctx_rd_qidx (o_db_ctx_rd_qidx),
       .i_db_ctx_rd_data (i_db_ctx_rd_data),
+      .i_sq_deleting    (i_sq_deleting),
       .o_sq_db_valid    (o_sq_db_valid),
       .i_sq_db_ready    (i_sq_db_ready),
       .o_sq_db          (o_sq_db),

@@ -26,6 +26,7 @@ module ocn_regs_db
     output logic    o_db_ctx_rd_valid,
     output qidx_t   o_db_ctx_rd_qidx,
     input  db_ctx_t i_db_ctx_rd_data,
+    input  logic [NUM_QSLOT-1:0] i_sq_deleting,
 
     // checked doorbells and refused ones
     output logic   o_sq_db_valid,
@@ -79,6 +80,7 @@ module ocn_regs_db
   logic                       cq_bad;
   logic      [           1:0] cq_reason;
   logic                       last_rst;
+  logic                       last_deleting;
 
   logic                       sq_db_in_ready;
   logic      [   COUNT_W-1:0] sq_db_count;
@@ -135,6 +137,11 @@ module ocn_regs_db
   // Such a doorbell is dropped here, so none is forwarded once func_rst is high.
   assign last_rst = i_func_rst[FIDX_W'(last.func)];
 
+  // The looked-up deleting flag is a cycle old. The current one is checked as
+  // well, so no tail doorbell of an SQ is forwarded once its delete has begun,
+  // which the delete marker relies on.
+  assign last_deleting = last.in_range && i_sq_deleting[last.qidx];
+
   always_comb begin
     sq_ok = 1'b0;
     sq_bad = 1'b0;
@@ -142,7 +149,7 @@ module ocn_regs_db
     if (last_valid && last.sq_wr) begin
       if (!last.in_range || !i_db_ctx_rd_data.sq_valid) begin
         sq_bad = 1'b1;
-      end else if (i_db_ctx_rd_data.sq_deleting) begin
+      end else if (i_db_ctx_rd_data.sq_deleting || last_deleting) begin
         sq_bad = 1'b0;
       end else if (last.sq_value[15:12] != '0
           || last.sq_value[11:0] > i_db_ctx_rd_data.sq_size_m1) begin

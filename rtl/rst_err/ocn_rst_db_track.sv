@@ -14,13 +14,14 @@ module ocn_rst_db_track
     input logic i_sq_done_valid,
     input logic i_cq_done_valid,
 
-    output logic [FUNCS-1:0] o_idle
+    output logic [FUNCS-1:0] o_idle,
+    output logic [DB_COUNT_W-1:0] o_sq_inflight
 );
 
   // The tail path holds at most 14 doorbells (8 queued in the register unit,
   // 2 at the fetch engine input and 4 notifies) and the head path at most 10,
   // so an order queue of 16 never fills.
-  localparam int ORDER_DEPTH = 16;
+  localparam int ORDER_DEPTH = DB_ORDER_DEPTH;
   localparam int COUNT_W = 5;
 
   logic  sq_order_ready;
@@ -43,7 +44,7 @@ module ocn_rst_db_track
       .o_out_valid(sq_order_valid),
       .i_out_ready(i_sq_done_valid),
       .o_out_data (sq_order_func),
-      .o_count    ()
+      .o_count    (o_sq_inflight)
   );
 
   ocn_fifo #(

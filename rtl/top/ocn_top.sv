@@ -179,6 +179,7 @@ module ocn_top
   logic      [    FUNCS-1:0] fetch_idle;
   logic      [    FUNCS-1:0] credit_idle;
   logic      [    FUNCS-1:0] db_idle;
+  logic      [DB_COUNT_W-1:0] sq_db_inflight;
 
   // doorbells
   logic sq_db_valid;
@@ -569,6 +570,7 @@ module ocn_top
       .o_db_ctx_rd_valid     (db_ctx_rd_valid),
       .o_db_ctx_rd_qidx      (db_ctx_rd_qidx),
       .i_db_ctx_rd_data      (db_ctx_rd_data),
+      .i_sq_deleting         (sq_deleting),
       .o_adm_create_valid    (adm_create_valid),
       .i_adm_create_ready    (adm_create_ready),
       .o_adm_create          (adm_create),
@@ -630,6 +632,8 @@ module ocn_top
       .o_qbcast              (qbcast),
       .i_sq_idle_valid       (sq_idle_valid),
       .i_sq_idle             (sq_idle),
+      .i_sq_db_inflight      (sq_db_inflight),
+      .i_sq_db_taken         (sq_notify_valid && sq_notify_ready),
       .o_del_mark_valid      (del_mark_valid),
       .i_del_mark_ready      (del_mark_ready),
       .o_del_mark            (del_mark),
@@ -1217,7 +1221,8 @@ module ocn_top
       .i_pass_func    (db_pass_func),
       .i_sq_done_valid(sq_notify_valid && sq_notify_ready),
       .i_cq_done_valid(cq_db_taken),
-      .o_idle         (db_idle)
+      .o_idle         (db_idle),
+      .o_sq_inflight  (sq_db_inflight)
   );
 
   ocn_rst_err #(

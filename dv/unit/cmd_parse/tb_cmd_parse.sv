@@ -961,8 +961,10 @@ module tb_cmd_parse #(
     for (int i = 0; i < ABORT_ENTRIES + 2; i++) push_abort(b, 16'(16'h100 + i), 1 + (i % 3));
     wait_responses();
     // the delete marker retires every entry of the queue
+    sq_deleting[sq_qidx(b)] = 1'b1;
     push_delete(b);
     wait_responses();
+    sq_deleting[sq_qidx(b)] = 1'b0;
     for (int i = 0; i < 3; i++) push_abort(k, 16'(16'h200 + i), 2);
     fmark_q.push_back(sqs[k].func);
     wait_responses();
@@ -1044,10 +1046,12 @@ module tb_cmd_parse #(
     wait_cycles(20);
     fmark_q.push_back(sqs[k].func);
     wait_cycles(40);
+    sq_deleting[sq_qidx(k-1)] = 1'b1;
     push_delete(k - 1);
     wait_cycles(40);
     ta_block = 1'b0;
     wait_responses();
+    sq_deleting[sq_qidx(k-1)] = 1'b0;
   endtask
 
   initial begin

@@ -33,6 +33,8 @@ module tb_qctx;
   qbcast_t o_qbcast;
   logic i_sq_idle_valid;
   qidx_t i_sq_idle;
+  logic [DB_COUNT_W-1:0] i_sq_db_inflight;
+  logic i_sq_db_taken;
   logic o_del_mark_valid;
   logic i_del_mark_ready;
   qidx_t o_del_mark;
@@ -80,6 +82,8 @@ module tb_qctx;
       .o_qbcast              (o_qbcast),
       .i_sq_idle_valid       (i_sq_idle_valid),
       .i_sq_idle             (i_sq_idle),
+      .i_sq_db_inflight      (i_sq_db_inflight),
+      .i_sq_db_taken         (i_sq_db_taken),
       .o_del_mark_valid      (o_del_mark_valid),
       .i_del_mark_ready      (i_del_mark_ready),
       .o_del_mark            (o_del_mark),
@@ -488,9 +492,50 @@ module tb_qctx;
     end
   end
 
+  // Tail doorbells between the register checks and the arbiter, in order. The
+  // arbiter takes their notifies in bursts with pauses, so doorbells are often
+  // in flight when an SQ goes idle.
+  int db_entered = 0;
+  int db_taken = 0;
+  int db_need[NUM_QSLOT];
+  logic db_pass;
+  int db_pause = 0;
+
+  initial begin
+    i_sq_db_inflight = '0;
+    i_sq_db_taken = 0;
+    db_pass = 0;
+    forever begin
+      @(negedge clk);
+      i_sq_db_inflight = DB_COUNT_W'(db_entered - db_taken);
+      db_pass = rst_n && db_entered - db_taken < DB_ORDER_DEPTH && $urandom_range(2) == 0;
+      if (db_pause > 0) begin
+        db_pause--;
+        i_sq_db_taken = 0;
+      end else begin
+        i_sq_db_taken = rst_n && db_entered != db_taken && $urandom_range(3) == 0;
+        if ($urandom_range(40) == 0) db_pause = $urandom_range(5, 60);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      db_entered <= 0;
+      db_taken <= 0;
+    end else begin
+      db_entered <= db_entered + int'(db_pass);
+      db_taken <= db_taken + int'(i_sq_db_taken);
+      if (i_sq_idle_valid) db_need[i_sq_idle] = db_entered;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && o_del_mark_valid && i_del_mark_ready) begin
       if (!idle_sent[o_del_mark]) fail($sformatf("del_mark for SQ %0d before sq_idle", o_del_mark));
+      if (db_taken < db_need[o_del_mark])
+        fail($sformatf("del_mark for SQ %0d with %0d of its earlier tail doorbells in flight",
+                       o_del_mark, db_need[o_del_mark] - db_taken));
       passed_due[o_del_mark] <= cycle + $urandom_range(2, 30);
     end
   end

@@ -60,6 +60,7 @@ module tb_regs;
   logic o_db_ctx_rd_valid;
   qidx_t o_db_ctx_rd_qidx;
   db_ctx_t i_db_ctx_rd_data;
+  logic [NUM_QSLOT-1:0] i_sq_deleting;
   logic o_adm_create_valid;
   logic i_adm_create_ready;
   ctl_req_t o_adm_create;
@@ -135,6 +136,7 @@ module tb_regs;
       .o_db_ctx_rd_valid     (o_db_ctx_rd_valid),
       .o_db_ctx_rd_qidx      (o_db_ctx_rd_qidx),
       .i_db_ctx_rd_data      (i_db_ctx_rd_data),
+      .i_sq_deleting         (i_sq_deleting),
       .o_adm_create_valid    (o_adm_create_valid),
       .i_adm_create_ready    (i_adm_create_ready),
       .o_adm_create          (o_adm_create),
@@ -885,6 +887,11 @@ module tb_regs;
       lk_v[s] <= lk_v[s-1];
       lk_q[s] <= lk_q[s-1];
     end
+  end
+
+  // the deleting level follows the model's queue table
+  always @(negedge clk) begin
+    for (int q = 0; q < NUM_QSLOT; q++) i_sq_deleting[q] = qm[q].sq_deleting;
   end
 
   initial begin
