@@ -21,6 +21,8 @@ module ocn_host_rd
     input  logic      i_fetch_rd_valid,
     output logic      o_fetch_rd_ready,
     input  host_req_t i_fetch_rd,
+    output logic      o_fetch_sent_valid,
+    output logic      o_fetch_sent_drop,
     output logic      o_fetch_rdata_valid,
     input  logic      i_fetch_rdata_ready,
     output rd_beat_t  o_fetch_rdata,
@@ -65,6 +67,7 @@ module ocn_host_rd
     input  logic   [          1:0] i_host_rresp,
     input  logic                   i_host_rlast,
 
+    input  logic [FUNCS-1:0] i_func_rst,
     output logic [FUNCS-1:0] o_rd_idle
 );
 
@@ -161,6 +164,7 @@ module ocn_host_rd
   logic                            ar_out_valid;
   ar_t                             ar_out;
   logic                            fetch_ok;
+  logic                            fetch_drop;
   logic                            prp_func_full;
   logic                            sgl_func_full;
   logic                            data_fits;
@@ -258,7 +262,7 @@ module ocn_host_rd
       .o_in_ready (fetch_in_ready),
       .i_in_data  (fetch_in),
       .o_out_valid(fetch_q_valid),
-      .i_out_ready(pick_fetch),
+      .i_out_ready(pick_fetch || fetch_drop),
       .o_out_data (fetch_q)
   );
 
@@ -316,7 +320,14 @@ module ocn_host_rd
     end
   end
 
-  assign fetch_ok = fetch_q_valid && fetch_count_r != FETCH_CNT_W'(FETCH_RD_SLOTS);
+  // A fetch read of a function in reset is dropped here rather than issued,
+  // so after the start only reads already in the AR register go out. The fetch
+  // engine learns of each read leaving the queue, in order, and makes up the
+  // SQEs of a dropped one.
+  assign fetch_drop = fetch_q_valid && i_func_rst[func_index(fetch_q.req.func)];
+  assign fetch_ok = fetch_q_valid && !fetch_drop && fetch_count_r != FETCH_CNT_W'(FETCH_RD_SLOTS);
+  assign o_fetch_sent_valid = pick_fetch || fetch_drop;
+  assign o_fetch_sent_drop = fetch_drop;
   assign prp_func_full = list_cnt_r[func_index(prp_q.req.func)] == LIST_CNT_W'(LIST_PER_FUNC);
   assign sgl_func_full = list_cnt_r[func_index(sgl_q.req.func)] == LIST_CNT_W'(LIST_PER_FUNC);
   assign prp_ok = prp_q_valid && list_free_r != '0 && !prp_func_full;
@@ -498,6 +509,7 @@ module ocn_host_rd
   );
 
   // outstanding reads per function, from request accepted to last beat taken
+  // or to the drop of a fetch read
   assign accept_valid = {
     i_data_rd_valid && o_data_rd_ready,
     i_sgl_list_rd_valid && o_sgl_list_rd_ready,
@@ -509,15 +521,15 @@ module ocn_host_rd
   ocn_host_outstanding #(
       .FUNCS  (FUNCS),
       .INCS   (4),
-      .DECS   (4),
+      .DECS   (5),
       .COUNT_W(OUTST_W)
   ) u_outstanding (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_inc_valid(accept_valid),
       .i_inc_func (accept_func),
-      .i_dec_valid(done_valid),
-      .i_dec_func (done_func),
+      .i_dec_valid({fetch_drop, done_valid}),
+      .i_dec_func ({fetch_q.req.func, done_func}),
       .o_idle     (o_rd_idle)
   );
 
@@ -574,6 +586,35 @@ module ocn_host_rd
       o_host_arlen < 8'(BURST_BEATS) &&
       {1'b0, o_host_araddr[OFFSET_W-1:BEAT_SHIFT]} + o_host_arlen[BEAT_W:0] < (BEAT_W + 1)'(BURST_BEATS))
   else $error("ocn_host_rd: AR burst crosses 512 bytes");
+
+  // SQE fetch reads of a function issued on AR while it is in reset, which
+  // can only be reads already in the AR register at the start
+  localparam int AR_DEPTH = 2;
+  logic ar_fetch;
+  logic [1:0] late_fetch_r[FUNCS];
+
+  assign ar_fetch = o_host_arvalid && i_host_arready && o_host_arid >= id_t'(FETCH_BASE);
+
+  always_ff @(posedge i_clk) begin
+    for (int func = 0; func < FUNCS; func++) begin
+      if (!i_rst_n || !i_func_rst[func]) begin
+        late_fetch_r[func] <= '0;
+      end else if (ar_fetch && func_index(o_host_aruser) == FUNC_IDX_W'(func)) begin
+        late_fetch_r[func] <= late_fetch_r[func] + 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_fetch && i_func_rst[func_index(
+      o_host_aruser
+  )] |-> late_fetch_r[func_index(
+      o_host_aruser
+  )] < 2'(AR_DEPTH))
+  else $error("ocn_host_rd: SQE fetch read issued after its function's reset started");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_fetch |-> !i_func_rst[func_index(
+      fetch_q.req.func
+  )])
+  else $error("ocn_host_rd: SQE fetch read of a function in reset picked");
 
   // slots
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

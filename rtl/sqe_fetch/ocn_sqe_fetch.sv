@@ -34,6 +34,8 @@ module ocn_sqe_fetch
     output logic      o_fetch_rd_valid,
     input  logic      i_fetch_rd_ready,
     output host_req_t o_fetch_rd,
+    input  logic      i_fetch_sent_valid,
+    input  logic      i_fetch_sent_drop,
     input  logic      i_fetch_rdata_valid,
     output logic      o_fetch_rdata_ready,
     input  rd_beat_t  i_fetch_rdata,
@@ -125,6 +127,12 @@ module ocn_sqe_fetch
   logic                           ctl_io_ok;
   logic                           ctl_found;
   qidx_t                          ctl_qidx;
+
+  // reads in issue order, each either issued or dropped by the host port
+  logic                           sent_valid;
+  logic                           sent_drop;
+  logic                           sent_pop;
+  logic                           sent_in_ready;
 
   // per-slot and per-function flags
   logic         [      SLOTS-1:0] valid_r;
@@ -741,12 +749,31 @@ module ocn_sqe_fetch
       .o_count    (entry_count)
   );
 
+  // Every read sent keeps its entry until its end, so the queue never fills.
+  ocn_fifo #(
+      .WIDTH(1),
+      .DEPTH(ENTRY_DEPTH)
+  ) u_sent (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_in_valid (i_fetch_sent_valid),
+      .o_in_ready (sent_in_ready),
+      .i_in_data  (i_fetch_sent_drop),
+      .o_out_valid(sent_valid),
+      .i_out_ready(sent_pop),
+      .o_out_data (sent_drop),
+      .o_count    ()
+  );
+
   ocn_sqe_fetch_emit u_emit (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_entry_valid      (entry_valid),
       .o_entry_ready      (entry_ready),
       .i_entry            (fetch_entry_t'(entry_bits)),
+      .i_sent_valid       (sent_valid),
+      .o_sent_ready       (sent_pop),
+      .i_sent_drop        (sent_drop),
       .i_fetch_rdata_valid(i_fetch_rdata_valid),
       .o_fetch_rdata_ready(o_fetch_rdata_ready),
       .i_fetch_rdata      (i_fetch_rdata),
@@ -803,6 +830,8 @@ module ocn_sqe_fetch
   assign o_fetch_fatal_qid = fatal_qid_r;
 
 `ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fetch_sent_valid |-> sent_in_ready)
+  else $error("ocn_sqe_fetch: sent read queue overflow");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_push |-> rd_in_ready)
   else $error("ocn_sqe_fetch: read queue overflow");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done_push |-> done_in_ready)

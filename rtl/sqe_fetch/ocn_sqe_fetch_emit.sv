@@ -10,6 +10,11 @@ module ocn_sqe_fetch_emit
     output logic         o_entry_ready,
     input  fetch_entry_t i_entry,
 
+    // whether each read went out or was dropped by the host port
+    input  logic i_sent_valid,
+    output logic o_sent_ready,
+    input  logic i_sent_drop,
+
     // read data in issue order
     input  logic     i_fetch_rdata_valid,
     output logic     o_fetch_rdata_ready,
@@ -54,6 +59,9 @@ module ocn_sqe_fetch_emit
   logic     done_err_r;
 
   logic     is_read;
+  logic     take;
+  data_t    beat_data;
+  logic     beat_err;
   logic     marker_go;
   logic     beat_go;
   logic     sqe_go;
@@ -62,24 +70,31 @@ module ocn_sqe_fetch_emit
   qptr_t    head;
   logic     sqe_err;
 
-  assign is_read = i_entry_valid && i_entry.kind == SQM_SQE;
+  // A read waits until the host port has issued or dropped it. The SQEs of a
+  // dropped read are made up as zeros without an error, because its function
+  // is in reset and the parser drops them, which returns their tag credits.
+  assign is_read = i_entry_valid && i_entry.kind == SQM_SQE && i_sent_valid;
 
   // A head for another SQ may wait in the pending register only while the
   // head queue can take the older one, so the register never drops a head.
   assign head_room = !pend_valid_r || head_in_ready || pend_r.qidx == i_entry.qidx;
 
-  assign o_fetch_rdata_ready = is_read && (!half_r || (sqe_in_ready && head_room));
-  assign beat_go = i_fetch_rdata_valid && o_fetch_rdata_ready;
+  assign take = is_read && (!half_r || (sqe_in_ready && head_room));
+  assign o_fetch_rdata_ready = take && !i_sent_drop;
+  assign beat_go = take && (i_sent_drop || i_fetch_rdata_valid);
+  assign beat_data = i_sent_drop ? '0 : i_fetch_rdata.data;
+  assign beat_err = !i_sent_drop && i_fetch_rdata.err;
   assign sqe_go = beat_go && half_r;
   assign read_end = sqe_go && index_r == i_entry.count - 1'b1;
   assign marker_go = i_entry_valid && i_entry.kind != SQM_SQE && sqe_in_ready;
 
   assign o_entry_ready = marker_go || read_end;
+  assign o_sent_ready = read_end;
 
   // reads never pass the wrap point, so positions within one do not wrap
   assign pos = i_entry.pos + qptr_t'(index_r);
   assign head = (pos == i_entry.size_m1) ? '0 : pos + 1'b1;
-  assign sqe_err = low_err_r || i_fetch_rdata.err;
+  assign sqe_err = low_err_r || beat_err;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -99,14 +114,14 @@ module ocn_sqe_fetch_emit
         read_err_r <= read_err_r || sqe_err;
       end
       if (beat_go && !half_r) begin
-        low_err_r <= i_fetch_rdata.err;
+        low_err_r <= beat_err;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (beat_go && !half_r) begin
-      low_r <= i_fetch_rdata.data;
+      low_r <= beat_data;
     end
   end
 
@@ -128,7 +143,7 @@ module ocn_sqe_fetch_emit
     if (is_read) begin
       sqe_in.pos = pos;
       sqe_in.err = sqe_err;
-      sqe_in.sqe = {i_fetch_rdata.data, low_r};
+      sqe_in.sqe = {beat_data, low_r};
     end else begin
       sqe_in.admin_pool = 1'b0;
       sqe_in.sqe[31:16] = i_entry.cid;
@@ -207,9 +222,11 @@ module ocn_sqe_fetch_emit
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fetch_rdata_valid |-> i_entry_valid)
   else $error("ocn_sqe_fetch_emit: read data without a read outstanding");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_go |-> i_fetch_rdata.last == (half_r &&
-      index_r == i_entry.count - 1'b1))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat_go && !i_sent_drop |-> i_fetch_rdata.last == (half_r && index_r == i_entry.count - 1'b1))
   else $error("ocn_sqe_fetch_emit: read data length does not match the read");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sent_valid |-> i_entry_valid)
+  else $error("ocn_sqe_fetch_emit: read sent without an entry");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) is_read |-> i_entry.count != '0)
   else $error("ocn_sqe_fetch_emit: read of no SQE");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sqe_in_valid |-> sqe_in_ready)

@@ -248,6 +248,8 @@ module ocn_top
   qid_t fetch_fatal_qid;
   logic fetch_rd_valid;
   logic fetch_rd_ready;
+  logic fetch_sent_valid;
+  logic fetch_sent_drop;
   host_req_t fetch_rd;
   logic fetch_rdata_valid;
   logic fetch_rdata_ready;
@@ -716,6 +718,8 @@ module ocn_top
       .o_fetch_rd_valid       (fetch_rd_valid),
       .i_fetch_rd_ready       (fetch_rd_ready),
       .o_fetch_rd             (fetch_rd),
+      .i_fetch_sent_valid     (fetch_sent_valid),
+      .i_fetch_sent_drop      (fetch_sent_drop),
       .i_fetch_rdata_valid    (fetch_rdata_valid),
       .o_fetch_rdata_ready    (fetch_rdata_ready),
       .i_fetch_rdata          (fetch_rdata),
@@ -975,6 +979,8 @@ module ocn_top
       .i_fetch_rd_valid      (fetch_rd_valid),
       .o_fetch_rd_ready      (fetch_rd_ready),
       .i_fetch_rd            (fetch_rd),
+      .o_fetch_sent_valid    (fetch_sent_valid),
+      .o_fetch_sent_drop     (fetch_sent_drop),
       .o_fetch_rdata_valid   (fetch_rdata_valid),
       .i_fetch_rdata_ready   (fetch_rdata_ready),
       .o_fetch_rdata         (fetch_rdata),
@@ -1010,6 +1016,7 @@ module ocn_top
       .i_host_rdata          (i_host_rdata),
       .i_host_rresp          (i_host_rresp),
       .i_host_rlast          (i_host_rlast),
+      .i_func_rst            (func_rst),
       .o_rd_idle             (rd_idle)
   );
 

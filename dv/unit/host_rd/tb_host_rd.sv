@@ -69,6 +69,9 @@ module tb_host_rd;
   logic      [          1:0] rresp;
   logic                      rlast;
   logic      [    FUNCS-1:0] rd_idle;
+  logic      [    FUNCS-1:0] func_rst = '0;
+  logic                      sent_valid;
+  logic                      sent_drop;
 
   ocn_host_rd #(
       .FUNCS(FUNCS)
@@ -84,6 +87,8 @@ module tb_host_rd;
       .i_fetch_rd_valid      (req_valid[CL_FETCH]),
       .o_fetch_rd_ready      (req_ready[CL_FETCH]),
       .i_fetch_rd            (req[CL_FETCH]),
+      .o_fetch_sent_valid    (sent_valid),
+      .o_fetch_sent_drop     (sent_drop),
       .o_fetch_rdata_valid   (rdata_valid[CL_FETCH]),
       .i_fetch_rdata_ready   (rdata_ready[CL_FETCH]),
       .o_fetch_rdata         (rdata[CL_FETCH]),
@@ -119,6 +124,7 @@ module tb_host_rd;
       .i_host_rdata          (rdata_bus),
       .i_host_rresp          (rresp),
       .i_host_rlast          (rlast),
+      .i_func_rst            (func_rst),
       .o_rd_idle             (rd_idle)
   );
 
@@ -158,6 +164,11 @@ module tb_host_rd;
   bit measure = 1'b0;
   longint meas_first, meas_last;
   int meas_beats;
+
+  // fetch reads in the order they leave the request queue, issued or dropped
+  rq_t fetch_unsent[$];
+  int late_fetch = 0;
+  int dropped = 0;
 
   bit failed = 1'b0;
 
@@ -222,6 +233,7 @@ module tb_host_rd;
       to_send[c]  = 0;
     end
     for (int id = 0; id < IDS; id++) sb[id].active = 1'b0;
+    fetch_unsent.delete();
     for (int f = 0; f < FUNCS; f++) begin
       idle_cnt[f]  = 0;
       list_func[f] = 0;
@@ -268,6 +280,7 @@ module tb_host_rd;
     if (rec_on) rec_cls.push_back(cls);
     case (cls)
       CL_FETCH: begin
+        if (func_rst[sb[arid].func]) late_fetch++;
         fetch_out++;
         if (fetch_out > FETCH_RD_SLOTS) fail("more than 32 fetch reads outstanding");
         if (fetch_out > max_fetch) max_fetch = fetch_out;
@@ -393,6 +406,34 @@ module tb_host_rd;
     ar_q[client].push_back(r);
     dq[client].push_back(r);
     idle_cnt[r.func]++;
+    if (client == CL_FETCH) fetch_unsent.push_back(r);
+  endtask
+
+  // a fetch read of a function in reset is dropped, any other one is issued
+  task automatic take_sent();
+    rq_t r;
+    if (fetch_unsent.size() == 0) fail("fetch read sent that was never requested");
+    r = fetch_unsent.pop_front();
+    if (sent_drop != func_rst[r.func])
+      fail($sformatf("fetch read of function %0d %s with its reset flag at %0d", r.func,
+                     sent_drop ? "dropped" : "issued", func_rst[r.func]));
+    if (sent_drop) begin
+      foreach (ar_q[CL_FETCH][i]) begin
+        if (ar_q[CL_FETCH][i].addr == r.addr) begin
+          ar_q[CL_FETCH].delete(i);
+          break;
+        end
+      end
+      foreach (dq[CL_FETCH][i]) begin
+        if (dq[CL_FETCH][i].addr == r.addr) begin
+          if (i == 0 && beat_pos[CL_FETCH] != 0) fail("fetch read dropped after its data began");
+          dq[CL_FETCH].delete(i);
+          break;
+        end
+      end
+      idle_cnt[r.func]--;
+      dropped++;
+    end
   endtask
 
   task automatic drive_req(int client, bit force_new);
@@ -455,6 +496,7 @@ module tb_host_rd;
 
       // transfers of this edge
       if (arvalid && arready) take_ar();
+      if (sent_valid) take_sent();
       if (rvalid && rready) take_r();
       for (int c = 0; c < CLIENTS; c++) begin
         if (req_valid[c] && req_ready[c]) take_req(c);
@@ -671,6 +713,21 @@ module tb_host_rd;
     if (rec_cls.size() != 18 || !class_sorted(AR_BUFFER)) fail($sformatf("AR order %p", rec_cls));
     func_mode[CL_PRP] = -1;
     func_mode[CL_SGL] = -1;
+
+    // fetch reads queued when their function's reset starts: those already
+    // in the AR register go out, the others are dropped
+    arready_pct = 0;
+    func_mode[CL_FETCH] = 5;
+    to_send[CL_FETCH] = 8;
+    wait_cycles(30);
+    func_rst[5] <= 1'b1;
+    arready_pct = 100;
+    wait_drain("fetch reads in reset");
+    func_rst[5] <= 1'b0;
+    func_mode[CL_FETCH] = -1;
+    if (late_fetch != AR_BUFFER || dropped != 8 - AR_BUFFER)
+      fail($sformatf("%0d fetch reads issued and %0d dropped after the reset started", late_fetch,
+                     dropped));
 
     // 4 KB data reads at the host latency: one beat per cycle
     lat_min = 533;

@@ -66,6 +66,8 @@ module tb_sqe_fetch;
   ctl_req_t ctl;
   func_res_t [FUNCS-1:0] func_res;
   logic [FUNCS-1:0] func_rst = '0;
+  logic sent_valid = 1'b0;
+  logic sent_drop = 1'b0;
 
   ocn_sqe_fetch #(
       .FUNCS(FUNCS)
@@ -92,6 +94,8 @@ module tb_sqe_fetch;
       .o_fetch_rd_valid       (rd_valid),
       .i_fetch_rd_ready       (rd_ready),
       .o_fetch_rd             (rd),
+      .i_fetch_sent_valid     (sent_valid),
+      .i_fetch_sent_drop      (sent_drop),
       .i_fetch_rdata_valid    (rdata_valid),
       .o_fetch_rdata_ready    (rdata_ready),
       .i_fetch_rdata          (rdata),
@@ -197,6 +201,9 @@ module tb_sqe_fetch;
   int cov_high_carry = 0;
   int stat_sqes = 0;
   int stat_reads = 0;
+  int stat_dropped = 0;
+  // reads that the host port dropped because their function was in reset
+  bit read_drop[int];
   int stat_marks = 0;
   int stat_aborts = 0;
 
@@ -309,6 +316,7 @@ module tb_sqe_fetch;
       notify_ready <= 1'b0;
     end else begin
       // monitors see the values of the cycle that just ended
+      sent_valid <= 1'b0;
       if (rst_n) monitor();
 
       if (sq_db_valid && sq_db_ready) void'(db_drv.pop_front());
@@ -431,10 +439,19 @@ module tb_sqe_fetch;
         mark_drv.push_back('{m: arm_mark_q, at: 0});
         arm_mark = 1'b0;
       end
-      host_q.push_back('{req: rd,
-                       due: cycle + longint'($urandom_range(host_lat_max, host_lat_min)),
-                       err: err_next[rd.func]});
-      read_err_mask[host_seq] = err_next[rd.func];
+      // the host port drops a read of a function in reset instead of issuing it
+      sent_valid <= 1'b1;
+      sent_drop <= func_rst[rd.func];
+      if (func_rst[rd.func]) begin
+        read_drop[host_seq] = 1'b1;
+        read_err_mask[host_seq] = '0;
+        stat_dropped++;
+      end else begin
+        host_q.push_back('{req: rd,
+                         due: cycle + longint'($urandom_range(host_lat_max, host_lat_min)),
+                         err: err_next[rd.func]});
+        read_err_mask[host_seq] = err_next[rd.func];
+      end
       err_next[rd.func] = '0;
       host_seq++;
       stat_reads++;
@@ -590,7 +607,9 @@ module tb_sqe_fetch;
           fail($sformatf("sqe %0d/%0d: fields wrong", q, m.pos));
         if (m.err != err)
           fail($sformatf("sqe %0d/%0d: err %0d, expected %0d", q, m.pos, m.err, err));
-        if (!err) begin
+        if (read_drop.exists(e.read_seq)) begin
+          if (m.sqe != '0) fail($sformatf("sqe %0d/%0d of a dropped read not zero", q, m.pos));
+        end else if (!err) begin
           if (!posted.exists(k) || !posted[k])
             fail($sformatf("sqe %0d/%0d fetched but never posted", q, m.pos));
           else if (m.sqe != content[k]) fail($sformatf("sqe %0d/%0d: data wrong", q, m.pos));
@@ -1114,6 +1133,37 @@ module tb_sqe_fetch;
     invalidate(other);
   endtask
 
+  // reads held at the host port when their function's reset starts are
+  // dropped there, and every fetch slot still comes back
+  task automatic test_reset_drop();
+    qidx_t q;
+    int dropped;
+    phase = "reset drop";
+    $display("[%0d] phase %s", cycle, phase);
+    ready_pct = 100;
+    q = qidx_t'(5 * QPER + 2);
+    create(q, 64);
+    post(q, 40);
+    settle();
+    dropped = stat_dropped;
+    ready_pct = 0;
+    for (int i = 0; i < 4; i++) give(q, 8, 0, 8, 1);
+    while (grant_drv.size() != 0) tick();
+    tick(6);
+    func_rst[5] = 1'b1;
+    tick(2);
+    ready_pct = 100;
+    settle();
+    if (stat_dropped - dropped != 4)
+      fail($sformatf("%0d reads dropped in reset, expected 4", stat_dropped - dropped));
+    if (frees_func[5] != grants_func[5])
+      fail($sformatf("function 5 got %0d fetch slots back of %0d", frees_func[5], grants_func[5]));
+    if (fatal_pulses[5] != 0) fail("dropped reads raised a fatal error");
+    func_rst[5] = 1'b0;
+    tick(2);
+    invalidate(q);
+  endtask
+
   // random traffic on many SQs with back-pressure everywhere
   qidx_t live[$];
 
@@ -1327,6 +1377,7 @@ module tb_sqe_fetch;
     test_delete();
     test_abort();
     test_error();
+    test_reset_drop();
     test_random(30000);
     test_reset();
     final_checks();
