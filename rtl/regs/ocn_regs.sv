@@ -774,13 +774,15 @@ module ocn_regs
     assign o_func_cfg[f].ams = cc_r[f].ams;
   end
 
-  // controller reset requests
+  // Controller reset requests wait while their function is in reset. The end
+  // of that reset clears them, so a request made during an FLR never reaches
+  // the reset manager in the last cycle of the FLR or after it.
   ocn_rr_pick #(
       .N(FUNCS)
   ) u_crst_pick (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_req    (crst_pend_r),
+      .i_req    (crst_pend_r & ~i_func_rst),
       .i_advance(crst_load),
       .o_valid  (crst_pick_valid),
       .o_grant  (crst_pick_grant),

@@ -784,7 +784,10 @@ module tb_regs;
 
   function automatic void model_adm_rsp(int f, ctl_rc_e rc);
     if (fm[f].state != M_ENABLING) return;
-    if (fm[f].en_cleared) begin
+    // a reset in progress absorbs the controller reset the answer asks for
+    if (fm[f].en_cleared && i_func_rst[f]) begin
+      fm[f].state = M_RESETTING;
+    end else if (fm[f].en_cleared) begin
       fm[f].state = M_RESETTING;
       crst_exp.push_back(f);
     end else if (rc == CR_OK) begin
@@ -1161,6 +1164,33 @@ module tb_regs;
     expect_no_evt();
   endtask
 
+  // CC.EN cleared while the admin queues are created, and an FLR before the
+  // create is answered: the controller reset that the answer asks for is not
+  // requested, also when the answer comes in the cycle before the FLR ends
+  task automatic t_crst_in_flr();
+    for (int gap = 0; gap < 3; gap++) begin
+      setup_admin(6, 64'h6000_0000, 64'h6100_0000, 7, 7);
+      set_res(6, 320, 4, 0, 2);
+      adm_hold = 1;
+      bar_write(6, OFF_CC - 4, {32'h0046_0001, 32'h0}, 8'hF0);
+      while (adm_pending.size() == 0) @(posedge clk);
+      bar_write(6, OFF_CC - 4, {32'h0046_0000, 32'h0}, 8'hF0);
+      expect_evt(EVT_CC_CHANGE, 6, fm[6].cc);
+      i_func_flr[6] = 1;
+      i_func_rst[6] = 1;
+      repeat (5) @(posedge clk);
+      adm_hold = 0;
+      while (adm_pending.size() != 0) @(posedge clk);
+      repeat (gap) @(negedge clk);
+      pulse_rst_done(6, 1);
+      repeat (20) @(posedge clk);
+      if (crst_seen.size() != 0) fail("controller reset requested after an FLR absorbed it");
+      crst_seen.delete();
+      read_all_regs(6, "after an FLR that absorbed a controller reset");
+    end
+    expect_no_evt();
+  endtask
+
   task automatic t_doorbells();
     logic [63:0] d[$];
     int t0;
@@ -1379,6 +1409,7 @@ module tb_regs;
     t_admin_regs();
     t_enable_disable();
     t_flr();
+    t_crst_in_flr();
     t_doorbells();
     t_msix();
     t_random(600);

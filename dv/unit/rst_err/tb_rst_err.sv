@@ -637,6 +637,22 @@ module tb_rst_err;
     i_ctl_valid = 0;
     manual_ctl  = 0;
     wait_all();
+    // and one taken in the cycle before, in which the reset manager picks the end
+    crst_q.push_back(5);
+    manual_ctl = 1;
+    @(negedge clk);
+    i_ctl_valid = 0;
+    while (!(dut.done_pick_valid && dut.done_pick_grant[5])) @(negedge clk);
+    i_ctl_valid = 1;
+    i_ctl = flr_req(5, 'h56);
+    @(posedge clk);
+    if (!o_ctl_ready) fail("FLR not taken in the last cycle but one of a reset");
+    dr[5].next_flr  = 1;
+    dr[5].flr_index = 'h56;
+    @(negedge clk);
+    i_ctl_valid = 0;
+    manual_ctl  = 0;
+    wait_all();
   endtask
 
   task automatic t_fatal();
