@@ -58,6 +58,12 @@ module ocn_dma_align
   data_t rotated;
   logic end_err;
   status_t end_status;
+
+  // the error lane orders errors within the pipe and is not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_lanes;
+  assign unused_lanes = ^{cur_r.err_lane, nxt_r.err_lane};
+  /* verilator lint_on UNUSEDSIGNAL */
   logic end_term;
   wr_beat_t w_beat;
   track_t trk;

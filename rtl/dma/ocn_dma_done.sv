@@ -78,9 +78,12 @@ module ocn_dma_done
   assign o_b_ready = room && i_trk_valid && !i_trk.no_b;
   assign take = i_trk_valid && o_trk_ready;
 
+  // Entries come in data order, and each carries the errors of the pipe up to
+  // its last byte, so the first error of the transfer is the one kept. An
+  // error of the pipe in the bytes of a burst wins over that burst's response.
   assign b_err = !i_trk.no_b && i_b;
-  assign now_err = acc_err_r || b_err || (i_trk.chunk_end && i_trk.info.err);
-  assign now_status = acc_err_r ? acc_status_r : (b_err ? B_STATUS : i_trk.info.status);
+  assign now_err = acc_err_r || b_err || i_trk.info.err;
+  assign now_status = acc_err_r ? acc_status_r : (i_trk.info.err ? i_trk.info.status : B_STATUS);
 
   assign o_err_q_valid = take && i_trk.chunk_end;
   assign o_err_q_tag = i_trk.info.tag;

@@ -33,6 +33,7 @@ module ocn_dma_pack
   bytes_t left_r;
   logic flush_r;
   logic err_r;
+  logic [4:0] err_lane_r;
   status_t status_r;
   logic term_r;
 
@@ -100,6 +101,7 @@ module ocn_dma_pack
       out.count = {1'b0, fill_r};
       out.chunk_end = 1'b1;
       out.err = err_r;
+      out.err_lane = err_lane_r;
       out.status = status_r;
       out.term = term_r;
     end else begin
@@ -107,6 +109,7 @@ module ocn_dma_pack
       out.count = full ? 6'd32 : total;
       out.chunk_end = chunk_end && total <= 6'd32;
       out.err = err_now;
+      out.err_lane = err_r ? err_lane_r : fill_r;
       out.status = status_now;
       out.term = term_now;
     end
@@ -114,17 +117,19 @@ module ocn_dma_pack
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fill_r  <= '0;
+      fill_r <= '0;
       first_r <= 1'b1;
       flush_r <= 1'b0;
-      err_r   <= 1'b0;
-      term_r  <= 1'b0;
+      err_r <= 1'b0;
+      err_lane_r <= '0;
+      term_r <= 1'b0;
     end else if (flush_r) begin
       if (out_ready) begin
         flush_r <= 1'b0;
-        fill_r  <= '0;
-        err_r   <= 1'b0;
-        term_r  <= 1'b0;
+        fill_r <= '0;
+        err_r <= 1'b0;
+        err_lane_r <= '0;
+        term_r <= 1'b0;
       end
     end else if (step) begin
       first_r <= entry_done;
@@ -140,6 +145,13 @@ module ocn_dma_pack
       end else begin
         err_r  <= err_now;
         term_r <= term_now;
+      end
+
+      // the lane is kept only while the beat holding the error start fills
+      if (full || chunk_end) begin
+        err_lane_r <= '0;
+      end else if (!err_r) begin
+        err_lane_r <= fill_r;
       end
     end
   end

@@ -109,12 +109,14 @@ package ocn_dma_pkg;
     logic term;
   } rdinfo_t;
 
-  // beat with the chunk's first byte on lane 0
+  // beat with the chunk's first byte on lane 0, and the lane where an error
+  // that begins in this beat begins
   typedef struct packed {
     data_t data;
     logic [5:0] count;
     logic chunk_end;
     logic err;
+    logic [4:0] err_lane;
     status_t status;
     logic term;
   } nbeat_t;

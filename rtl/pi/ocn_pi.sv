@@ -88,6 +88,7 @@ module ocn_pi
   logic ref_bad;
   logic fail;
   logic [7:0] fail_sc;
+  logic read_first;
   logic err_r;
   status_t status_r;
   logic term_r;
@@ -339,15 +340,20 @@ module ocn_pi
   assign fail = s4_r.pi && !escape && (guard_bad || app_bad || ref_bad);
   assign fail_sc = guard_bad ? SC_GUARD_CHECK : (app_bad ? SC_APPTAG_CHECK : SC_REFTAG_CHECK);
 
-  // first error of the chunk, a read error ahead of a check in the same beat
+  // First error of the chunk in data order. A read error that begins in this
+  // beat at or before the last byte of the PI comes ahead of its check.
+  assign read_first = s4_r.beat.err && s4_r.beat.err_lane <= {s4_r.cut[QW_W-1:0], 3'b111};
+
   always_comb begin
     merged = s4_r.beat;
     merged.err = err_r || s4_r.beat.err || fail;
     merged.term = term_r || s4_r.beat.term;
     if (err_r) begin
-      merged.status = status_r;
-    end else if (!s4_r.beat.err) begin
-      merged.status = fail ? mk_status(SCT_MEDIA, fail_sc) : s4_r.beat.status;
+      merged.status   = status_r;
+      merged.err_lane = '0;
+    end else if (fail && !read_first) begin
+      merged.status   = mk_status(SCT_MEDIA, fail_sc);
+      merged.err_lane = {s4_r.cut[QW_W-1:0], 3'b000};
     end
   end
 

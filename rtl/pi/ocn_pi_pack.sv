@@ -103,6 +103,7 @@ module ocn_pi_pack
       out.count = {res_count_r, 3'b000};
       out.chunk_end = extra_end_r;
       out.err = side_err_r;
+      out.err_lane = '0;
       out.status = side_status_r;
       out.term = side_term_r;
     end else if (repack) begin

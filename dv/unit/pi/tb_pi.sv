@@ -20,9 +20,11 @@ module tb_pi;
     bytes_q_t in_bytes;
     bytes_q_t out_bytes;
     int err_beat;
+    int err_lane;
     int term_beat;
     status_t read_status;
     int fail_beat;
+    int fail_qw;
     logic [7:0] fail_sc;
     bit exp_err;
     status_t exp_status;
@@ -30,6 +32,7 @@ module tb_pi;
 
     function new();
       err_beat = -1;
+      err_lane = 0;
       term_beat = -1;
       fail_beat = -1;
       fail_sc = '0;
@@ -116,6 +119,8 @@ module tb_pi;
   int seen_sc[256];
   int seen_escape = 0;
   int seen_read_first = 0;
+  int seen_same_read_first = 0;
+  int seen_same_pi_first = 0;
   int seen_pi_first = 0;
   int seen_masked_app = 0;
   int seen_ref_wrap = 0;
@@ -360,21 +365,26 @@ module tb_pi;
     int beats;
     beats = (c.in_bytes.size() + 31) / 32;
     if (chance(side_pct)) begin
-      c.err_beat = rand_range(0, beats - 1);
+      c.err_beat = (c.fail_beat >= 0 && chance(50)) ? c.fail_beat : rand_range(0, beats - 1);
+      c.err_lane = rand_range(0, ((c.err_beat == beats - 1) ? c.in_bytes.size() - c.err_beat * 32 : 32) - 1);
       c.read_status = chance(50) ? mk_status(SCT_GENERIC, SC_DATA_XFER_ERROR) :
           mk_status(SCT_GENERIC, SC_INTERNAL_ERROR);
       if (chance(50)) c.term_beat = rand_range(c.err_beat, beats - 1);
     end
-    if (c.err_beat >= 0 && (c.fail_beat < 0 || c.err_beat <= c.fail_beat)) begin
+    // a read error counts from its first byte and a check at the last byte of its PI
+    if (c.err_beat >= 0 && (c.fail_beat < 0 || c.err_beat < c.fail_beat ||
+        (c.err_beat == c.fail_beat && c.err_lane <= c.fail_qw * 8 + 7))) begin
       c.exp_err = 1'b1;
       c.exp_status = c.read_status;
       if (c.fail_beat >= 0) seen_read_first++;
+      if (c.err_beat == c.fail_beat) seen_same_read_first++;
     end else if (c.fail_beat >= 0) begin
       c.exp_err = 1'b1;
       c.exp_status = mk_status(SCT_MEDIA, c.fail_sc);
       seen_sc[c.fail_sc]++;
       for (int b = 0; b < 3; b++) if (c.cfg.prchk == 3'(1 << b)) seen_prchk_alone[b]++;
       if (c.err_beat >= 0) seen_pi_first++;
+      if (c.err_beat == c.fail_beat) seen_same_pi_first++;
     end
     c.exp_term = c.term_beat >= 0;
 
@@ -387,6 +397,7 @@ module tb_pi;
       nb.count = (beat == beats - 1) ? 6'(c.in_bytes.size() - beat * 32) : 6'd32;
       nb.chunk_end = beat == beats - 1;
       nb.err = c.err_beat >= 0 && beat >= c.err_beat;
+      nb.err_lane = (beat == c.err_beat) ? 5'(c.err_lane) : '0;
       nb.status = nb.err ? c.read_status : status_t'(15'($urandom));
       nb.term = c.term_beat >= 0 && beat >= c.term_beat;
       beat_q.push_back(nb);
@@ -466,6 +477,7 @@ module tb_pi;
     for (int k = 0; k < x.blocks && c.fail_beat < 0; k++) begin
       if (x.pi_at[k] >= first && x.pi_at[k] < first + length && x.sc[k] != '0) begin
         c.fail_beat = (x.pi_at[k] - first) / 4;
+        c.fail_qw   = (x.pi_at[k] - first) % 4;
         c.fail_sc   = x.sc[k];
         if (k * x.stream_qw < first) seen_split_sc[x.cfg.mode][x.sc[k]]++;
       end
@@ -858,6 +870,8 @@ module tb_pi;
     end
     if (seen_escape == 0) fail("no escape value hid a fault");
     if (seen_read_first == 0 || seen_pi_first == 0) fail("error order cases not reached");
+    if (seen_same_read_first == 0 || seen_same_pi_first == 0)
+      fail("a read error and a check in one beat not reached in both orders");
     if (seen_masked_app == 0) fail("no application tag masked by LBATM");
     if (seen_ref_wrap == 0) fail("no reference tag wrap");
     if (seen_type3_ref == 0) fail("no type 3 reference tag left uncompared");
