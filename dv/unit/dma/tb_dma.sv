@@ -1361,6 +1361,46 @@ module tb_dma;
     if (pi_resumes == first_resumes) fail("no PI chunk started inside a block");
   endtask
 
+  // B2H transfers of eight 512-byte blocks, one chunk each, with a guard error
+  // and a host write error at least a block apart: the first in data order wins
+  task automatic two_error_phase(int count);
+    for (int i = 0; i < count; i++) begin
+      cmd_c c;
+      xfer_c x;
+      int tag;
+      int bad;
+      int wr_blk;
+      longint a;
+      c = make_prp($urandom_range(0, FUNCS - 1), 0, 64'd4096, 0, 0, -1);
+      tag = free_tag();
+      c.tag = tag;
+      c.dir = DIR_B2H;
+      c.pi = 1'b1;
+      c.pract = 1'b1;
+      c.blk_4k = 1'b0;
+      c.ilbrt = $urandom();
+      c.lbat = 16'($urandom_range(0, 16'hFFFE));
+      cmds[tag] = c;
+      x = make_xfer(c, DIR_B2H, 0, 64'd4096, $urandom_range(0, 31), X_NONE);
+      if (i % 2 == 0) begin
+        bad = $urandom_range(0, 5);
+        wr_blk = $urandom_range(bad + 2, 7);
+        x.exp_status = mk_status(SCT_MEDIA, SC_GUARD_CHECK);
+      end else begin
+        wr_blk = $urandom_range(0, 5);
+        bad = $urandom_range(wr_blk + 2, 7);
+        x.exp_status = mk_status(SCT_GENERIC, SC_DATA_XFER_ERROR);
+      end
+      x.pi_bad = bad;
+      x.exp_code = XD_ERROR;
+      a = c.host_addr(longint'(wr_blk * 512 + $urandom_range(0, 511)));
+      x.err_addr = longint'(a);
+      wr_err_addr.push_back(x.err_addr);
+      send_q.push_back(x);
+    end
+    wait_idle(400000);
+  endtask
+
   // random traffic
   task automatic random_phase(int count, int max_len, int err_pct);
     for (int i = 0; i < count; i++) begin
@@ -1604,6 +1644,7 @@ module tb_dma;
       if (crc16(check) != 16'hD0DB) fail($sformatf("guard model gives %h", crc16(check)));
     end
     pi_phase(120);
+    two_error_phase(16);
 
     slow_write_phase(80);
     $display("[%0d] slow write: ok %0d, errors %0d", cycle, ends_ok, fails);
