@@ -1746,9 +1746,12 @@ SGL support covers the Data Block, Bit Bucket, Segment and Last Segment
 descriptors with the address subtype. Data blocks have any byte alignment and
 length, and SGL segments must be 8-byte aligned. Bit bucket bytes of a B2H
 transfer are read from the buffer and not written to the host. The engine
-reads up to 16 descriptors ahead of the walk, within the length that the
-Segment or Last Segment descriptor states, and never uses a descriptor
-beyond the host data length. A walk that sees 16 successive Segment or Last
+reads a segment when the walk needs a descriptor of it that has not been
+read. The read starts at that descriptor and holds 16 descriptors, or the
+rest of the segment as its Segment or Last Segment descriptor states when
+fewer are left, as one burst or as two where it crosses a 512-byte boundary.
+Descriptors beyond the host data length can be read this way and are never
+used. A walk that sees 16 successive Segment or Last
 Segment descriptors without a Data Block of nonzero length between them
 fails with Invalid SGL Segment Descriptor. Zero-length data blocks and bit
 buckets do not count as data for this rule. A walk of a function that enters
@@ -1766,9 +1769,11 @@ table apply to Last Segment descriptors as well. The count of 16 includes
 SGL1 when it is a Segment or Last Segment descriptor. The SGL ends after the
 last descriptor of a last segment, after the last descriptor of any segment
 when that is not a Segment or Last Segment descriptor, and after SGL1 when it
-is a Data Block or Bit Bucket. A host read error in any beat of a list read
-fails the walk when it comes to the first descriptor of that read, also when
-the failing beat holds only descriptors that the walk would not have used.
+is a Data Block or Bit Bucket. A host read error in any beat of either
+burst of a list read fails the walk with Data Transfer Error at the first
+descriptor of that read. That descriptor is always reached, because the read
+is made for it, so the command fails also when the failing beat holds only
+descriptors read ahead that the walk would never have used.
 
 Data moves in chunks of at most 4 KB of host data. A chunk of a PI transfer
 holds whole blocks, and exactly one block when a block with its PI exceeds 4
@@ -1853,6 +1858,36 @@ the command's CQE carries that status.
      - End-to-end Application Tag Check Error (2/83h)
    * - reference tag check failed
      - End-to-end Reference Tag Check Error (2/84h)
+
+When a transfer meets more than one error, the status recorded is that of
+the error that comes first in the command's host data, whatever its kind.
+Every byte ahead of the first error is always moved and checked, while the
+chunks after it are skipped, so a later error may or may not be met. Each
+error has a position, counted in bytes of the host data:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Error
+     - Position
+   * - read error response on a host data read (H2B) or a buffer read (B2H)
+     - first byte of the transfer carried by the first beat with the error
+       response. A buffer beat that holds only PI counts at the last data
+       byte of its block.
+   * - list read error, PRP or SGL error
+     - first byte that the walk cannot translate
+   * - PI check error
+     - last byte of the block in host data, which is the last byte of its PI
+       with PRACT clear and the last data byte of the block with PRACT set
+   * - write error response on a host write (B2H) or a buffer write (H2B)
+     - first byte of the transfer in the burst
+
+A read, list or write error wins over a PI check error at the same position.
+Within one block the guard comes first (see `Protection information`_). A
+write error response applies to its whole burst, so when another error lies
+in the bytes of that burst or in the 128 bytes after it, which of the two is
+recorded is free.
 
 Protection information
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2128,10 +2163,13 @@ mask bit is 1, the PBA is clear and every event type is armed.
 Controller reset and FLR
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A controller reset of function f starts when a CC write clears CC.EN. An FLR
-of f starts when its ``CTL_FLR`` reaches the reset manager, at most 8 cycles
-after the control port accepts it. Both run the same drain, and every other
-function keeps running throughout, unaffected.
+A controller reset of function f starts when a CC write clears CC.EN, at
+most 8 cycles after the later of its AW and W handshakes when no other
+function clears CC.EN in the same cycles. An FLR of f starts when its
+``CTL_FLR`` reaches the reset manager, at most 8 cycles after the control
+port accepts it, and 2 cycles after it when the control port holds no other
+request. Both run the same drain, and every other function keeps running
+throughout, unaffected.
 
 .. list-table:: During the drain of function f
    :header-rows: 1
@@ -2149,10 +2187,12 @@ function keeps running throughout, unaffected.
      - No SQE fetch read for f is issued after the start, and SQEs of f that
        arrive are dropped without CQE. No CQE write for f is issued after the
        start. A CQE write issued before it completes and may be followed by
-       its MSI-X write. Data and list bursts of f already issued complete.
-       Bursts already queued at the host port at the start (at most 8
-       writes and 2 reads) can still be issued. The transfers of f then
-       stop.
+       its MSI-X write. SQE fetch reads of f still queued at the start are
+       dropped, except reads already in the host port's AR register, so at
+       most 2 SQE fetch reads of f have their AR handshake after the start.
+       Data and list bursts of f already issued complete, and those already
+       queued in the data mover, the PRP and SGL engines or the host port at
+       the start can still be issued. The transfers of f then stop.
    * - Admin command out
      - Exactly one ``CM_FLUSH`` marker for f, after every admin command of
        f sent before the start. It is sent even when no command of f was.
@@ -2220,7 +2260,23 @@ marker, and ends with the FLR response and no ``EVT_RESET_DONE``. An FLR
 that starts in the last two cycles of the controller reset does not take it
 over. The controller reset then ends with ``EVT_RESET_DONE``, and the FLR
 runs a drain of its own after it, with a second flush marker on each command
-queue, and ends with its response.
+queue, and ends with its response. Neither outcome is ever lost or merged
+with the other.
+
+The last two cycles are seen at the ports as follows. Let E be the first
+cycle in which the AR handshake of a CSTS read of f returns RDY clear, with
+such a read offered in every cycle and no other BAR access. With the control
+port holding no other request, a ``CTL_FLR`` of f accepted at cycle E - 2 or
+earlier, after the start, takes the controller reset over, and one accepted
+at E - 1 or E starts in its last two cycles. One accepted after E starts an
+FLR of its own once the controller reset has ended, which looks the same at
+the ports.
+
+A controller reset that would follow an enable whose CC.EN was cleared
+before it completed (see `Ordering and collisions`_) is not run when an FLR
+of the function starts before the enable completes. The FLR absorbs it, so
+it raises no ``EVT_RESET_DONE``, even when the enable completes in the last
+cycle of the FLR.
 
 Ordering and collisions
 -----------------------
@@ -2313,9 +2369,10 @@ Where an order is called free, the model must accept either outcome.
        internal end until its response handshake is answered ``CR_BUSY`` or
        starts a new FLR, which is free.
    * - ``CTL_FLR`` and the end of a controller reset
-     - For a ``CTL_FLR`` accepted within a few cycles of the controller
-       reset's internal end, whether the FLR takes the reset over or runs
-       after it is free.
+     - As under `Controller reset and FLR`_, with the boundary at E - 2.
+       When the control port holds other requests, a ``CTL_FLR`` accepted
+       within 8 cycles of that boundary either takes the reset over or runs
+       after it, which is free.
 
 Measured targets
 ----------------

@@ -78,6 +78,7 @@ Channel                Producer        Consumer         Type                  Ki
 ``fetch_fatal``        sqe_fetch       rst_err          ``func_t``            pulse
 ``fetch_rd``           sqe_fetch       host_rd          ``host_req_t``        stream
 ``fetch_rdata``        host_rd         sqe_fetch        ``rd_beat_t``         stream
+``fetch_sent``         host_rd         sqe_fetch        ``logic`` (dropped)   pulse
 ``sq_ctx`` lookup      sqe_fetch       qctx             ``sq_ctx_t``          lookup
 ``db_ctx`` lookup      regs            qctx             ``db_ctx_t``          lookup
 ``cq_ctx`` lookup      cpl             qctx             ``cq_ctx_t``          lookup
@@ -215,7 +216,7 @@ Export                      Owner     Readers                   Meaning
 ``func_cfg[FUNCS]``         regs      fetch_arb, cmd_parse      ``func_cfg_t``: enabled, CC.MPS, CC.AMS
 ``func_res[FUNCS]``         qctx      regs, sqe_fetch, cpl,     ``func_res_t``: queue and vector ranges
                                       intr
-``sq_deleting[NUM_QSLOT]``  qctx      cmd_parse                 SQ delete in progress
+``sq_deleting[NUM_QSLOT]``  qctx      cmd_parse, regs           SQ delete in progress
 ``func_rst[FUNCS]``         rst_err   regs, qctx, fetch_arb,    function in controller reset or FLR
                                       sqe_fetch, cmd_parse,
                                       tag_pool, dma, prp, cpl
@@ -228,6 +229,7 @@ Export                      Owner     Readers                   Meaning
 ``dma_idle[FUNCS]``         dma       rst_err                   no transfer queued or active for the function
 ``credit_idle[FUNCS]``      fetch_arb rst_err                   no tag credit taken at a grant is held
 ``db_idle[FUNCS]``          db_track  rst_err                   no doorbell of the function in flight
+``sq_db_inflight``          db_track  qctx                      tail doorbells in flight, all functions
 ==========================  ========  ========================  =============================================
 
 The completion engine reads the function ranges for the flush walk of a
@@ -268,6 +270,29 @@ forwarded, so the count of a function in reset only falls.
 ``fetch_fatal`` and ``cpl_fatal`` also carry the local QID of the SQ or CQ. An
 ``EVT_FATAL`` still pending keeps the QID of the first error behind it.
 
+A controller reset request from ``ocn_regs`` waits while its function is in
+reset, and the end of that reset clears it. A request raised during an FLR
+(an enable cut short by clearing CC.EN, answered during the FLR) is
+therefore absorbed by the FLR and never reaches ``ocn_rst_err`` in or after
+the FLR's last cycle.
+
+SQ delete
+~~~~~~~~~
+
+An SQ delete waits in ``ocn_qctx_del`` for the arbiter's idle report, then
+for its delete marker. The marker must follow every tail doorbell of the SQ
+that passed the register checks. ``ocn_regs_db`` forwards no tail doorbell
+of an SQ whose ``sq_deleting`` bit is set, and it checks the current bit as
+well as the looked-up one, which is a cycle old. When an idle SQ enters the
+marker stage, the stage loads ``sq_db_inflight``, the occupancy of the tail
+path's order queue in ``ocn_rst_db_track``, and counts down one for each
+notify the arbiter takes. The path keeps doorbell order, so once the count
+is zero every doorbell of the SQ has been stored and notified, and the
+marker goes. Doorbells of other SQs are never held, and the wait is at most
+the 16 doorbells of the path. The parser asserts that no SQE of an SQ
+follows its marker until the delete ends, and that every marker is for an
+SQ being deleted.
+
 Unit details
 ------------
 
@@ -306,6 +331,14 @@ forwards both the write in that register and the write before it, so a
 grant issued in the cycle a doorbell is accepted still reads the new tail.
 The notify of the doorbell is queued in the cycle it is accepted, so the
 delayed write adds no cycle to the doorbell path.
+
+A fetch read leaves the host port's fetch queue either as an AR or, when its
+function is in reset, dropped, and ``fetch_sent`` reports each one in order.
+The fetch engine keeps these reports in a queue beside its read entries. For
+a dropped read it passes on the SQEs with zero data and no error, without
+waiting for read data, so the parser drops them and their tag credits and
+fetch slot come back as for any other read. Only reads already in the AR
+register go out after a reset starts.
 
 The fetch engine keeps no consumed-head RAM. The head sent on
 ``sq_head`` is computed from the queue position of each SQE as the SQE is
@@ -499,6 +532,15 @@ is taken every cycle unless the repacker needs an extra output cycle. The
 repacker drops the PI qword for strip and puts the tuple in after the
 block's last data qword for insert. An insert beat that overflows by 4
 qwords, or a chunk end that leaves qwords over, takes that extra cycle.
+
+A beat carries an error flag that stays set to the chunk's end, and the lane
+where an error that begins in that beat begins (``err_lane``), which the
+normalizer sets from the byte where the failing read beat or the
+untranslated part enters the stream. Stage 4 keeps the read error when it
+begins at or before the last byte of the failing PI, and the check error
+otherwise. ``ocn_dma_done`` then takes the flag of every write burst, in
+order, ahead of that burst's own response, so the first error of a transfer
+wins to within the beat that ends each burst.
 
 A chunk may start and end inside a block when the data mover cuts it at 16
 host bursts. At every chunk end the unit saves, under the chunk's tag, the
