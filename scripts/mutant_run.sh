@@ -1,10 +1,11 @@
 #!/bin/bash
-# usage: scripts/mutant_run.sh [--all]
+# usage: scripts/mutant_run.sh [--all] | --one ID
+# MUTANT_TABLE names another table, such as the deliberate test bugs, for --one.
 # A mutant is killed only when its test fails by a check, the watchdog or an
 # assertion. A build error or a crash is no kill. The watchdog of a mutant run
 # is twice the simulated time of its test's passing run on the clean tree.
 set -u
-table=dv/mutants/mutants.tsv
+table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 build=$(realpath -m "${BUILD:-build}")/mutants
 reference=$(realpath -m "${BUILD:-build}")/test
 export SEED TEST_TIMEOUT
@@ -59,8 +60,9 @@ if [ "${1:-}" = --one ]; then
   }
   cp "$dir/mutated" "$dir/tree/$file"
 
-  (cd "$dir/tree" && BUILD=$dir/build SIM_LIMIT=$((2 * end)) bash scripts/run_test.sh "$test") \
-    >/dev/null
+  # a top-level test needs the mutated top built first
+  (cd "$dir/tree" && { [ -f "dv/unit/$test/tb.f" ] || BUILD=$dir/build bash scripts/run_test.sh --build-top; } &&
+    BUILD=$dir/build SIM_LIMIT=$((2 * end)) bash scripts/run_test.sh "$test") >/dev/null
   result=$(cat "$dir/build/test/$test/result" 2>/dev/null || echo "crash, no result")
 
   # a survivor with an equivalence proof in dv/mutants runs it on the same copy
