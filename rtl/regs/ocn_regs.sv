@@ -50,6 +50,7 @@ module ocn_regs
     output logic    o_db_ctx_rd_valid,
     output qidx_t   o_db_ctx_rd_qidx,
     input  db_ctx_t i_db_ctx_rd_data,
+    input  logic [NUM_QSLOT-1:0] i_sq_deleting,
 
     // admin queue create
     output logic     o_adm_create_valid,
@@ -611,6 +612,7 @@ module ocn_regs
       .o_db_ctx_rd_valid(o_db_ctx_rd_valid),
       .o_db_ctx_rd_qidx (o_db_ctx_rd_qidx),
       .i_db_ctx_rd_data (i_db_ctx_rd_data),
+      .i_sq_deleting    (i_sq_deleting),
       .o_sq_db_valid    (o_sq_db_valid),
       .i_sq_db_ready    (i_sq_db_ready),
       .o_sq_db          (o_sq_db),
@@ -772,13 +774,15 @@ module ocn_regs
     assign o_func_cfg[f].ams = cc_r[f].ams;
   end
 
-  // controller reset requests
+  // Controller reset requests wait while their function is in reset. The end
+  // of that reset clears them, so a request made during an FLR never reaches
+  // the reset manager in the last cycle of the FLR or after it.
   ocn_rr_pick #(
       .N(FUNCS)
   ) u_crst_pick (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_req    (crst_pend_r),
+      .i_req    (crst_pend_r & ~i_func_rst),
       .i_advance(crst_load),
       .o_valid  (crst_pick_valid),
       .o_grant  (crst_pick_grant),

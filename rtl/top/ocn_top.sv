@@ -179,6 +179,7 @@ module ocn_top
   logic      [    FUNCS-1:0] fetch_idle;
   logic      [    FUNCS-1:0] credit_idle;
   logic      [    FUNCS-1:0] db_idle;
+  logic      [DB_COUNT_W-1:0] sq_db_inflight;
 
   // doorbells
   logic sq_db_valid;
@@ -247,6 +248,8 @@ module ocn_top
   qid_t fetch_fatal_qid;
   logic fetch_rd_valid;
   logic fetch_rd_ready;
+  logic fetch_sent_valid;
+  logic fetch_sent_drop;
   host_req_t fetch_rd;
   logic fetch_rdata_valid;
   logic fetch_rdata_ready;
@@ -569,6 +572,7 @@ module ocn_top
       .o_db_ctx_rd_valid     (db_ctx_rd_valid),
       .o_db_ctx_rd_qidx      (db_ctx_rd_qidx),
       .i_db_ctx_rd_data      (db_ctx_rd_data),
+      .i_sq_deleting         (sq_deleting),
       .o_adm_create_valid    (adm_create_valid),
       .i_adm_create_ready    (adm_create_ready),
       .o_adm_create          (adm_create),
@@ -630,6 +634,8 @@ module ocn_top
       .o_qbcast              (qbcast),
       .i_sq_idle_valid       (sq_idle_valid),
       .i_sq_idle             (sq_idle),
+      .i_sq_db_inflight      (sq_db_inflight),
+      .i_sq_db_taken         (sq_notify_valid && sq_notify_ready),
       .o_del_mark_valid      (del_mark_valid),
       .i_del_mark_ready      (del_mark_ready),
       .o_del_mark            (del_mark),
@@ -712,6 +718,8 @@ module ocn_top
       .o_fetch_rd_valid       (fetch_rd_valid),
       .i_fetch_rd_ready       (fetch_rd_ready),
       .o_fetch_rd             (fetch_rd),
+      .i_fetch_sent_valid     (fetch_sent_valid),
+      .i_fetch_sent_drop      (fetch_sent_drop),
       .i_fetch_rdata_valid    (fetch_rdata_valid),
       .o_fetch_rdata_ready    (fetch_rdata_ready),
       .i_fetch_rdata          (fetch_rdata),
@@ -971,6 +979,8 @@ module ocn_top
       .i_fetch_rd_valid      (fetch_rd_valid),
       .o_fetch_rd_ready      (fetch_rd_ready),
       .i_fetch_rd            (fetch_rd),
+      .o_fetch_sent_valid    (fetch_sent_valid),
+      .o_fetch_sent_drop     (fetch_sent_drop),
       .o_fetch_rdata_valid   (fetch_rdata_valid),
       .i_fetch_rdata_ready   (fetch_rdata_ready),
       .o_fetch_rdata         (fetch_rdata),
@@ -1006,6 +1016,7 @@ module ocn_top
       .i_host_rdata          (i_host_rdata),
       .i_host_rresp          (i_host_rresp),
       .i_host_rlast          (i_host_rlast),
+      .i_func_rst            (func_rst),
       .o_rd_idle             (rd_idle)
   );
 
@@ -1217,7 +1228,8 @@ module ocn_top
       .i_pass_func    (db_pass_func),
       .i_sq_done_valid(sq_notify_valid && sq_notify_ready),
       .i_cq_done_valid(cq_db_taken),
-      .o_idle         (db_idle)
+      .o_idle         (db_idle),
+      .o_sq_inflight  (sq_db_inflight)
   );
 
   ocn_rst_err #(
