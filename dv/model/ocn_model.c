@@ -270,7 +270,7 @@ typedef struct {
   int crst, flr;
   int fetch_dead;
   long long drain_start;
-  int late_writes;
+  int late_writes, late_reads;
   unsigned qbase, qcount, vbase, vcount;
   unsigned mps;
   int flush_adm, flush_be;
@@ -290,7 +290,7 @@ typedef struct {
   int cq, func;
   unsigned qid;
   unsigned tail;
-  uint64_t posted, last_sqhd;
+  uint64_t posted, fetched, last_sqhd;
   int disp_head, disp_tail;
 } sq_t;
 
@@ -343,6 +343,7 @@ typedef struct {
   int abortable, abort_ctl, must_abort;
   int next_disp, next_cq;
   int in_disp;
+  int fetch_seen;
 } cmd_t;
 
 typedef struct {
@@ -913,6 +914,7 @@ static void func_drain_start(long long cycle, int f) {
   int i;
   fns[f].drain_start = cycle;
   fns[f].late_writes = 0;
+  fns[f].late_reads = 0;
   fns[f].flush_adm++;
   fns[f].flush_be++;
   for (i = 0; i < ncmds; i++) {
@@ -985,8 +987,12 @@ static void flr_end(long long cycle, int f) {
   unsigned i;
   note(cycle, "flr of func %d done", f);
   func_queues_remove(f);
+  /* a reset taken over never sent its event, so the type is still armed */
   for (i = 0; i < (unsigned)nevxs; i++)
-    if (evxs[i].used && evxs[i].func == f && evxs[i].etype == EVT_RESET_DONE && !evxs[i].required) evxs[i].used = 0;
+    if (evxs[i].used && evxs[i].func == f && evxs[i].etype == EVT_RESET_DONE && !evxs[i].required) {
+      evxs[i].used = 0;
+      fn->evt_state[EVT_RESET_DONE] = ARM_ON;
+    }
   fn->flr = 0;
   fn->crst = 0;
   fn->cc = 0;
@@ -997,6 +1003,59 @@ static void flr_end(long long cycle, int f) {
     vecs[fn->vbase + i].mask = 1;
     vecs[fn->vbase + i].pending = 0;
   }
+}
+
+/* host reads seen at the port */
+
+static int sqe_read_of(int f, uint64_t addr) {
+  int q;
+  for (q = 0; q < NQ; q++)
+    if (sqs[q].exists && sqs[q].func == f && addr >= sqs[q].base && addr < sqs[q].base + 64ull * sqs[q].size)
+      return q;
+  return -1;
+}
+
+/* SQE reads of one SQ follow queue order and never pass the posted tail, and
+   every entry read without error must get its CQE even when the SQ is deleted */
+static void sqe_read(long long cycle, int q, uint64_t addr, int beats) {
+  sq_t *s = &sqs[q];
+  unsigned pos = (unsigned)((addr - s->base) / 64), count = (unsigned)beats / 2;
+  int id;
+  if ((addr & 63) || (beats & 1) || count == 0) {
+    fail(cycle, "SQE read of func %d SQ %u at 0x%llx with %d beats is not whole entries", s->func, s->qid,
+         (unsigned long long)addr, beats);
+    return;
+  }
+  if (pos != (unsigned)(s->fetched % s->size))
+    fail(cycle, "SQE read of func %d SQ %u starts at entry %u, expected entry %u", s->func, s->qid, pos,
+         (unsigned)(s->fetched % s->size));
+  if (s->fetched + count > s->posted)
+    fail(cycle, "SQE read of func %d SQ %u takes %u entries from entry %u, but only %llu are posted and not yet read%s",
+         s->func, s->qid, count, pos, (unsigned long long)(s->posted - s->fetched),
+         s->deleting ? " (SQ being deleted)" : "");
+  if (!host_rd_err(addr, (uint64_t)beats * 32) && s->cq >= 0)
+    for (id = cqs[s->cq].first_cmd; id >= 0; id = cmds[id].next_cq)
+      if (cmds[id].sq == q && cmds[id].upos >= s->fetched && cmds[id].upos < s->fetched + count)
+        cmds[id].fetch_seen = 1;
+  s->fetched += count;
+}
+
+/* at most this many reads of a function queued at the host port when its
+   reset starts may still be issued after it */
+#define DRAIN_QUEUED_READS 2
+
+void ocn_model_host_ar(long long cycle, long long addr, int beats, int func) {
+  fn_t *fn;
+  int q;
+  if (func < 0 || func >= NF) return;
+  fn = &fns[func];
+  q = sqe_read_of(func, (uint64_t)addr);
+  note(cycle, "host read 0x%llx beats %d func %d%s", (unsigned long long)addr, beats, func, q >= 0 ? " sqe" : "");
+  if ((fn->crst || fn->flr) && cycle > fn->drain_start + DRAIN_START_CYCLES && ++fn->late_reads > DRAIN_QUEUED_READS)
+    fail(cycle, "%s read at 0x%llx for func %d issued at cycle %lld, the %dth after its %s started at %lld",
+         q >= 0 ? "SQE fetch" : "data or list", (unsigned long long)addr, func, cycle, fn->late_reads,
+         fn->flr ? "FLR" : "controller reset", fn->drain_start);
+  if (q >= 0) sqe_read(cycle, q, (uint64_t)addr, beats);
 }
 
 /* bar0 */
@@ -1605,8 +1664,9 @@ void ocn_model_ctl_rsp(long long cycle, const uint32_t *rsp) {
       int q = local_qidx(f, index), id;
       if (q < 0) break;
       for (id = 0; id < ncmds; id++)
-        if (cmds[id].live && cmds[id].sq == q && !cmds[id].cqe_seen && !cmds[id].optional)
-          fail(cycle, "SQ %u of func %d deleted with command cid %u still without CQE", index, f, cmds[id].cid);
+        if (cmds[id].live && cmds[id].sq == q && !cmds[id].cqe_seen && (!cmds[id].optional || cmds[id].fetch_seen))
+          fail(cycle, "SQ %u of func %d deleted with command cid %u still without CQE%s", index, f, cmds[id].cid,
+               cmds[id].fetch_seen ? ", though its SQE was read" : "");
       for (id = 0; id < ncmds; id++)
         if (cmds[id].live && cmds[id].sq == q && !cmds[id].cqe_seen) {
           cmds[id].released = 1;
@@ -1775,6 +1835,8 @@ static void add_seg(ocn_seg_t *segs, int max_segs, int *nsegs, uint64_t addr, ui
 }
 
 static int walk_read_err;
+/* host data offset of the first byte whose list entry read failed */
+static uint64_t walk_read_pos;
 /* set to walk past offset errors, to find every byte a failing transfer may still reach */
 static int walk_lenient;
 
@@ -1822,8 +1884,10 @@ int ocn_model_prp_walk(uint64_t prp1, uint64_t prp2, unsigned mps, uint32_t host
       if (npages == 2) {
         addr = prp2;
       } else {
+        int had_err = walk_read_err;
         int status = prp_list_entry(prp2, page, npages - 1, index - 1, &addr);
         if (status) return status;
+        if (walk_read_err && !had_err) walk_read_pos = pos;
       }
       if ((addr & (page - 1)) && !walk_lenient) return (int)mk_status(0, SC_PRP_OFFSET);
     }
@@ -1861,6 +1925,70 @@ static void expect_done(int source, unsigned tag, int code, unsigned status, int
 
 #define MAX_SEGS 4096
 
+/* an error of a transfer, placed between lo and hi in the command's host data */
+typedef struct {
+  int status;
+  uint64_t lo, hi;
+  int response;
+} xfer_err_t;
+
+static void add_err(xfer_err_t *errs, int *nerrs, int status, uint64_t lo, uint64_t hi, int response) {
+  errs[*nerrs].status = status;
+  errs[*nerrs].lo = lo;
+  errs[*nerrs].hi = hi;
+  errs[*nerrs].response = response;
+  (*nerrs)++;
+}
+
+/* the first host burst with an error response decides the place of a host
+   read error (H2B) or write error (B2H). Bursts are the pieces of each
+   segment within one 512-byte block, and a chunk edge may split one, so the
+   place lies between the start of the piece and its first failing beat. */
+static void burst_err(xfer_err_t *errs, int *nerrs, const ocn_seg_t *segs, int nsegs, uint32_t offset, int write) {
+  uint64_t pos = offset;
+  int s;
+  for (s = 0; s < nsegs; s++) {
+    uint64_t addr = segs[s].addr, left = segs[s].length;
+    if (segs[s].bucket) {
+      pos += left;
+      continue;
+    }
+    while (left > 0) {
+      uint64_t take = 512 - (addr & 511);
+      if (take > left) take = left;
+      if (write ? in_erange(host_err, host_nerr, addr, take, 1) : host_rd_err(addr, take)) {
+        uint64_t beat = addr;
+        while (!in_erange(host_err, host_nerr, beat & ~31ull, 32, write)) beat = (beat & ~31ull) + 32;
+        add_err(errs, nerrs, (int)mk_status(0, SC_DATA_XFER), pos, pos + (beat > addr ? beat - addr : 0), 1);
+        return;
+      }
+      pos += take;
+      addr += take;
+      left -= take;
+    }
+  }
+}
+
+/* The error first in data order decides, and a response error wins over a PI
+   error at the same byte. Places that overlap with different statuses are
+   beyond the model. */
+static int first_err(long long cycle, unsigned tag, const xfer_err_t *errs, int nerrs) {
+  int i, win = -1;
+  for (i = 0; i < nerrs; i++)
+    if (win < 0 || errs[i].lo < errs[win].lo || (errs[i].lo == errs[win].lo && errs[i].response > errs[win].response))
+      win = i;
+  if (win < 0) return -1;
+  for (i = 0; i < nerrs; i++) {
+    int before;
+    if (i == win || errs[i].status == errs[win].status) continue;
+    before = errs[win].hi < errs[i].lo || (errs[win].hi == errs[i].lo && errs[win].response >= errs[i].response);
+    if (!before)
+      fail(cycle, "transfer for tag %u meets errors 0x%x and 0x%x at places the model cannot order", tag,
+           errs[win].status, errs[i].status);
+  }
+  return errs[win].status;
+}
+
 static void xfer_request(long long cycle, int source, const uint32_t *msg) {
   unsigned tag = (unsigned)bits(msg, 184, 12);
   int dir = (int)bits(msg, 183, 1);
@@ -1876,6 +2004,8 @@ static void xfer_request(long long cycle, int source, const uint32_t *msg) {
   int err_status = -1;
   uint32_t buf_len;
   uint8_t *host_bytes, *buf_bytes;
+  xfer_err_t errs[4];
+  int nerrs;
 
   if (id < 0 || !cmds[id].live || cmds[id].released) {
     expect_done(source, tag, XD_REJECT, 0, -1);
@@ -1919,44 +2049,37 @@ static void xfer_request(long long cycle, int source, const uint32_t *msg) {
   }
   segs = (ocn_seg_t *)calloc(MAX_SEGS, sizeof(ocn_seg_t));
   walk_read_err = 0;
-  if (c->psdt == 1) {
+  if (c->psdt == 1)
     status = ocn_model_sgl_walk(c->sqe + 24, dir == DIR_B2H, offset, length, segs, MAX_SEGS, &nsegs);
-    if (status == OCN_SGL_UNPREDICTED) {
-      fail(cycle, "transfer for tag %u passes a host read error in SGL descriptors read ahead, whose outcome the "
-                  "model does not predict", tag);
-      status = (int)mk_status(0, SC_DATA_XFER);
-    }
-  } else
+  else
     status = ocn_model_prp_walk(le64(c->sqe + 24), le64(c->sqe + 32), fns[c->func].mps, c->host_len, offset, length,
                                 segs, MAX_SEGS, &nsegs);
-  if (status)
-    err_status = status;
-  else if (nsegs > MAX_SEGS)
-    fail(cycle, "transfer for tag %u has more host segments than the model holds", tag);
-  else if (walk_read_err)
-    err_status = (int)mk_status(0, SC_DATA_XFER);
+  if (!status && nsegs > MAX_SEGS) fail(cycle, "transfer for tag %u has more host segments than the model holds", tag);
   if (nsegs > MAX_SEGS) nsegs = MAX_SEGS;
   buf_len = c->pi_en ? ocn_model_pi_buf_len(&c->pi, length) : length;
 
-  if (err_status < 0) {
-    if (dir == DIR_B2H) {
-      for (i = 0; i < nsegs; i++)
-        if (!segs[i].bucket && in_erange(host_err, host_nerr, segs[i].addr, segs[i].length, 1))
-          err_status = (int)mk_status(0, SC_DATA_XFER);
-      if (err_status < 0 && in_erange(buf_err, buf_nerr, buf_addr, buf_len, 0))
-        err_status = (int)mk_status(0, SC_INTERNAL);
-    } else {
-      for (i = 0; i < nsegs; i++)
-        if (host_rd_err(segs[i].addr, segs[i].length)) err_status = (int)mk_status(0, SC_DATA_XFER);
-      if (err_status < 0 && in_erange(buf_err, buf_nerr, buf_addr, buf_len, 1))
-        err_status = (int)mk_status(0, SC_INTERNAL);
-    }
+  /* every error the transfer meets, each at its place in the host data */
+  nerrs = 0;
+  if (status) {
+    uint64_t covered = 0;
+    for (i = 0; i < nsegs; i++) covered += segs[i].length;
+    add_err(errs, &nerrs, status, offset + covered, offset + covered, 1);
+  } else if (walk_read_err) {
+    add_err(errs, &nerrs, (int)mk_status(0, SC_DATA_XFER), walk_read_pos, walk_read_pos, 1);
+  }
+  burst_err(errs, &nerrs, segs, nsegs, offset, dir == DIR_B2H);
+  if (in_erange(buf_err, buf_nerr, buf_addr, buf_len, dir == DIR_H2B)) {
+    /* buffer bursts are not tied to host data, so only the failing beat bounds the place */
+    uint64_t j = 0;
+    while (j < buf_len && !in_erange(buf_err, buf_nerr, ((uint64_t)buf_addr + j) & ~31ull, 32, dir == DIR_H2B)) j++;
+    if (c->pi_en && c->pi.pract) j = j / ((c->pi.blk4k ? 4096u : 512u) + 8u) * (c->pi.blk4k ? 4096u : 512u);
+    add_err(errs, &nerrs, (int)mk_status(0, SC_INTERNAL), offset, offset + j, 1);
   }
 
   /* both sides of the transfer as byte streams, with protection information applied */
   host_bytes = (uint8_t *)calloc(length, 1);
   buf_bytes = (uint8_t *)calloc(buf_len, 1);
-  if (err_status < 0) {
+  if (!status) {
     int s;
     uint64_t j, k = 0;
     if (dir == DIR_B2H) {
@@ -1973,8 +2096,14 @@ static void xfer_request(long long cycle, int source, const uint32_t *msg) {
       else
         memcpy(buf_bytes, host_bytes, length);
     }
-    if (status) err_status = status;
+    if (status) {
+      uint32_t block = c->pi.blk4k ? 4096u : 512u;
+      uint64_t last = c->pi.pract ? (uint64_t)(ocn_model_pi_failed_block + 1) * block - 1
+                                  : (uint64_t)(ocn_model_pi_failed_block + 1) * (block + 8u) - 1;
+      add_err(errs, &nerrs, status, offset + last, offset + last, 0);
+    }
   }
+  err_status = first_err(cycle, tag, errs, nerrs);
 
   i = done_slot();
   dones[i].source = source;

@@ -58,6 +58,9 @@ void ocn_model_buf_wbeat(long long cycle, int seq, long long aw_cycle, long long
                          const uint32_t *data, const uint32_t *strb, int last);
 void ocn_model_buf_b(long long cycle, int seq, int resp);
 
+/* host read bursts, one call per AR handshake */
+void ocn_model_host_ar(long long cycle, long long addr, int beats, int func);
+
 /* queries for tests */
 int ocn_model_csts(int func);
 int ocn_model_msix_sent(int func, int vector);
@@ -84,7 +87,6 @@ int ocn_model_prp_walk(uint64_t prp1, uint64_t prp2, unsigned mps, uint32_t host
 int ocn_model_host_read_fails(long long addr, long long length);
 
 /* sgl walk, in ocn_model_sgl.c */
-#define OCN_SGL_UNPREDICTED (-1)
 int ocn_model_sgl_walk(const uint8_t *sgl1, int b2h, uint32_t offset, uint32_t length, ocn_seg_t *segs,
                        int max_segs, int *nsegs);
 
@@ -100,6 +102,8 @@ int ocn_model_crc16_words(const uint32_t *words, int length);
 uint32_t ocn_model_pi_buf_len(const ocn_pi_t *pi, uint32_t host_bytes);
 int ocn_model_pi_move(const ocn_pi_t *pi, int b2h, uint32_t offset, const uint8_t *src, uint32_t src_len,
                       uint8_t *dst);
+/* the transfer's first failing block of the last move, counted from its start, or -1 */
+extern int ocn_model_pi_failed_block;
 
 #ifdef __cplusplus
 }

@@ -73,6 +73,8 @@ static int check_block(const ocn_pi_t *pi, const uint8_t *data, uint32_t index) 
  * failing block in data order, or 0. The block index counts from the start
  * of the command's host data.
  */
+int ocn_model_pi_failed_block = -1;
+
 int ocn_model_pi_move(const ocn_pi_t *pi, int b2h, uint32_t offset, const uint8_t *src, uint32_t src_len,
                       uint8_t *dst) {
   uint32_t size = block_size(pi);
@@ -81,6 +83,7 @@ int ocn_model_pi_move(const ocn_pi_t *pi, int b2h, uint32_t offset, const uint8_
   uint32_t blocks = src_len / in_step, k;
   int status = 0;
 
+  ocn_model_pi_failed_block = -1;
   for (k = 0; k < blocks; k++) {
     const uint8_t *in = src + (uint64_t)k * in_step;
     uint32_t index = first + k;
@@ -92,7 +95,10 @@ int ocn_model_pi_move(const ocn_pi_t *pi, int b2h, uint32_t offset, const uint8_
       put_be(out + size + 4, expected_reftag(pi, index), 4);
       continue;
     }
-    if (!status) status = check_block(pi, in, index);
+    if (!status) {
+      status = check_block(pi, in, index);
+      if (status) ocn_model_pi_failed_block = (int)k;
+    }
     if (pi->pract)
       memcpy(dst + (uint64_t)k * size, in, size);
     else

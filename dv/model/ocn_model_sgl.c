@@ -44,17 +44,17 @@ static void put_seg(ocn_seg_t *segs, int max_segs, int *nsegs, uint64_t addr, ui
  * Segments of the bytes covered before a failure are left in segs, so a
  * failed B2H transfer knows which host bytes may have landed.
  *
- * A failing beat among the descriptors read ahead fails the walk when the
- * read holding it started at a descriptor the walk reached. Where the reads
- * start is not seen at the ports, so a walk that reaches no failing
- * descriptor itself but passed one within the read-ahead returns
- * OCN_SGL_UNPREDICTED.
+ * Each list read starts at the descriptor the walk needs next and holds 16
+ * descriptors or the rest of the segment, whichever is fewer. An error in any
+ * beat of the read fails the walk at its first descriptor, also when the
+ * failing beat holds only descriptors past the host data.
  */
 int ocn_model_sgl_walk(const uint8_t *sgl1, int b2h, uint32_t offset, uint32_t length, ocn_seg_t *segs,
                        int max_segs, int *nsegs) {
   uint64_t pos = 0, end = (uint64_t)offset + length;
   uint64_t seg_addr = 0, seg_left = 0;
-  int in_segment = 0, in_last = 0, no_data = 0, ahead_fails = 0;
+  uint64_t read_left = 0;
+  int in_segment = 0, in_last = 0, no_data = 0;
   uint8_t desc[16];
   int i, status;
 
@@ -112,11 +112,13 @@ int ocn_model_sgl_walk(const uint8_t *sgl1, int b2h, uint32_t offset, uint32_t l
       status = ST_LENGTH_INVALID;
       break;
     }
-    if (ocn_model_host_read_fails((long long)seg_addr, 16)) return ST_DATA_XFER;
-    for (i = 1; i < SGL_READ_AHEAD && (uint64_t)i < seg_left; i++)
-      if (ocn_model_host_read_fails((long long)(seg_addr + 16 * (uint64_t)i), 16)) ahead_fails = 1;
+    if (read_left == 0) {
+      read_left = seg_left < SGL_READ_AHEAD ? seg_left : SGL_READ_AHEAD;
+      if (ocn_model_host_read_fails((long long)seg_addr, (long long)(16 * read_left))) return ST_DATA_XFER;
+    }
+    read_left--;
     for (i = 0; i < 16; i++) desc[i] = (uint8_t)ocn_model_host_peek((long long)(seg_addr + (uint64_t)i));
     seg_addr += 16;
   }
-  return ahead_fails ? OCN_SGL_UNPREDICTED : status;
+  return status;
 }

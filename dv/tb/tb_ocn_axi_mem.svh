@@ -13,6 +13,8 @@ class tb_axi_mem;
   int gap_pct;
   // print every burst
   bit trace;
+  // ARREADY held low by a test
+  bit ar_hold;
 
   longint unsigned err_addr[$];
   longint unsigned err_len[$];
@@ -96,6 +98,7 @@ class tb_axi_mem;
     this.jitter_pct = jitter_pct;
     this.stall_pct = 0;
     this.gap_pct = 0;
+    this.ar_hold = 1'b0;
     this.seq_next = 0;
     this.rd_beat = 0;
     this.reads = 0;
@@ -212,6 +215,7 @@ class tb_axi_mem;
       r.err = in_error(r.addr, longint'(r.beats) * 32, 1'b0);
       rd_wait.push_back(r);
       reads++;
+      if (host) ocn_model_host_ar(cycle, longint'(vif.araddr), r.beats, r.func);
       if (r.addr >= list_lo && r.addr < list_hi) begin
         list_out[r.func]++;
         list_total++;
@@ -352,7 +356,7 @@ class tb_axi_mem;
     vif.bresp <= b_cur.err ? 2'd2 : 2'd0;
 
     // random back-pressure
-    vif.arready <= !chance(stall_pct);
+    vif.arready <= !ar_hold && !chance(stall_pct);
     vif.awready <= !chance(stall_pct);
     vif.wready <= !chance(stall_pct);
   endfunction

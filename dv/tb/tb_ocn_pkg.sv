@@ -118,6 +118,12 @@ package tb_ocn_pkg;
     input int seq,
     input int resp
   );
+  import "DPI-C" function void ocn_model_host_ar(
+    input longint cycle,
+    input longint addr,
+    input int beats,
+    input int func
+  );
   import "DPI-C" function int ocn_model_csts(input int func);
   import "DPI-C" function int ocn_model_msix_sent(
     input int func,

@@ -1,0 +1,496 @@
+class tb_ocn_tests_order extends tb_ocn_tests_reset;
+
+  function new(tb_ocn_env env);
+    super.new(env);
+  endfunction
+
+  function bit owns_order(string name);
+    case (name)
+      "top_sq_delete_race", "top_reset_fetch_hold", "top_reset_edges", "top_double_errors",
+          "top_sgl_ahead_error":
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  task automatic run_order(string name);
+    case (name)
+      "top_sq_delete_race": t_sq_delete_race();
+      "top_reset_fetch_hold": t_reset_fetch_hold();
+      "top_reset_edges": t_reset_edges();
+      "top_double_errors": t_double_errors();
+      "top_sgl_ahead_error": t_sgl_ahead_error();
+      default: tb_fail($sformatf("unknown test \"%s\"", name));
+    endcase
+  endtask
+
+  // Requests are queued between clock edges, so each model offers its request
+  // in the cycle after the next edge whatever order the edge runs them in.
+  task automatic to_negedge(int count = 1);
+    repeat (count) @(negedge env.sys.clk);
+  endtask
+
+  function longint write_cycle(tb_bar_op op);
+    return op.aw_cycle > op.w_cycle ? op.aw_cycle : op.w_cycle;
+  endfunction
+
+  // tests: SQ delete against tail doorbells
+
+  // The tail doorbell of SQ 2 lands at each cycle from 10 before to 10 after
+  // the delete request, with two earlier entries still being fetched. SQ 1
+  // runs alongside.
+  task automatic t_sq_delete_race();
+    ctl_rc_e rc;
+    bit del_done;
+    tb_bar_op db;
+    int offsets[int];
+    int missing;
+    env.fw.stall_pct = 0;
+    up(0);
+    create_cq(0, 2, 64, 1);
+    fork
+      stream(0, 1, 1, 400, 4);
+    join_none
+
+    for (int lead = -16; lead <= 16 && !failed(); lead++) begin
+      longint delete_cycle;
+      int offset;
+      create_sq(0, 2, 16, 2);
+      for (int i = 0; i < 2; i++) void'(flush_cmd(0, 2, 1'b0));
+      void'(env.sw.ring_sq(0, 2));
+      for (int i = 0; i < 3; i++) void'(io(0, 2, i % 2 == 1, 1, 1'b0));
+      to_negedge(20 + lead % 5);
+
+      del_done = 1'b0;
+      if (lead < 0) begin
+        db = env.sw.ring_sq(0, 2);
+        to_negedge(-lead);
+      end
+      fork
+        begin
+          env.fw.ctl(CTL_SQ_DELETE, 0, 2, 0, 0, rc);
+          del_done = 1'b1;
+        end
+      join_none
+      if (lead >= 0) begin
+        to_negedge(lead);
+        db = env.sw.ring_sq(0, 2);
+      end
+      wait_cycles_until(del_done, 200000, "SQ delete response");
+      delete_cycle = env.fw.last_ctl_cycle;
+      env.wait_op(db);
+      check(rc == CR_OK, $sformatf("SQ delete answered %s", rc.name()));
+      offset = int'(write_cycle(db) - delete_cycle);
+      offsets[offset] = 1;
+      $display("sq_delete_race: doorbell %0d cycles from the delete request", offset);
+      env.sw.remove_sq(0, 2);
+      env.cycles(400);
+    end
+
+    missing = 0;
+    for (int offset = -8; offset <= 8; offset++) if (!offsets.exists(offset)) missing++;
+    check(missing == 0, $sformatf(
+          "%0d doorbell offsets from -8 to 8 cycles around the delete were not reached", missing));
+    stop[0] = 1'b1;
+    create_sq(0, 2, 16, 2);
+    for (int i = 0; i < 4; i++) void'(io(0, 2, i % 2 == 0, 8));
+    finish();
+  endtask
+
+  // tests: fetch reads queued at the host port when a reset starts
+
+  // SQE fetch reads of function 1 on four SQs wait behind ARREADY held low
+  // when its reset starts. Once ARREADY rises at most two of them may issue.
+  task automatic hold_fetches_and_reset(bit flr, output int late_reads);
+    ctl_rc_e rc;
+    bit flr_done = 1'b0;
+    bit queued = 1'b0;
+    longint start_cycle;
+    int resets = events_of(1, EVT_RESET_DONE);
+    late_reads = 0;
+
+    env.host.ar_hold = 1'b1;
+    for (int q = 1; q <= 4; q++) for (int i = 0; i < 6; i++) void'(flush_cmd(1, q, 1'b0));
+    for (int q = 1; q <= 4; q++) env.wait_op(env.sw.ring_sq(1, q));
+    for (int i = 0; i < 4; i++) void'(flush_cmd(0, 1));
+    for (int n = 0; n < 400; n++) begin
+      @(posedge env.sys.clk);
+      if (env.host.vif.arvalid && int'(env.host.vif.aruser) == 1) queued = 1'b1;
+    end
+    check(queued, "no fetch read of function 1 waited at the host port");
+
+    if (flr) begin
+      fork
+        begin
+          env.fw.ctl(CTL_FLR, 1, 0, 0, 0, rc);
+          flr_done = 1'b1;
+        end
+      join_none
+      @(posedge env.sys.clk);
+      while (env.fw.ctl_q.size() > 0) @(posedge env.sys.clk);
+      start_cycle = env.fw.last_ctl_cycle;
+    end else begin
+      tb_bar_op op = env.bar.write32(1, 32'h14, CC_DISABLE);
+      env.wait_op(op);
+      start_cycle = write_cycle(op);
+    end
+    forget(1);
+    env.cycles(200);
+    env.host.ar_hold = 1'b0;
+
+    while (!failed()) begin
+      @(posedge env.sys.clk);
+      if (env.host.vif.arvalid && env.host.vif.arready && int'(env.host.vif.aruser) == 1 &&
+          env.cycle > start_cycle)
+        late_reads++;
+      if (flr ? flr_done : events_of(1, EVT_RESET_DONE) != resets) break;
+      if (env.cycle > start_cycle + 200000) begin
+        tb_fail($sformatf("the %s of function 1 did not end", flr ? "FLR" : "controller reset"));
+        return;
+      end
+    end
+    if (flr) check(rc == CR_OK, $sformatf("FLR answered %s", rc.name()));
+    check(late_reads <= 2, $sformatf(
+          "%0d reads of function 1 issued after its %s started, at most 2 may",
+          late_reads,
+          flr ? "FLR" : "controller reset"
+          ));
+  endtask
+
+  task automatic four_queues(int func);
+    for (int q = 2; q <= 4; q++) begin
+      create_cq(func, q, 32, 1);
+      create_sq(func, q, 32, q);
+    end
+  endtask
+
+  task automatic t_reset_fetch_hold();
+    int late_crst;
+    int late_flr;
+    env.fw.stall_pct = 0;
+    split_funcs(2);
+    up(0);
+    up(1, 32, 32);
+    four_queues(1);
+    stream(1, 1, 1, 4, 2);
+    env.wait_idle();
+
+    hold_fetches_and_reset(1'b0, late_crst);
+    reenable(1);
+    namespace(1);
+    create_cq(1, 1, 32, 1);
+    create_sq(1, 1, 32, 1);
+    four_queues(1);
+    stream(1, 1, 1, 4, 2);
+    env.wait_idle();
+
+    hold_fetches_and_reset(1'b1, late_flr);
+    $display("measure: reads_after_reset_start controller_reset=%0d flr=%0d limit=2", late_crst,
+             late_flr);
+    up(1, 32, 32);
+    fork
+      stream(0, 1, 1, 8, 4);
+      stream(1, 1, 1, 8, 4);
+    join
+    finish();
+  endtask
+
+  // tests: controller reset and FLR meeting at their edges
+
+  // cycle of the reset done event of the function, watched until stop_watch
+  longint evt_cycle;
+  bit stop_watch;
+
+  task automatic watch_reset_done(int func);
+    evt_cycle = -1;
+    while (!stop_watch && !failed()) begin
+      @(posedge env.sys.clk);
+      if (evt_cycle < 0 && env.fw.vif.evt_valid && env.fw.vif.evt.etype == EVT_RESET_DONE &&
+          int'(env.fw.vif.evt.func) == func)
+        evt_cycle = env.cycle;
+    end
+  endtask
+
+  // function 1 idle and enabled again after each round
+  task automatic idle_again(bit after_flr);
+    if (after_flr) up(1, 16, 16);
+    else begin
+      reenable(1);
+      namespace(1);
+      create_cq(1, 1, 16, 1);
+      create_sq(1, 1, 16, 1);
+    end
+    stream(1, 1, 1, 2, 1);
+    env.wait_idle();
+  endtask
+
+  task automatic t_reset_edges();
+    tb_bar_op op;
+    longint span;
+    longint done_cycle;
+    int outcome[int];
+    int took_over_late;
+    int ran_after_early;
+    env.fw.stall_pct = 0;
+    env.be.stall_pct = 0;
+    split_funcs(2);
+    up(0);
+    up(1, 16, 16);
+    stream(1, 1, 1, 4, 2);
+    env.wait_idle();
+
+    // length of a controller reset of the idle function, CC write to event
+    op = env.bar.write32(1, 32'h14, CC_DISABLE);
+    env.wait_op(op);
+    forget(1);
+    wait_evt_valid(1, EVT_RESET_DONE, done_cycle);
+    span = done_cycle - write_cycle(op);
+    idle_again(1'b0);
+
+    // an FLR accepted at each cycle from 16 before to 4 after the reset done event
+    for (int k = -16; k <= 4 && !failed(); k++) begin
+      ctl_rc_e rc;
+      bit flr_done = 1'b0;
+      int resets = events_of(1, EVT_RESET_DONE);
+      int flush_be = env.be.flush_count;
+      int flush_adm = env.fw.adm_flush_count;
+      longint flr_cycle;
+      bit took_over;
+      stop_watch = 1'b0;
+      fork
+        watch_reset_done(1);
+      join_none
+      to_negedge();
+      op = env.bar.write32(1, 32'h14, CC_DISABLE);
+      env.wait_op(op);
+      forget(1);
+      while (env.cycle + 2 < write_cycle(op) + span + longint'(k) && !failed()) to_negedge();
+      fork
+        begin
+          env.fw.ctl(CTL_FLR, 1, 0, 0, 0, rc);
+          flr_done = 1'b1;
+        end
+      join_none
+      wait_cycles_until(flr_done, 200000, "FLR response");
+      flr_cycle = env.fw.last_ctl_cycle;
+      check(rc == CR_OK, $sformatf("FLR answered %s", rc.name()));
+      env.cycles(100);
+      stop_watch = 1'b1;
+      took_over = events_of(1, EVT_RESET_DONE) == resets;
+      check(env.be.flush_count - flush_be == (took_over ? 1 : 2) &&
+            env.fw.adm_flush_count - flush_adm == (took_over ? 1 : 2), $sformatf(
+            "FLR %0d cycles from the reset's event: %0d and %0d flush markers, %s",
+            k,
+            env.be.flush_count - flush_be,
+            env.fw.adm_flush_count - flush_adm,
+            took_over ? "taken over" : "run after"
+            ));
+      outcome[k] = took_over ? 1 : 2;
+      $display("reset_edges: FLR handshake at %0d, reset done event at %0d, %s", flr_cycle,
+               evt_cycle, took_over ? "taken over" : "run after");
+      idle_again(1'b1);
+    end
+
+    // once one FLR has run after the reset, a later one must not take it over
+    took_over_late = 0;
+    ran_after_early = 0;
+    foreach (outcome[k])
+    if (outcome[k] == 1 && outcome.exists(k - 1) && outcome[k-1] == 2) took_over_late++;
+    check(took_over_late == 0, "an FLR took over a reset that an earlier FLR had run after");
+    foreach (outcome[k]) if (outcome[k] == 2) ran_after_early++;
+    check(ran_after_early > 0 && ran_after_early < outcome.size(),
+          "the FLRs did not cross the end of the controller reset");
+
+    // the first access after an FLR response writes AQA, and the enable is
+    // then cut short by a controller reset
+    flr_then_access(1'b0);
+    // the first access after an FLR response sets CC.EN with AQA still 0,
+    // and the refused enable is left by a controller reset
+    flr_then_access(1'b1);
+    stream(1, 1, 1, 4, 2);
+    finish();
+  endtask
+
+  task automatic flr_then_access(bit enable_first);
+    ctl_rc_e rc;
+    bit flr_done = 1'b0;
+    tb_bar_op op;
+    longint rsp_cycle;
+    longint done_cycle;
+    int resets;
+    fork
+      begin
+        env.fw.ctl(CTL_FLR, 1, 0, 0, 0, rc);
+        flr_done = 1'b1;
+      end
+    join_none
+    forget(1);
+    to_negedge();
+    while (!failed() && !(env.fw.vif.ctl_rsp_valid && env.fw.vif.ctl_rsp.op == CTL_FLR &&
+                          int'(env.fw.vif.ctl_rsp.func) == 1)) begin
+      to_negedge();
+      if (env.cycle > 400000) begin
+        tb_fail("no FLR response");
+        return;
+      end
+    end
+    rsp_cycle = env.cycle + 1;
+    if (enable_first) op = env.bar.write32(1, 32'h14, CC_ENABLE);
+    else op = env.bar.write32(1, 32'h24, 32'h000F_000F);
+    env.wait_op(op);
+    wait_cycles_until(flr_done, 1000, "FLR response");
+    check(rc == CR_OK, $sformatf("FLR answered %s", rc.name()));
+    check(op.aw_cycle == rsp_cycle + 1, $sformatf(
+          "the write offered after the FLR response handshake at %0d had its AW at %0d",
+          rsp_cycle,
+          op.aw_cycle
+          ));
+
+    resets = events_of(1, EVT_RESET_DONE);
+    if (enable_first) begin
+      void'(env.sw.add_sq(1, 0, ASQ_BASE + 64'h1000, 16));
+      void'(env.sw.add_cq(1, 0, ACQ_BASE + 64'h1000, 16));
+      env.cycles(50);
+      env.write32(1, 32'h14, CC_DISABLE);
+    end else begin
+      void'(env.sw.add_sq(1, 0, ASQ_BASE + 64'h1000, 16));
+      void'(env.sw.add_cq(1, 0, ACQ_BASE + 64'h1000, 16));
+      env.write64(1, 32'h28, ASQ_BASE + 64'h1000);
+      env.write64(1, 32'h30, ACQ_BASE + 64'h1000);
+      msix_vector(1, 0, 1'b0);
+      void'(env.bar.write32(1, 32'h14, CC_ENABLE));
+      env.write32(1, 32'h14, CC_DISABLE);
+    end
+    forget(1);
+    if (events_of(1, EVT_RESET_DONE) == resets) wait_evt_valid(1, EVT_RESET_DONE, done_cycle);
+    if (enable_first) begin
+      env.write32(1, 32'h24, 32'h000F_000F);
+      env.write64(1, 32'h28, ASQ_BASE + 64'h1000);
+      env.write64(1, 32'h30, ACQ_BASE + 64'h1000);
+      msix_vector(1, 0, 1'b0);
+    end
+    reenable(1);
+    namespace(1);
+    create_cq(1, 1, 16, 1);
+    create_sq(1, 1, 16, 1);
+    stream(1, 1, 1, 2, 1);
+    env.wait_idle();
+  endtask
+
+  // tests: transfers meeting two errors
+
+  // Two errors of different kinds in one transfer. The one first in the
+  // command's host data decides the status.
+  task automatic t_double_errors();
+    tb_ocn_tests_sgl_pi sp = new(env);
+    status_t xfer_err = sp.generic(SC_DATA_XFER_ERROR);
+    status_t guard_err = sp.media(SC_GUARD_CHECK);
+    status_t apptag_err = sp.media(SC_APPTAG_CHECK);
+    longint unsigned pages[$];
+    longint unsigned lists[$];
+    int cid;
+    sp.bring_up(0);
+    sp.pi_format(1, 1'b0, 1);
+
+    // a list read error and a data read error on a 16 KB write, each first in turn
+    for (int order = 0; order < 2; order++) begin
+      sp.pages_for(0, 16384, pages);
+      lists.delete();
+      lists.push_back(sp.list_page());
+      env.host.add_error(pages[order == 0 ? 1 : 3] + 64'h200, 32, 1'b1, 1'b0);
+      env.host.add_error(lists[0] + (order == 0 ? 64'h10 : 64'h0), 8, 1'b1, 1'b0);
+      cid = sp.post_rw(0, 1, 1'b1, pages, 0, 32, lists, 1'b0);
+      sp.pend_func.push_back(0);
+      sp.pend_sqid.push_back(1);
+      sp.pend_cid.push_back(cid);
+      sp.pend_want.push_back(xfer_err);
+      sp.pend_what.push_back(order == 0 ? "data read error before a list read error" :
+                                          "list read error before a data read error");
+      void'(env.sw.ring_sq(0, 1));
+      sp.settle();
+    end
+
+    // a data read error and a PI check error on writes that carry PI (8 blocks of 520 bytes)
+    double_pi(sp, 1'b1, 1, -1, 3 * 520 + 100, guard_err, "guard error in block 1, read error in block 3");
+    double_pi(sp, 1'b1, 6, -1, 2 * 520, xfer_err, "read error in block 2, guard error in block 6");
+    double_pi(sp, 1'b1, 3, -1, 3 * 520 + 480, xfer_err, "read error in block 3 before its PI");
+    double_pi(sp, 1'b1, 3, -1, 5 * 512 + 16, guard_err, "guard error in block 3, read error in the next burst");
+
+    // a data write error and a PI check error on reads that check and strip PI
+    double_pi(sp, 1'b0, 1, 3 * 512, -1, guard_err, "guard error in block 1, write error in block 3");
+    double_pi(sp, 1'b0, 6, 512, -1, xfer_err, "write error in block 1, guard error in block 6");
+    sp.settle();
+
+    // two PI errors keep their block order
+    sp.pi_case(1'b0, 2, 512, 1, 8, sp.PRCHK_ALL, sp.L_PRP, apptag_err, "application tag error alone",
+               sp.F_APPTAG, 4);
+    sp.settle();
+    sp.finish();
+  endtask
+
+  // one PI command of 8 blocks of 512 bytes on NSID 2, with the guard of block
+  // spoiled and a host error on the 32-byte beat at host data byte read_at
+  // (writes) or write_at (reads, PRACT set)
+  task automatic double_pi(tb_ocn_tests_sgl_pi sp, bit write, int block, int write_at, int read_at,
+                           status_t want, string what);
+    tb_ocn_tests_sgl_pi::bytes_t stream;
+    longint unsigned pages[$];
+    longint unsigned lists[$];
+    longint unsigned prp1;
+    longint unsigned prp2;
+    logic [511:0] s;
+    int unsigned ilbrt = $urandom;
+    int unsigned cdw12 = write ? sp.PRCHK_ALL : sp.PRACT | sp.PRCHK_ALL;
+    int host_len = write ? 8 * 520 : 8 * 512;
+    int at = write ? read_at : write_at;
+    sp.pi_stream(8, 512, 1'b1, 1, ilbrt, 16'h5A5A, stream);
+    sp.spoil(stream, 512, block, sp.F_GUARD);
+    sp.pages_for(0, host_len, pages);
+    lists.push_back(sp.list_page());
+    sp.make_prps(pages, 0, host_len, lists, prp1, prp2);
+    if (write) sp.place_pages(pages, 0, stream);
+    env.host.add_error(pages[at/4096] + longint'(at % 4096 & ~31), 32, write, !write);
+    s = sp.io_sqe(write ? 8'h01 : 8'h02, 2, {prp2, prp1}, 0, 8, cdw12, ilbrt, 32'hFFFF_5A5A);
+    if (!write) env.be.buf_at[int'(s[31:16])] = sp.place_buffer(stream);
+    sp.issue(0, 1, s, want, what);
+    sp.settle();
+  endtask
+
+  // tests: SGL descriptors read ahead
+
+  // Segment 1 holds 20 data descriptors after a first segment of 8. The
+  // command uses the first few of them, and a host read error sits on one
+  // descriptor that the walk never uses.
+  task automatic t_sgl_ahead_error();
+    tb_ocn_tests_sgl_pi sp = new(env);
+    status_t xfer_err = sp.generic(SC_DATA_XFER_ERROR);
+    sp.bring_up(0);
+    for (int write = 0; write < 2; write++) begin
+      // used 4, failing 10: the first read of segment 1 holds it
+      ahead_case(sp, write, 4, 10, xfer_err, "error on an unused descriptor of the read in use");
+      // used 4, failing 18: no read holds it
+      ahead_case(sp, write, 4, 18, STATUS_OK, "error on a descriptor past the last read");
+      // used 18, failing 19: the second read of segment 1 holds it
+      ahead_case(sp, write, 18, 19, xfer_err, "error on the last descriptor of the second read");
+      // used 16, failing 19: the walk stops before the second read
+      ahead_case(sp, write, 16, 19, STATUS_OK, "error in a read the walk never needs");
+    end
+    sp.settle();
+    sp.finish();
+  endtask
+
+  // the host data is 512 bytes per used descriptor of segment 1, after 8 of 64 bytes in segment 0
+  task automatic ahead_case(tb_ocn_tests_sgl_pi sp, int write, int used, int failing, status_t want,
+                            string what);
+    tb_ocn_tests_sgl_pi::desc_t pieces[$];
+    int lengths[$];
+    for (int i = 0; i < 8; i++) lengths.push_back(64);
+    for (int i = 0; i < 20; i++) lengths.push_back(512);
+    sp.pieces_of(lengths, pieces);
+    sp.sgl_issue(write == 1, pieces, '{8, 20}, 1 + used, want,
+                 $sformatf("%s, %s", write ? "write" : "read", what));
+    env.host.add_error(sp.chain_segs[1] + 16 * longint'(failing), 16, 1'b1, 1'b0);
+    sp.settle();
+  endtask
+
+endclass
