@@ -972,7 +972,11 @@ static void func_queues_remove(int f) {
 
 static void crst_end(long long cycle, int f) {
   fn_t *fn = &fns[f];
+  int i;
   note(cycle, "controller reset of func %d done", f);
+  /* an enable cut short by this reset can no longer send its own event */
+  for (i = 0; i < nevxs; i++)
+    if (evxs[i].used && evxs[i].func == f && evxs[i].etype == EVT_CC_CHANGE && !evxs[i].required) evxs[i].used = 0;
   func_queues_remove(f);
   fn->crst = 0;
   fn->cc = 0;

@@ -189,6 +189,19 @@ static int run_line(char **tok, int ntok) {
           }
       }
     }
+  } else if (!strcmp(op, "sgl")) {
+    /* sgl SGL1_ADDR B2H OFFSET LENGTH STATUS: SGL1 is read from the host image */
+    static ocn_seg_t segs[4096];
+    uint8_t sgl1[16];
+    int nsegs = 0, status, i;
+    for (i = 0; i < 16; i++) sgl1[i] = (uint8_t)ocn_model_host_peek((long long)(num(tok[1]) + (uint64_t)i));
+    status = ocn_model_sgl_walk(sgl1, (int)num(tok[2]), (uint32_t)num(tok[3]), (uint32_t)num(tok[4]), segs, 4096,
+                                &nsegs);
+    if (status != (int)num(tok[5])) {
+      char text[64];
+      snprintf(text, sizeof text, "0x%x, expected 0x%x", status, (int)num(tok[5]));
+      case_fail("sgl walk status %s", text);
+    }
   } else if (!strcmp(op, "bar_w32")) {
     unsigned f = (unsigned)num(tok[1]), off = (unsigned)num(tok[2]);
     uint64_t v = num(tok[3]);

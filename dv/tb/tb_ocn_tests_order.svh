@@ -255,6 +255,7 @@ class tb_ocn_tests_order extends tb_ocn_tests_reset;
       int flush_be = env.be.flush_count;
       int flush_adm = env.fw.adm_flush_count;
       longint flr_cycle;
+      longint offered;
       bit took_over;
       stop_watch = 1'b0;
       fork
@@ -265,6 +266,7 @@ class tb_ocn_tests_order extends tb_ocn_tests_reset;
       env.wait_op(op);
       forget(1);
       while (env.cycle + 2 < write_cycle(op) + span + longint'(k) && !failed()) to_negedge();
+      offered = env.cycle + 1;
       fork
         begin
           env.fw.ctl(CTL_FLR, 1, 0, 0, 0, rc);
@@ -286,8 +288,8 @@ class tb_ocn_tests_order extends tb_ocn_tests_reset;
             took_over ? "taken over" : "run after"
             ));
       outcome[k] = took_over ? 1 : 2;
-      $display("reset_edges: FLR handshake at %0d, reset done event at %0d, %s", flr_cycle,
-               evt_cycle, took_over ? "taken over" : "run after");
+      $display("reset_edges: FLR offered at %0d, handshake at %0d, reset done event at %0d, %s",
+               offered, flr_cycle, evt_cycle, took_over ? "taken over" : "run after");
       idle_again(1'b1);
     end
 

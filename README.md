@@ -92,9 +92,12 @@ function is used.
 | Coalescing count cleared by an FLR | top_flr_coalescing |
 | FLR taking over a controller reset, one flush marker per queue | top_flr_in_crst |
 | SQ deletion with commands outstanding, right behind a fetch read, and the SQ made again | top_sq_delete |
+| SQ tail doorbells from 16 cycles before to 16 after the SQ delete request, one CQE for every SQE read and none read behind the delete | top_sq_delete_race |
 | CQ deletion refused while SQs are bound | top_cq_delete |
 | Abort of commands in the SQ, queued and at the back end, with the I/O tags exhausted, with four AERs held, and with the table full | top_abort, top_abort_tags_exhausted, top_abort_aer, top_abort_busy |
 | List read, data write and data read errors | top_xfer_errors |
+| Two errors of different kinds in one transfer, the first in host data order deciding the status | top_double_errors |
+| Host read error on SGL descriptors read ahead, inside and outside the list reads the walk issues | top_sgl_ahead_error |
 | MSI-X write error raised as an event | top_msix_error |
 | Admin data of 12 KB and 8 KB in 4 KB firmware transfers | top_admin_xfer_len |
 | Coalescing threshold, timer bound, disabled, time 0, shared vector and admin CQ | top_coalescing |
@@ -120,6 +123,8 @@ With two or more functions:
 | Arbitration Burst | top_arb_burst |
 | Weighted round robin classes charged by SQEs fetched | top_wrr_charge |
 | Tag partition with shared overflow and cap, a stalled function starving only itself, admin-only tags | top_tag_partition |
+| SQE fetch reads held at the host port by ARREADY when a controller reset or FLR starts, at most 2 issued after it | top_reset_fetch_hold |
+| FLR offered around the end of a controller reset, and a BAR write in the first cycle after an FLR response followed by a controller reset | top_reset_edges |
 | All 4,096 tags held over 64 functions, the next I/O and admin command refused by their credits, then every command released at once | top_tag_full_depth |
 | Data mover deficit round robin in bytes by DMA weight, both directions | top_dma_drr |
 | A flooding function and one never draining its CQ beside a light function | top_isolation |
@@ -367,21 +372,31 @@ or measured, or a weakness found by a test or by reading the RTL.
   every SQE between grant and parser (rule 10). Rule 6 (no SQE behind its
   delete marker) is checked by the sqe_fetch unit test but not asserted in
   the RTL.
-- SQE fetch reads of a function that are queued in the fetch engine or the
-  host read port when its reset starts are still issued, up to its fetch
-  limit, while the interface specification (Controller reset and FLR)
-  allows at most 2 reads queued at the host port. top_drain_inflight shows
-  one such read when the host holds ARREADY low. The reference model does
-  not check late reads.
+- Host reads of a function queued in the block when its reset starts are
+  still issued, while the interface specification (Controller reset and
+  FLR) lets only 2 reads queued at the host port issue after the start. The
+  host port monitor counts them in every test. top_reset_fetch_hold fails
+  on SQE fetch reads held behind ARREADY, and top_reset_parked on the data
+  reads of a chunk that go on about 100 cycles after the CC write.
 - top_sgl_fairness has not been run against a planted fault, so it is not
   shown that it would catch a missing per-burst charge, because the SGL
   function is also held back by its limit of 4 list reads.
-- The reference model cannot predict which status wins when one transfer
-  meets two errors of different kinds, and reports a host read error on SGL
-  descriptors read ahead but never used as a model limit. No test does
-  either. The random traffic keeps the memory page size at 4 KB and runs no
-  SGL, PI, deletes or resets. An FLR in the last two cycles of a controller
-  reset is not covered.
+- top_double_errors fails: a B2H read with PRACT set ends with Data
+  Transfer Error from a host write error in block 3 although block 1 fails
+  its guard check, and the error first in host data order decides. The
+  model knows the place of a host error only between the start of its
+  512-byte burst piece and its failing beat, and of a buffer error only
+  that it lies before its failing beat, so tests place two errors apart.
+  A list read error and a data read error give the same status, so that
+  pair shows no order.
+- An FLR in the last two cycles of a controller reset cannot be placed from
+  the ports. The control port holds a ``CTL_FLR`` offered from about 7
+  cycles before ``EVT_RESET_DONE`` until 2 cycles after it, and an FLR
+  starts up to 8 cycles after its handshake. top_reset_edges therefore
+  checks only that each FLR either takes the reset over or runs after it,
+  in that order as the offer moves later.
+- The random traffic keeps the memory page size at 4 KB and runs no SGL,
+  PI, deletes or resets.
 - top_wrr (about 140 s) and top_throughput (about 120 s of CPU time) run
   longer than the two minutes aimed at for a top-level test. The 20,000 SQEs
   of top_wrr take about 500,000 cycles because at most 24 CQE writes are
