@@ -77,12 +77,33 @@ module ocn_fetch_arb_credit
   logic signed [  TAG_LIM_W:0]      ovf_free_nxt;
   tag_cnt_t                         ovf_free_r;
 
+  // credit return, registered
+  logic                             ret_valid_r;
+  credit_ret_t                      ret_r;
+
   // global deltas
   logic        [          1:0]      slot_ret_g;
   logic        [          4:0]      adm_oq_ret;
   logic        [          6:0]      be_oq_ret;
 
   assign take_io = (i_take_valid && !i_take.admin) ? 4'(i_take.count) : 4'd0;
+
+  // The list unit decides a return late in its write stage, so it is
+  // registered here and counted a cycle later. Credits held a cycle longer
+  // can only delay a grant.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ret_valid_r <= 1'b0;
+    end else begin
+      ret_valid_r <= i_ret_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_ret_valid) begin
+      ret_r <= i_ret;
+    end
+  end
 
   // per-function counters and their registered views
   for (genvar f = 0; f < FUNCS; f++) begin : g_func
@@ -101,17 +122,17 @@ module ocn_fetch_arb_credit
 
     assign take_hit = i_take_valid && i_take.func == func_t'(f);
     assign free_hit = i_tag_free_valid && i_tag_free.func == func_t'(f);
-    assign ret_hit = i_ret_valid && i_ret.func == func_t'(f);
+    assign ret_hit = ret_valid_r && ret_r.func == func_t'(f);
     assign slot_free_hit = i_fetch_slot_free_valid && i_fetch_slot_free == func_t'(f);
 
     assign io_add = (take_hit && !i_take.admin) ? tag_cnt_t'(i_take.count) : '0;
     assign io_sub = tag_cnt_t'(free_hit && !i_tag_free.admin_pool) +
-        ((ret_hit && !i_ret.pool) ? tag_cnt_t'(i_ret.count) : '0);
+        ((ret_hit && !ret_r.pool) ? tag_cnt_t'(ret_r.count) : '0);
     assign adm_add = ADM_W'(take_hit && i_take.admin);
     assign adm_sub = ADM_W'(free_hit && i_tag_free.admin_pool) +
-        ((ret_hit && i_ret.pool) ? ADM_W'(i_ret.count) : '0);
+        ((ret_hit && ret_r.pool) ? ADM_W'(ret_r.count) : '0);
     assign slot_add = slot_cnt_t'(take_hit);
-    assign slot_sub = slot_cnt_t'(slot_free_hit) + slot_cnt_t'(ret_hit && i_ret.slot);
+    assign slot_sub = slot_cnt_t'(slot_free_hit) + slot_cnt_t'(ret_hit && ret_r.slot);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -226,11 +247,11 @@ module ocn_fetch_arb_credit
   end
 
   // global fetch slots and command queue space
-  assign slot_ret_g = 2'(i_fetch_slot_free_valid) + 2'(i_ret_valid && i_ret.slot);
+  assign slot_ret_g = 2'(i_fetch_slot_free_valid) + 2'(ret_valid_r && ret_r.slot);
   assign adm_oq_ret = 5'(i_adm_pop_valid) + 5'(i_oq_ret_valid && i_oq_ret) +
-      ((i_ret_valid && i_ret.admin) ? 5'(i_ret.count) : 5'd0);
+      ((ret_valid_r && ret_r.admin) ? 5'(ret_r.count) : 5'd0);
   assign be_oq_ret = 7'(i_io_pop_valid) + 7'(i_oq_ret_valid && !i_oq_ret) +
-      ((i_ret_valid && !i_ret.admin) ? 7'(i_ret.count) : 7'd0);
+      ((ret_valid_r && !ret_r.admin) ? 7'(ret_r.count) : 7'd0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -93,6 +93,12 @@ module ocn_fetch_arb_list
   logic                                  list_wr_en;
   list_t                                 list_wr_data;
   logic                                  meta_wr_en;
+  logic                                  next_pend_en_r;
+  qidx_t                                 next_pend_addr_r;
+  qidx_t                                 next_pend_data_r;
+  logic                                  prev_pend_en_r;
+  qidx_t                                 prev_pend_addr_r;
+  qidx_t                                 prev_pend_data_r;
   logic                                  next_last_en_r;
   qidx_t                                 next_last_addr_r;
   qidx_t                                 next_last_data_r;
@@ -240,14 +246,34 @@ module ocn_fetch_arb_list
   end
 
   // link rams
+  // The next and previous link writes are registered and made a cycle late,
+  // because their address is a list end picked late in the write stage and
+  // drives the row and lane mask pins of every macro bank.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      next_pend_en_r <= 1'b0;
+      prev_pend_en_r <= 1'b0;
+    end else begin
+      next_pend_en_r <= next_wr_en;
+      prev_pend_en_r <= prev_wr_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    next_pend_addr_r <= next_wr_addr;
+    next_pend_data_r <= next_wr_data;
+    prev_pend_addr_r <= prev_wr_addr;
+    prev_pend_data_r <= prev_wr_data;
+  end
+
   ocn_ram_1r1w #(
       .WIDTH(QIDX_W),
       .DEPTH(SLOTS)
   ) u_next (
       .i_clk    (i_clk),
-      .i_wr_en  (next_wr_en),
-      .i_wr_addr(next_wr_addr),
-      .i_wr_data(next_wr_data),
+      .i_wr_en  (next_pend_en_r),
+      .i_wr_addr(next_pend_addr_r),
+      .i_wr_data(next_pend_data_r),
       .i_rd_en  (r_valid),
       .i_rd_addr(r_addr),
       .o_rd_data(next_rd_data)
@@ -258,9 +284,9 @@ module ocn_fetch_arb_list
       .DEPTH(SLOTS)
   ) u_prev (
       .i_clk    (i_clk),
-      .i_wr_en  (prev_wr_en),
-      .i_wr_addr(prev_wr_addr),
-      .i_wr_data(prev_wr_data),
+      .i_wr_en  (prev_pend_en_r),
+      .i_wr_addr(prev_pend_addr_r),
+      .i_wr_data(prev_pend_data_r),
       .i_rd_en  (r_valid),
       .i_rd_addr(r_addr),
       .o_rd_data(prev_rd_data)
@@ -293,7 +319,8 @@ module ocn_fetch_arb_list
   );
 
   // The write stage reads what the read stage fetched a cycle earlier, so
-  // the write made in that same cycle is replayed from these registers.
+  // the write made in that same cycle is replayed from these registers. The
+  // link writes land a cycle late, so the pending one is replayed as well.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       next_last_en_r <= 1'b0;
@@ -301,26 +328,44 @@ module ocn_fetch_arb_list
       list_last_en_r <= 1'b0;
       meta_last_en_r <= 1'b0;
     end else begin
-      next_last_en_r <= next_wr_en;
-      prev_last_en_r <= prev_wr_en;
+      next_last_en_r <= next_pend_en_r;
+      prev_last_en_r <= prev_pend_en_r;
       list_last_en_r <= list_wr_en;
       meta_last_en_r <= meta_wr_en;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    next_last_addr_r <= next_wr_addr;
-    next_last_data_r <= next_wr_data;
-    prev_last_addr_r <= prev_wr_addr;
-    prev_last_data_r <= prev_wr_data;
+    next_last_addr_r <= next_pend_addr_r;
+    next_last_data_r <= next_pend_data_r;
+    prev_last_addr_r <= prev_pend_addr_r;
+    prev_last_data_r <= prev_pend_data_r;
     list_last_addr_r <= w_addr_r;
     list_last_data_r <= list_wr_data;
     meta_last_addr_r <= w_addr_r;
     meta_last_data_r <= w_meta_new_r;
   end
 
-  assign link_next = (next_last_en_r && next_last_addr_r == w_addr_r) ? next_last_data_r : next_rd_data;
-  assign link_prev = (prev_last_en_r && prev_last_addr_r == w_addr_r) ? prev_last_data_r : prev_rd_data;
+  always_comb begin
+    if (next_pend_en_r && next_pend_addr_r == w_addr_r) begin
+      link_next = next_pend_data_r;
+    end else if (next_last_en_r && next_last_addr_r == w_addr_r) begin
+      link_next = next_last_data_r;
+    end else begin
+      link_next = next_rd_data;
+    end
+  end
+
+  always_comb begin
+    if (prev_pend_en_r && prev_pend_addr_r == w_addr_r) begin
+      link_prev = prev_pend_data_r;
+    end else if (prev_last_en_r && prev_last_addr_r == w_addr_r) begin
+      link_prev = prev_last_data_r;
+    end else begin
+      link_prev = prev_rd_data;
+    end
+  end
+
   assign link_list = (list_last_en_r && list_last_addr_r == w_addr_r) ? list_last_data_r : list_rd_data;
   assign meta = (meta_last_en_r && meta_last_addr_r == w_addr_r) ? meta_last_data_r : sq_meta_t'(meta_rd_data);
 
