@@ -21,12 +21,25 @@ value() {
   "${flow[@]}" --no-print-directory "print-$1" | sed -n "s/^$1[:=] *//p"
 }
 results=$work/results/asap7/$top/base
-OCN_TOP=$top OCN_LIBS=$(value LIB_FILES) OCN_LEFS="$(value TECH_LEF) $(value SC_LEF) $(value ADDITIONAL_LEFS)" \
+
+# units are the instances in the top module of the elaborated design
+if ! units=$(top=$top awk '$1 == "module" && $2 == "\\" ENVIRON["top"] {found = 1; next}
+  found && $0 == "end" {exit}
+  found && $1 == "cell" && $2 !~ /^\$/ {print substr($3, 2)}
+  END {exit !found}' "$results/1_1_yosys_canonicalize.rtlil"); then
+  echo "FAIL synth: module $top not found in $results/1_1_yosys_canonicalize.rtlil"
+  exit 1
+fi
+
+OCN_TOP=$top OCN_UNITS="$units" OCN_LIBS=$(value LIB_FILES) OCN_LEFS="$(value TECH_LEF) $(value SC_LEF) $(value ADDITIONAL_LEFS)" \
   OCN_NETLIST=$results/1_2_yosys.v OCN_SDC=$root/syn/constraint.sdc OCN_REPORT=$work/timing.rpt \
   openroad -no_init -no_splash -exit "$root/syn/sta.tcl" 2>&1 | tee "$work/sta.log"
 status=${PIPESTATUS[0]}
 for line in '^cells ' '^area ' '^macros ' '^resized worst setup slack' '^worst setup slack'; do
   grep -q "$line" "$work/sta.log" || status=1
+done
+for unit in $units; do
+  grep -q "^unit $unit " "$work/sta.log" || status=1
 done
 [ "$status" -eq 0 ] || echo "FAIL synth: timing report incomplete, see $work/sta.log"
 exit "$status"

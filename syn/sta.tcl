@@ -8,11 +8,41 @@ read_verilog $::env(OCN_NETLIST)
 link_design $::env(OCN_TOP)
 read_sdc $::env(OCN_SDC)
 
-# cell count, area and macros
+# Units are the instances of the top module. A unit below the flow's keep
+# size is flattened into the top, and its cells keep the instance name as a
+# prefix ending in a dot.
+set top $::env(OCN_TOP)
+array set is_unit {}
+foreach unit $::env(OCN_UNITS) {
+  set is_unit($unit) 1
+}
+
+proc unit_of {name} {
+  global is_unit top
+  set head [lindex [split [string map {\\ ""} $name] /] 0]
+  set prefix ""
+  foreach part [split $head .] {
+    set prefix [expr {$prefix eq "" ? $part : "$prefix.$part"}]
+    if {[info exists is_unit($prefix)]} {
+      return $prefix
+    }
+  }
+  return $top
+}
+
+# cell count, area and macros, in all and by unit
 set cell_count 0
 set macro_count 0
 set area 0.0
 array set cell_area {}
+array set unit_cells {}
+array set unit_area {}
+array set unit_macros {}
+foreach unit [concat $top $::env(OCN_UNITS)] {
+  set unit_cells($unit) 0
+  set unit_area($unit) 0.0
+  set unit_macros($unit) 0
+}
 foreach cell [get_cells -hierarchical *] {
   set ref [get_property $cell ref_name]
   if {![info exists cell_area($ref)]} {
@@ -22,15 +52,25 @@ foreach cell [get_cells -hierarchical *] {
     }
     set cell_area($ref) [get_property $lib_cell area]
   }
+  set unit [unit_of [get_full_name $cell]]
   incr cell_count
+  incr unit_cells($unit)
   set area [expr {$area + $cell_area($ref)}]
+  set unit_area($unit) [expr {$unit_area($unit) + $cell_area($ref)}]
   if {[string match fake* $ref]} {
     incr macro_count
+    incr unit_macros($unit)
   }
 }
 puts [format "cells %d" $cell_count]
 puts [format "area %.1f um2" $area]
 puts [format "macros %d" $macro_count]
+foreach unit [concat $top [lsort $::env(OCN_UNITS)]] {
+  if {$unit_cells($unit) > 0} {
+    puts [format "unit %-24s %9d cells %12.1f um2 %5d macros" $unit $unit_cells($unit) \
+      $unit_area($unit) $unit_macros($unit)]
+  }
+}
 
 # worst setup slack per group
 # The RAM macros count as registers. Any path left outside the four groups
@@ -65,10 +105,8 @@ set failing [find_timing_paths -path_delay max -slack_max 0 -group_path_count 10
 array set unit_count {}
 array set unit_worst {}
 foreach path $failing {
-  set pin [get_full_name [get_property $path endpoint]]
-  set unit [lindex [split [string trimleft $pin \\] ./] 0]
-  set start [get_full_name [get_property $path startpoint]]
-  set from [lindex [split [string trimleft $start \\] ./] 0]
+  set unit [unit_of [get_full_name [get_property $path endpoint]]]
+  set from [unit_of [get_full_name [get_property $path startpoint]]]
   set key "$unit <- $from"
   set slack [get_property $path slack]
   if {![info exists unit_count($key)]} {
