@@ -15,6 +15,9 @@ class tb_be_job;
   bit held;
   baddr_t buf_addr;
   int buf_length;
+  // host block size of a PI command, and whether the buffer holds 8 bytes more per block
+  int pi_block;
+  bit pi_pract;
 endclass
 
 // back end: commands in, transfer requests and completions out on one ordered queue
@@ -42,6 +45,8 @@ class tb_be;
   int bad_count;
   bit hold_func[int];
   bit hold_key[longint];
+  // B2H data of PI commands carries valid PI, with one field spoiled in this percentage
+  int pi_spoil_pct;
   status_t err_key[longint];
   tb_be_job jobs[$];
   tb_be_job parked[$];
@@ -92,6 +97,7 @@ class tb_be;
     this.reject_pct = 0;
     this.gap_pct = 0;
     this.bad_buf_pct = 0;
+    this.pi_spoil_pct = 0;
     this.bad_count = 0;
     this.bad_next = longint'(32'h7F00_0000);
     this.ring_base = 32'h7800_0000;
@@ -187,6 +193,42 @@ class tb_be;
     bufmem.sw_write(longint'(addr) + longint'(i), 8'((i * 29) ^ (i >> 8) ^ int'(tag)));
   endfunction
 
+  // T10 guard, bit by bit
+  static function logic [15:0] crc16(byte unsigned data[$], int first, int length);
+    logic [15:0] crc = '0;
+    for (int i = first; i < first + length; i++) begin
+      crc ^= {data[i], 8'd0};
+      repeat (8) crc = crc[15] ? (crc << 1) ^ 16'h8BB7 : crc << 1;
+    end
+    return crc;
+  endfunction
+
+  // buffer blocks of a PI transfer: data, then guard, LBAT and ILBRT plus the block index,
+  // big-endian; block counts blocks from the start of the command
+  function void pi_fill(baddr_t addr, int blocks, int size, int block, be_cmd_t c);
+    byte unsigned data[$];
+    logic [15:0] lbat = c.sqe[495:480];
+    logic [31:0] ilbrt = c.sqe[479:448];
+    int spoil = chance(pi_spoil_pct) ? int'($urandom_range(blocks * 3 - 1)) : -1;
+    for (int k = 0; k < blocks; k++) begin
+      logic [15:0] guard;
+      logic [31:0] ref_tag = ilbrt + 32'(block + k);
+      data.delete();
+      for (int i = 0; i < size; i++) data.push_back(8'((i * 13) ^ (i >> 7) ^ int'(c.tag) ^ (block + k)));
+      guard = crc16(data, 0, size);
+      if (spoil == 3 * k) guard ^= 16'h0100;
+      if (spoil == 3 * k + 1) lbat = ~lbat;
+      if (spoil == 3 * k + 2) ref_tag ^= 32'h0000_0010;
+      data.push_back(guard[15:8]);
+      data.push_back(guard[7:0]);
+      data.push_back(lbat[15:8]);
+      data.push_back(lbat[7:0]);
+      for (int i = 3; i >= 0; i--) data.push_back(ref_tag[8*i+:8]);
+      if (spoil == 3 * k + 1) lbat = ~lbat;
+      foreach (data[i]) bufmem.sw_write(longint'(addr) + longint'(k * (size + 8) + i), data[i]);
+    end
+  endfunction
+
   function xfer_msg_t make_cpl(be_cmd_t c);
     xfer_msg_t cpl = '0;
     cpl.kind = XM_CPL;
@@ -277,12 +319,20 @@ class tb_be;
     j.ready = now + longint'($urandom_range(delay_max));
     j.held = hold_func.exists(j.func) || hold_key.exists(j.key);
 
-    // cut points at random bytes, pieces sent in random order
+    // cut points at random bytes, or at block boundaries when PI applies, pieces sent in random order
+    if (c.pi_en && j.total > 0) begin
+      int nlb = int'(c.sqe[399:384]) + 1;
+      j.pi_block = j.total / nlb;
+      j.pi_pract = c.sqe[413];
+    end
     pieces = j.total == 0 ? 0 : 1 + int'($urandom_range(split_max - 1));
     if (pieces > j.total) pieces = j.total;
+    if (j.pi_block > 0 && pieces > j.total / j.pi_block) pieces = j.total / j.pi_block;
     if (pieces > 0) begin
       cuts.push_back(0);
-      for (int i = 1; i < pieces; i++) cuts.push_back(1 + int'($urandom_range(j.total - 1)));
+      for (int i = 1; i < pieces; i++)
+      if (j.pi_block > 0) cuts.push_back(j.pi_block * (1 + int'($urandom_range(j.total / j.pi_block - 1))));
+      else cuts.push_back(1 + int'($urandom_range(j.total - 1)));
       cuts.push_back(j.total);
       cuts.sort();
       for (int i = 0; i < pieces; i++)
@@ -361,14 +411,18 @@ class tb_be;
       if (j.piece_offset.size() > 0) begin
         xfer_msg_t x = '0;
         int length = j.piece_length[0];
-        if (length <= 65536 && bad_count < 64 && chance(bad_buf_pct)) begin
+        int blocks = j.pi_block > 0 ? length / j.pi_block : 0;
+        // with PRACT set the buffer holds 8 bytes of PI after each block
+        int buf_length = j.pi_block > 0 && j.pi_pract ? length + 8 * blocks : length;
+        // PI jobs stay clear of erroring buffer ranges, so one transfer has one kind of error
+        if (j.pi_block == 0 && length <= 65536 && bad_count < 64 && chance(bad_buf_pct)) begin
           // every erroring transfer gets buffer bytes of its own, never used again
           j.buf_addr = baddr_t'(bad_next) + baddr_t'($urandom_range(31));
           bad_next += 65536 + 128;
           bad_count++;
           bufmem.add_error(longint'(j.buf_addr), length, 1'b1, 1'b1);
-        end else if (!ring_alloc(length, j.buf_addr)) continue;
-        j.buf_length = length;
+        end else if (!ring_alloc(buf_length, j.buf_addr)) continue;
+        j.buf_length = buf_length;
         x.kind = XM_XFER;
         x.tag = j.cmd.tag;
         x.dir = j.dir;
@@ -384,8 +438,10 @@ class tb_be;
           void'(j.piece_offset.pop_front());
           void'(j.piece_length.pop_front());
         end
-        if (j.dir == DIR_B2H) fill(j.buf_addr, int'(x.length) < length ? int'(x.length) : length,
-                                   j.cmd.tag);
+        if (j.dir == DIR_B2H && j.pi_block > 0 && x.length == xlen_t'(length))
+          pi_fill(j.buf_addr, blocks, j.pi_block & ~15, int'(x.offset) / j.pi_block, j.cmd);
+        else if (j.dir == DIR_B2H)
+          fill(j.buf_addr, int'(x.length) < length ? int'(x.length) : length, j.cmd.tag);
         xfer_q.push_back(x);
         xfer_count++;
         j.waiting_done = 1'b1;

@@ -158,5 +158,6 @@ package tb_ocn_pkg;
   `include "tb_ocn_tests_sgl_pi.svh"
   `include "tb_ocn_traffic.svh"
   `include "tb_ocn_tests_traffic.svh"
+  `include "tb_ocn_tests_random.svh"
 
 endpackage

@@ -1,4 +1,5 @@
 typedef class tb_ocn_tests_traffic;
+typedef class tb_ocn_tests_random;
 
 // directed top-level tests, selected by name
 class tb_ocn_tests;
@@ -42,7 +43,9 @@ class tb_ocn_tests;
       "top_host_error": t_host_error();
       default: begin
         tb_ocn_tests_traffic traffic = new(this);
-        if (traffic.known(name)) traffic.run(name);
+        tb_ocn_tests_random full = new(this);
+        if (full.known(name)) full.run(name);
+        else if (traffic.known(name)) traffic.run(name);
         else tb_fail($sformatf("unknown test \"%s\"", name));
       end
     endcase

@@ -205,7 +205,7 @@ class tb_ocn_tests_traffic;
       void'(env.bar.write64(f, 32'h30, acq(f)));
       msix_queue(f, 0);
       foreach (c.cq_ids[k]) if (c.cq_ien[c.cq_ids[k]]) msix_queue(f, c.cq_vector[c.cq_ids[k]]);
-      last = env.bar.write32(f, 32'h14, c.wrr ? CC_WRR : CC_RR);
+      last = env.bar.write32(f, 32'h14, (c.wrr ? CC_WRR : CC_RR) | c.mps << 7);
       foreach (c.ns_attached[k])
       env.fw.post_ctl(env.fw.make_ctl(CTL_NS_ATTACH, f, c.ns_attached[k], 1, 0));
     end
@@ -228,7 +228,7 @@ class tb_ocn_tests_traffic;
       admin_post(f, base.sqe(8'h09, base.new_cid(), 0, 0, 0, 7, 32'h000F_000F), cids, owners);
       admin_post(f, base.sqe(8'h09, base.new_cid(), 0, 0, 0, 1, c.arb), cids, owners);
       // firmware serves admin data one command at a time, so only four functions ask
-      if (with_admin_data && i < 4 && free_pages.size() >= 4 && free_lists.size() >= 1) begin
+      if (with_admin_data && i < 4 && c.mps == 0 && free_pages.size() >= 4 && free_lists.size() >= 1) begin
         // Identify into one page, and a 12 KB log page through a PRP list
         longint unsigned pages[$];
         longint unsigned lists[$];
@@ -353,7 +353,7 @@ class tb_ocn_tests_traffic;
     return n;
   endfunction
 
-  function void release_io(tb_io io);
+  virtual function void release_io(tb_io io);
     foreach (io.pages[i])
     if (io.pages[i] >= DATA_POOL && io.pages[i] < DATA_POOL + 64'h1000 * DATA_PAGES)
       free_pages.push_back(io.pages[i]);

@@ -128,6 +128,8 @@ class tb_func_cfg;
   int vcount;
   bit wrr;
   int arb;
+  // CC.MPS, page size 4 KB << mps
+  int mps;
   int cq_size[int];
   int cq_vector[int];
   bit cq_ien[int];
