@@ -16,11 +16,16 @@ lint:
 test:
 	@bash scripts/test.sh
 
-# random traffic on more seeds, outside CI
-SEEDS ?= 4 5 6 7 8 9
+# random traffic on more seeds, outside CI; SEED_TEST=top_random for the older family
+SEEDS ?= $(shell seq 1 50)
+SEED_TEST ?= top_random_full
 test-seeds:
 	@bash scripts/run_test.sh --build-top
-	@for seed in $(SEEDS); do bash scripts/run_test.sh top_random_$$seed; done
+	@printf '%s\n' $(SEEDS) | xargs -P $(JOBS) -I{} bash scripts/run_test.sh $(SEED_TEST)_{} \
+	  | sort -k2,2V | tee $(BUILD)/test/seeds.txt
+	@pass=$$(grep -c '^PASS' $(BUILD)/test/seeds.txt); fail=$$(grep -c '^FAIL' $(BUILD)/test/seeds.txt); \
+	  echo "$(SEED_TEST): $$pass passed, $$fail failed of $(words $(SEEDS)) seeds"; \
+	  [ $$fail -eq 0 ] && [ $$pass -eq $(words $(SEEDS)) ]
 
 elab:
 	@bash scripts/check.sh elab $(BUILDS)

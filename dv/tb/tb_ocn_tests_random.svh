@@ -649,6 +649,7 @@ class tb_ocn_tests_random extends tb_ocn_tests_traffic;
     int max_bytes;
     int events;
     int next_event = 0;
+    int kinds[$] = '{0, 0, 0, 1, 1, 1, 2, 2, 2, 2, 3, 3};
     int order[64];
     tb_func_cfg list[$];
     rng = new(longint'(seed) + 64'h5EED_0000);
@@ -682,7 +683,14 @@ class tb_ocn_tests_random extends tb_ocn_tests_traffic;
         max_bytes = 262144;
       end
     endcase
-    events = 12;
+    // three controller resets, three FLRs, four deletes and two coalescing changes, in random order
+    events = kinds.size();
+    for (int i = events - 1; i > 0; i--) begin
+      int k = rng.range(0, i);
+      int t = kinds[i];
+      kinds[i] = kinds[k];
+      kinds[k] = t;
+    end
     $display("tb: random traffic over every feature, seed %0d, %0d functions, %0d commands", seed,
              nfunc, total);
     env.watchdog = 3_000_000;
@@ -744,16 +752,17 @@ class tb_ocn_tests_random extends tb_ocn_tests_traffic;
       begin
         int f = funcs[rng.range(0, funcs.size() - 1)];
         if (!owned[f]) begin
-          int kind = rng.range(0, 9);
-          next_event++;
+          int kind = kinds[next_event++];
           owned[f] = 1'b1;
           busy[f] = 1'b1;
           tasks_running++;
           fork
-            if (kind < 2) reset_func(f, 1'b0);
-            else if (kind < 4) reset_func(f, 1'b1);
-            else if (kind < 8) delete_queues(f);
-            else coalescing_change(f);
+            case (kind)
+              0: reset_func(f, 1'b0);
+              1: reset_func(f, 1'b1);
+              2: delete_queues(f);
+              default: coalescing_change(f);
+            endcase
           join_none
         end
       end
