@@ -8,7 +8,7 @@ BUILDS := rtl/ocn.f rtl/ocn_lean.f
 export BUILD JOBS SEED TEST_TIMEOUT TOP_TB
 export TMPDIR := /tmp
 
-.PHONY: lint test test-seeds elab coverage model synth mutants mutants-ci clean
+.PHONY: lint test test-seeds elab coverage formal model synth mutants mutants-ci clean
 
 lint:
 	@bash scripts/check.sh lint $(BUILDS)
@@ -27,6 +27,9 @@ elab:
 
 coverage:
 	@bash scripts/coverage.sh
+
+formal:
+	@bash scripts/formal.sh
 
 # protocol models, outside CI
 model:
