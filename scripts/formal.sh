@@ -6,7 +6,7 @@
 # a mode cover run must reach every cover statement.
 set -u
 build=$(realpath -m "${BUILD:-build}")/formal
-limit=${FORMAL_TIMEOUT:-600}
+limit=${FORMAL_TIMEOUT:-300}
 jobs=${JOBS:-2}
 export TMPDIR=${TMPDIR:-/tmp}
 

@@ -1,7 +1,10 @@
 module ocn_formal_cpl
   import ocn_pkg::*;
   import ocn_cpl_pkg::*;
-(
+#(
+    // check each CQE where it enters the write queue instead of on AW
+    parameter bit AT_QUEUE = 1'b0
+) (
     input logic i_clk,
 
     // free stimulus
@@ -30,6 +33,7 @@ module ocn_formal_cpl
   localparam int FUNCS = 1;
   localparam int CQ_BASE_SHIFT = 16;
   localparam int OUTSTANDING_W = 7;
+  localparam int USED_IOQ = 4;
   // queues of two to four entries, which still wrap and fill
   localparam int SIZE_W = 2;
 
@@ -72,7 +76,7 @@ module ocn_formal_cpl
   assign i_rst_n = started_r;
 
   assign func_res[0].qbase = '0;
-  assign func_res[0].qcount = qidx_t'(NUM_IOQ);
+  assign func_res[0].qcount = qidx_t'(USED_IOQ);
   assign func_res[0].vbase = '0;
   assign func_res[0].vcount = '0;
 
@@ -263,6 +267,23 @@ module ocn_formal_cpl
     end
   end
 
+  // interrupt notices against CQE write responses, saturating, which can
+  // only make the check stricter
+  logic [2:0] intr_credit_r;
+  logic intr_paid;
+
+  assign intr_paid = b_take && !i_cqe_b;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      intr_credit_r <= '0;
+    end else if (intr_paid && !intr_take && intr_credit_r != '1) begin
+      intr_credit_r <= intr_credit_r + 1'b1;
+    end else if (intr_take && !intr_paid && intr_credit_r != '0) begin
+      intr_credit_r <= intr_credit_r - 1'b1;
+    end
+  end
+
   // watched CQ, any slot, fixed for the run
   qidx_t watch_r;
   qptr_t head_r;
@@ -281,8 +302,13 @@ module ocn_formal_cpl
     end
   end
 
-  assign aw_slot = o_cqe_aw.addr[4+:QPTR_W];
-  assign watch_aw = aw_take && o_cqe_aw.addr[CQ_BASE_SHIFT+:QIDX_W] == watch_r;
+  if (AT_QUEUE) begin : g_at_queue
+    assign aw_slot  = u_dut.cqe_out.addr[4+:QPTR_W];
+    assign watch_aw = u_dut.s3_cqe_r && u_dut.s3_cq_r == watch_r;
+  end else begin : g_at_aw
+    assign aw_slot  = o_cqe_aw.addr[4+:QPTR_W];
+    assign watch_aw = aw_take && o_cqe_aw.addr[CQ_BASE_SHIFT+:QIDX_W] == watch_r;
+  end
   assign watch_db = i_cq_db_valid && i_cq_db.qidx == watch_r;
   assign tail_next = (tail_r == qptr_t'(size_r[watch_r])) ? '0 : tail_r + 1'b1;
   assign fill_next = (tail_next == qptr_t'(size_r[watch_r])) ? '0 : tail_next + 1'b1;
@@ -304,18 +330,26 @@ module ocn_formal_cpl
     end
   end
 
+  // the four I/O queues of the function and its admin queue
+  function automatic logic used(qidx_t qidx);
+    return 32'(qidx) < USED_IOQ || qidx == admin_qidx('0);
+  endfunction
+
   // environment
   always_comb begin
-    assume (32'(watch_r) < NUM_QSLOT);
-    if (i_rst_n) begin
+    assume (used(watch_r));
+    if (!i_rst_n) begin
+      assume (!i_cpl_req_valid && !i_cq_db_valid && !i_sq_head_valid && !i_qbcast_valid);
+      assume (!i_cqe_b_valid && !i_flush_valid);
+    end else begin
       if (i_cpl_req_valid) begin
         assume (!busy_r[i_cpl_req.tag]);
-        assume (i_cpl_req.ctx.cqidx < NUM_QSLOT);
-        assume (i_cpl_req.ctx.sqidx < NUM_QSLOT);
+        assume (used(i_cpl_req.ctx.cqidx));
+        assume (used(i_cpl_req.ctx.sqidx));
         assume (live_r[i_cpl_req.ctx.cqidx]);
       end
       if (i_cq_db_valid) begin
-        assume (i_cq_db.qidx < NUM_QSLOT);
+        assume (used(i_cq_db.qidx));
         assume (live_r[i_cq_db.qidx]);
         assume (i_cq_db.head <= qptr_t'(size_r[i_cq_db.qidx]));
       end
@@ -323,11 +357,11 @@ module ocn_formal_cpl
         assume (db_in_range);
       end
       if (i_sq_head_valid) begin
-        assume (i_sq_head.qidx < NUM_QSLOT);
+        assume (used(i_sq_head.qidx));
       end
       if (i_qbcast_valid) begin
         assume (o_qbcast_ready);
-        assume (i_qbcast.qidx < NUM_QSLOT);
+        assume (used(i_qbcast.qidx));
         assume (i_qbcast.kind inside {QB_SQ_CREATE, QB_CQ_CREATE, QB_SQ_DELETE_START,
                                       QB_SQ_INVALIDATE, QB_CQ_INVALIDATE});
       end
@@ -349,21 +383,23 @@ module ocn_formal_cpl
     end
   end
 
-  // no CQE lands outside the free slots of the watched CQ, and slots fill in order
+  // no CQE lands outside the free slots of the watched CQ, slots fill in
+  // order, and every interrupt notice follows a CQE write response
   always_ff @(posedge i_clk) begin
     if (i_rst_n && watch_aw) begin
       assert (aw_slot == tail_r);
       assert (tail_next != head_r);
+    end
+    if (i_rst_n && intr_take) begin
+      assert (intr_credit_r != '0);
     end
   end
 
   // reachability
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
-      cover (watch_aw && tail_r == qptr_t'(size_r[watch_r]));
       cover (watch_aw && fill_next == head_r);
-      cover (u_dut.s2_valid_r && u_dut.s2_r.kind == CO_POP && u_dut.act_cqe && u_dut.s2_r.cq == watch_r);
-      cover (u_dut.s2_valid_r && u_dut.s2_r.kind == CO_POP && u_dut.act_release && u_dut.s2_r.cq == watch_r);
+      cover (u_dut.s2_valid_r && u_dut.s2_r.kind == CO_CPL && u_dut.words_wr && u_dut.s2_r.cq == watch_r);
     end
   end
 

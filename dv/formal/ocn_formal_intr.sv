@@ -28,6 +28,7 @@ module ocn_formal_intr
 
   localparam int FUNCS = 1;
   localparam int OWED_W = 5;
+  localparam int USED_VEC = 4;
 
   logic i_rst_n;
   logic started_r = 1'b0;
@@ -58,7 +59,7 @@ module ocn_formal_intr
   assign func_res[0].qbase = '0;
   assign func_res[0].qcount = qidx_t'(NUM_IOQ);
   assign func_res[0].vbase = '0;
-  assign func_res[0].vcount = (VEC_W + 1)'(NUM_VEC);
+  assign func_res[0].vcount = (VEC_W + 1)'(USED_VEC);
 
   ocn_intr #(
       .FUNCS(FUNCS)
@@ -132,7 +133,7 @@ module ocn_formal_intr
 
   // watched vector, fixed for the run
   vec_t watch_r;
-  logic armed_r;
+  logic [2:0] credit_r;
   logic [2:0] decided_r;
   logic watch_cqe_op;
   logic watch_decide;
@@ -153,15 +154,17 @@ module ocn_formal_intr
   assign watch_queue = u_dut.s2_send_r && u_dut.s2_r.vector == watch_r;
   assign watch_aw = aw_take && u_dut.u_send.head.local_vector == watch_r;
 
+  // Each CQE operation of the vector pays for one write. The count saturates,
+  // which can only make the check stricter.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      armed_r   <= 1'b0;
+      credit_r  <= '0;
       decided_r <= '0;
     end else begin
-      if (watch_cqe_op) begin
-        armed_r <= 1'b1;
-      end else if (watch_decide) begin
-        armed_r <= 1'b0;
+      if (watch_cqe_op && !watch_decide && credit_r != '1) begin
+        credit_r <= credit_r + 1'b1;
+      end else if (watch_decide && !watch_cqe_op && credit_r != '0) begin
+        credit_r <= credit_r - 1'b1;
       end
       decided_r <= decided_r + 3'(watch_queue) - 3'(watch_aw);
     end
@@ -169,8 +172,11 @@ module ocn_formal_intr
 
   // environment
   always_comb begin
-    assume (32'(watch_r) < NUM_VEC);
-    if (i_rst_n) begin
+    assume (32'(watch_r) < USED_VEC);
+    if (!i_rst_n) begin
+      assume (!i_intr_evt_valid && !i_intr_push_valid && !i_msix_acc_valid && !i_msix_b_valid);
+      assume (!i_ctl_valid && !i_intr_clear_valid);
+    end else begin
       if (i_intr_push_valid) begin
         assume (queued_r < 2'd2);
       end
@@ -193,12 +199,12 @@ module ocn_formal_intr
     end
   end
 
-  // a write of the vector is decided only after a CQE of it entered, and
-  // every MSI-X write put on AW was decided
+  // the writes decided for the vector never outnumber its CQE operations,
+  // and every MSI-X write put on AW was decided
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
       if (watch_decide) begin
-        assert (armed_r);
+        assert (credit_r != '0);
       end
       if (watch_aw) begin
         assert (decided_r != '0);

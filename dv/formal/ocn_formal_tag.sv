@@ -164,13 +164,18 @@ module ocn_formal_tag
 
   // environment
   always_comb begin
-    if (i_rst_n) begin
+    if (!i_rst_n) begin
+      assume (!i_tag_alloc_valid && !i_fw_xfer_valid && !i_be_xfer_valid && !i_xfer_end_valid);
+      assume (!i_cpl_release_valid && !i_qbcast_valid);
+    end else begin
       if (i_tag_alloc_valid) begin
         assume (taken_r[i_tag_alloc.tag]);
         assume (i_tag_alloc.cmd.func == '0 && i_tag_alloc.cpl.func == '0);
         assume (i_tag_alloc.cpl.sqidx < NUM_QSLOT && i_tag_alloc.cpl.cqidx < NUM_QSLOT);
       end
+      // the parser holds one tag at a time and allocates it next
       if (free_take) begin
+        assume (taken_r == '0 || alloc_take);
         assume (!(alloc_take && i_tag_alloc.tag == o_free_tag));
       end
       if (i_xfer_end_valid) begin
