@@ -8,7 +8,7 @@ BUILDS := rtl/ocn.f rtl/ocn_lean.f rtl/ocn_small.f
 export BUILD JOBS SEED TEST_TIMEOUT TOP_TB
 export TMPDIR := /tmp
 
-.PHONY: lint test test-seeds elab coverage model synth pnr gate mutants mutants-ci clean
+.PHONY: lint test test-seeds elab coverage formal model synth pnr gate mutants mutants-ci clean
 
 lint:
 	@bash scripts/check.sh lint $(BUILDS)
@@ -32,6 +32,9 @@ elab:
 
 coverage:
 	@bash scripts/coverage.sh
+
+formal:
+	@bash scripts/formal.sh
 
 # protocol models, outside CI
 model:
