@@ -38,39 +38,110 @@ changes on the rising edge of ``i_clk``.
        type is refused.
    * - ``VIRT_EN``
      - 1
-     - 64 functions. With 0, only function 0 exists.
+     - NUM_FUNC functions. With 0, only function 0 exists.
 
 .. list-table:: Sizes
    :header-rows: 1
-   :widths: 30 15 55
+   :widths: 24 22 10 10 34
 
    * - Quantity
-     - Value
+     - Define
+     - Default
+     - Reduced
      - Note
    * - Functions
+     - ``OCN_NUM_FUNC``
      - 64
-     - function 0 is the PF, 1 to 63 are VFs
+     - 4
+     - function 0 is the PF, the others are VFs
    * - I/O queue pairs
+     - ``OCN_NUM_IOQ``
      - 1,024
+     - 8
      - shared pool, assigned to functions in ranges
    * - MSI-X vectors
+     - ``OCN_NUM_VEC``
      - 1,024
+     - 16
      - shared pool, assigned to functions in ranges
    * - Namespaces
+     - ``OCN_NUM_NS``
      - 256
-     - NSID 1 to 256, nsidx = NSID - 1
+     - 4
+     - NSID 1 to NUM_NS, nsidx = NSID - 1
    * - Tags (commands in flight)
+     - ``OCN_NUM_TAG``
      - 4,096
+     - 64
      - 6 per function for admin commands, the rest for I/O
+   * - SQE fetch read slots
+     - ``OCN_FETCH_RD_SLOTS``
+     - 32
+     - 8
+     - host read IDs after the list slots
+   * - PRP and SGL list read slots
+     - ``OCN_LIST_RD_SLOTS``
+     - 16
+     - 8
+     - host read IDs after the data slots
+   * - Data read slots
+     - ``OCN_DATA_RD_SLOTS``
+     - 80
+     - 16
+     - host read IDs from 0
+   * - Host write slots
+     - ``OCN_HOST_WR_SLOTS``
+     - 64
+     - 16
+     - host write IDs from 0
    * - Queue entries
+     - 
+     - 2 to 4,096
      - 2 to 4,096
      - CAP.MQES = 4095
    * - Maximum data transfer
+     - 
+     - 2 MB
      - 2 MB
      - host data bytes of one command, metadata included
    * - Memory page size
+     - 
+     - 4 KB to 64 KB
      - 4 KB to 64 KB
      - CC.MPS 0 to 4
+
+Each size can be set by a define when the design is read, and the default
+build sets none. The reduced build (``rtl/ocn_small.f``) reads the default
+file list and sets the values of the Reduced column. It is the build that is
+placed and routed and the one with the shortest simulation runs. Its sizes
+are the smallest that keep every mechanism of the default build at work:
+several functions with their own queues, vectors and tag reservations, a
+shared CQ, more tags than one function can hold, and more read slots than
+one SQE fetch, list fetch or data read needs.
+
+The widths of the identifiers follow the sizes, each being the bits of an
+index below its count (at least one): function (``FUNC_W``), queue slot
+(``QIDX_W``, over NUM_IOQ + NUM_FUNC slots), vector (``VEC_W``), tag
+(``TAG_W``), nsidx (``NSIDX_W``) and host AXI ID (``HOST_ID_W``, over the
+larger of the read and write slot counts). The BAR0 address has 16 +
+``FUNC_W`` bits. The widths of the reduced build are 2, 4, 4, 6, 2 and 5,
+and its BAR0 address has 18 bits. The fields of control requests, events and
+registers keep the layout of the default build, and every limit below that
+is stated for the default sizes (1,024 queues or vectors, 256 namespaces,
+4,096 tags, 32 SQE fetch slots, 80 data read slots) stands for the build's
+own size.
+
+``ocn_top`` refuses to elaborate a combination it cannot serve. The sizes
+must meet these rules:
+
+* NUM_FUNC is 1 to 64, NUM_IOQ and NUM_VEC are 1 to 1,024, and NUM_NS is a
+  power of two up to 256.
+* NUM_TAG is at most 4,096 and above 6 times NUM_FUNC.
+* FETCH_RD_SLOTS is 6 to 63 (the default fetch limit is 6) and
+  DATA_RD_SLOTS is 1 to 127.
+* LIST_RD_SLOTS and FETCH_RD_SLOTS are powers of two, DATA_RD_SLOTS is a
+  multiple of LIST_RD_SLOTS, and DATA_RD_SLOTS + LIST_RD_SLOTS is a multiple
+  of FETCH_RD_SLOTS.
 
 Ports
 -----

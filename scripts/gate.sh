@@ -21,9 +21,15 @@ if [ ! -f "$netlist" ]; then
 fi
 defines=$(grep '^+define+' "$list")
 
-# Icarus from unknown state, with the cells' own flops
-iverilog -g2012 -o "$work/reset.vvp" -s tb_gate_reset dv/gate/tb_gate_reset.sv "$netlist" \
-  "$cells"/*RVT*.v "$cells/empty.v" syn/models/*.sv >"$work/reset_build.log" 2>&1 &&
+# the platform's combinational cells, with flop models in place of its
+# sequential cells
+models=("$cells"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_*.v "$cells/dff.v" dv/gate/asap7_dffhq.v
+  "$cells/empty.v" syn/models/*.sv)
+
+# Icarus from unknown state, without timing checks, which need more memory
+# than the machine has at this size
+iverilog -g2012 -gno-specify -o "$work/reset.vvp" -s tb_gate_reset dv/gate/tb_gate_reset.sv "$netlist" \
+  "${models[@]}" >"$work/reset_build.log" 2>&1 &&
   vvp -n "$work/reset.vvp" >"$work/reset.log" 2>&1
 if grep -qx 'TEST PASSED' "$work/reset.log"; then
   echo "PASS gate reset from unknown state (Icarus)"
@@ -33,8 +39,7 @@ else
   status=1
 fi
 
-# Verilator with the testbench and the model; the flop models of dff.v
-# replace the sequential cells, whose tables Verilator cannot read
+# Verilator with the testbench and the reference model
 runtime=$build/test/runtime
 bash scripts/run_test.sh --build-runtime || {
   echo "FAIL gate: Verilator run-time library did not build"
@@ -43,8 +48,7 @@ bash scripts/run_test.sh --build-runtime || {
 verilator --cc --exe --build --build-jobs "${JOBS:-2}" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
   -MAKEFLAGS "VM_GLOBAL_FAST= VM_GLOBAL_SLOW=" -LDFLAGS "$runtime/libverilated.a" \
   --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique --prefix Vtb \
-  -CFLAGS -DVL_TIME_CONTEXT $defines rtl/pkg/ocn_pkg.sv dv/tb/tb_main.cpp "$netlist" \
-  "$cells"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_*.v "$cells/dff.v" "$cells/empty.v" syn/models/*.sv \
+  -CFLAGS -DVL_TIME_CONTEXT $defines rtl/pkg/ocn_pkg.sv dv/tb/tb_main.cpp "$netlist" "${models[@]}" \
   -f dv/tb/tb.f --top-module tb_ocn -Mdir "$work/obj" -o tb >"$work/build.log" 2>&1 || {
   echo "FAIL gate: the netlist testbench did not build, see $work/build.log"
   exit 1

@@ -60,6 +60,17 @@ virtualization left out (rtl/ocn_lean.f) serves one function and
 instantiates neither unit. It completes a command with PSDT 01b with Invalid
 Field in Command and refuses namespace formats with protection information.
 
+The reduced build (rtl/ocn_small.f) has every unit and feature of the default
+build at smaller sizes, set by defines over rtl/ocn.f: 4 functions, 8 I/O
+queue pairs, 16 MSI-X vectors, 8 namespaces and 64 tags, with 8 SQE fetch, 8
+list and 16 data read slots and 16 write slots. The sizes are the smallest
+that still give several functions with their own queues, vectors and tag
+reservations (24 admin-only tags and 40 I/O tags), and 8 namespaces are
+kept because the PI test formats seven. It is the build that is placed and
+routed, and its top-level tests run in seconds. doc/interface.rst (Clock,
+reset and parameters) lists the defines and the rules that every
+combination of sizes must meet, which ocn_top checks at elaboration.
+
 Every feature below is shown end to end by a top-level test against the C
 reference model, which compares every CQE, every byte in host memory and in
 the buffer, and the interrupt counts. Unless a row says otherwise, one
@@ -108,6 +119,7 @@ function is used.
 | PI types 1 to 3, 512 and 4096-byte blocks, PRACT 0 and 1 in both directions, each PRCHK bit, blocks spanning pages and split between SGL chunks, injected guard, application tag and reference tag errors | top_pi_formats |
 | SGL commands and PI formats taken or refused as SGL_EN and PI_EN give, in the default and the lean build | top_sgl_pi_switches, lean/top_sgl_pi_switches |
 | Lean build: enable, PRP read and write | lean/top_enable, lean/top_prp_page |
+| Reduced build: the tests above that fit its 4 functions, 8 queues, 16 vectors and 8 namespaces, among them enable, admin and I/O queues, PRP page, list and chain, CQ wrap and shared CQ, MSI-X, coalescing, controller reset, FLR, abort, SGL, PI and random traffic on three seeds (45 pass, 2 listed as known issues) | small/TEST in dv/tb/tests.list |
 
 With two or more functions:
 
@@ -241,6 +253,32 @@ Simulation models of these macros are in syn/models. The lib_ram_macro unit
 test runs the mapped wrappers at ten shapes against a plain array and checks
 the macro, bank, slice and packing chosen for each.
 
+## Place and route
+
+make pnr runs the stock OpenROAD flow for ASAP7 from synthesis to its final
+report, with the config and SDC of make synth (syn/config.mk and
+syn/constraint.sdc), on the reduced build unless OCN_LIST names another. The
+SDC gives one 533 MHz clock and, on every port, a maximum input and output
+delay of 30% of the period and a minimum of 0. The reset is timed here,
+because placement builds its buffer tree, while make synth sets
+OCN_RESET_UNTIMED and leaves it out. Timing is checked at the WC and BC
+corners, and the RAM wrappers map their larger arrays to the platform's
+macros (OCN_RAM_MACROS). At the end of the final report syn/pnr_report.tcl
+writes the signal nets without a wire and the worst setup and hold slack of
+each corner. scripts/pnr.sh then prints these figures and the router's DRC
+count from the detailed-route log and 5_route_drc.rpt, and fails when a
+report or one of its lines is missing, when a net is unrouted, on any DRC
+violation, or on negative slack.
+
+The whole reduced build does not fit a layout on this machine. Its
+synthesis gives CELLS_REDUCED cells, where about 60,000 cells already take 18
+GB of the 24 GB, because the 256-bit data path and the fixed-depth FIFOs and
+reorder buffers do not shrink with the sizes. The layout is therefore run
+unit by unit at the reduced sizes (`make pnr TOP=<module>`), from the same
+config and SDC.
+
+PNR_TABLE
+
 ## Build and test
 
 The test command is `bash .ci/run`. It installs what is missing, then runs
@@ -248,24 +286,27 @@ the targets below and closes with one line `N passed, N failed`.
 
 | Target | What it does |
 |---|---|
-| make lint | Verilator -Wall and slang on the default build and on the build with SGL, PI and virtualization left out (rtl/ocn_lean.f); waivers with reasons in rtl/lint_waivers.vlt |
+| make lint | Verilator -Wall and slang on the default build, the build with SGL, PI and virtualization left out (rtl/ocn_lean.f) and the reduced build (rtl/ocn_small.f); waivers with reasons in rtl/lint_waivers.vlt |
 | make test | every unit test and every top-level test in dv/tb/tests.list, Verilator with assertions on, random initial state, fixed seed, and the reference model on its own cases in dv/cases (model_cases) |
-| make elab | Yosys (read_slang) on both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| make elab | Yosys (read_slang) on the three builds; fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | make test-seeds SEEDS="4 5 6" | the random traffic test on further seeds, outside CI |
 | make mutants-ci | the drawn RTL mutants of the units listed in dv/mutants/enabled.txt (deliberate test bugs, applied only to copies) |
 | make model | the two Murphi models in dv/murphi (outside CI; needs the rumur package) |
 | make coverage | every test of make test rebuilt with Verilator line and branch coverage and run at its CI seed, the data merged with verilator_coverage, and the figures of rtl/ printed per unit; fails below 90% of lines or of branches, on a failed test or on missing data (outside CI) |
 | make synth | synthesis of the full-size default build for ASAP7 in the stock OpenROAD flow, then OpenSTA at 533 MHz at the slow corner (outside CI; needs the flow in FLOW_HOME) |
+| make pnr | the stock OpenROAD flow for ASAP7 from synthesis to the final report on the reduced build, then its routing, router DRC and slack figures at both corners (outside CI) |
+| make gate | the synthesized netlist of make pnr in one top-level test against the reference model (Verilator) and through reset from unknown state (Icarus), outside CI |
 
 make test runs its builds and tests in one queue of JOBS slots (JOBS is the
 number of cores unless set). The top-level build goes first, then the unit
-tests with the largest sources first, then the lean build and the top-level
-tests, which wait for their build. dv/tb/tests.list is kept in order of run
+tests with the largest sources first, then the lean and reduced builds and
+the top-level tests, which wait for their build. A test named lean/TEST or
+small/TEST runs TEST on the lean or the reduced build. dv/tb/tests.list is kept in order of run
 time, longest first. The Verilator run-time library is compiled once per
 build folder and linked into every testbench. Generated C++ is compiled at
 -O1, code that Verilator marks as run once at -O0, and a unit testbench as a
 single file. Tracing and coverage are off, and random initial state stays on.
-make lint and make elab check their two file lists side by side.
+make lint and make elab check their three file lists side by side.
 
 A top-level test with a second column in dv/tb/tests.list fails as a watchdog
 once its run passes that simulated time, which is three times that of its
@@ -290,6 +331,9 @@ A full .ci/run on a fresh clone with JOBS left at the core count took 16
 minutes of wall time on an eight-core machine, with about 101 minutes of CPU
 time in all.
 
+The reduced build adds about 190 CPU seconds of compiling and 190 s of test
+runs to make test, measured on the same machine.
+
 In make test, about 1,990 CPU seconds go to compiling the testbenches (30 s
 for the run-time library, 400 s for the top level, 230 s for the lean build
 and 1,330 s for the 24 unit testbenches) and about 1,050 s to running them. The five measured-target
@@ -310,22 +354,45 @@ run.
 
 | Folder | Contents |
 |---|---|
-| rtl/ | one folder per unit, the library in rtl/lib, the package in rtl/pkg, file lists rtl/ocn.f and rtl/ocn_lean.f |
+| rtl/ | one folder per unit, the library in rtl/lib, the package in rtl/pkg, file lists rtl/ocn.f, rtl/ocn_lean.f and rtl/ocn_small.f |
 | dv/unit/ | unit testbenches |
 | dv/tb/, dv/model/ | top-level testbench and the C reference model |
+| dv/gate/ | reset check of the synthesized netlist from unknown state |
 | dv/cases/ | hand-written cases for the reference model |
 | dv/coverage_exclusions.txt | coverage exclusions with their reasons |
 | dv/murphi/ | protocol models |
 | dv/mutants/ | mutant table, enabled units and waivers |
 | doc/ | specification and design documents (reStructuredText) |
 | sw/include/ | register header |
-| syn/ | synthesis config, SDC, timing script and the simulation models of the platform's RAM macros |
+| syn/ | flow config and SDC for synthesis and layout, timing and sign-off report scripts, and the simulation models of the platform's RAM macros |
 | scripts/ | the scripts behind the make targets |
 
 ## Known issues
 
 Each line is a failing test, a feature not yet built, a target not yet met
 or measured, or a weakness found by a test or by reading the RTL.
+
+- small/top_dma_drr fails on the reduced build. Function 1 gets a
+  buffer-to-host share of 0.3005 at half the DMA weight of function 2,
+  outside 1/3 within 0.03. The build has 16 host write slots against 64 in
+  the default build, where the test passes. The cause is not found.
+- small/top_arb_burst fails on the reduced build. The Arbitration Burst of 4
+  is fetched whole in only 6 of 615 turns while both SQs are backlogged. The
+  8 fetch slots and 40 I/O tags of the build may cut the grants short, which
+  is not confirmed.
+- Top-level tests that need more than the reduced sizes do not run on the
+  reduced build: top_ns_isolation (nsidx 10), top_abort_busy and
+  top_coalescing_sweep (9 I/O queues of one function), top_fetch_drr,
+  top_fetch_classes and top_wrr_charge (more than 2 queues per function),
+  top_tag_partition, top_isolation, top_func_views and top_tag_full_depth
+  (functions above 3), and top_fairness, top_light_latency_reads (both
+  tried), top_light_latency_writes, top_wrr and top_throughput, whose
+  targets are stated for the default sizes.
+- By reading the RTL: the size checks in ocn_top require NUM_NS to be a power
+  of two, because the parser reads the namespace table at the low bits of
+  NSID - 1 before its range check, and the list and fetch read slots to sit
+  on boundaries of their own size, because the reorder RAM takes its bank
+  address from the low bits of the host read ID.
 
 - ocn_fetch_arb fails 533 MHz when synthesized alone (make synth
   TOP=ocn_fetch_arb) after two attempts. The first moved the SQ state
@@ -356,9 +423,7 @@ or measured, or a weakness found by a test or by reading the RTL.
   target. The test plan has no cover points yet, and coverage is not part of
   .ci/run.
 - Formal proofs (the three invariants at four queues and eight tags, and
-  bounded service) are not set up. The queue sizes are package constants, so
-  small-size proofs need a reduced package first. Place and route has not
-  been run.
+  bounded service) are not set up.
 - By reading the RTL against rule 4 of the protocol models: the SQ delete
   marker does not wait for an SQ tail doorbell or arbiter notification of
   that SQ already past the register checks. The path is a few cycles long
