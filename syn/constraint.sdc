@@ -1,13 +1,18 @@
 set clk_period 1876
 set io_delay_max [expr {0.3 * $clk_period}]
-set io_delay_min 0
+# The minimum input delay stands for a launching flop on the same clock
+# tree, whose insertion delay the flops here also see once the tree is
+# built. With 0, every input path to a flop fails hold by the insertion
+# delay (about 180 ps).
+set io_delay_in_min [expr {0.1 * $clk_period}]
+set io_delay_out_min 0
 
 create_clock -name clk -period $clk_period [get_ports i_clk]
 
 set_input_delay -clock clk -max $io_delay_max [all_inputs -no_clocks]
-set_input_delay -clock clk -min $io_delay_min [all_inputs -no_clocks]
+set_input_delay -clock clk -min $io_delay_in_min [all_inputs -no_clocks]
 set_output_delay -clock clk -max $io_delay_max [all_outputs]
-set_output_delay -clock clk -min $io_delay_min [all_outputs]
+set_output_delay -clock clk -min $io_delay_out_min [all_outputs]
 
 # The synchronous reset fans out to every control register and gets no
 # buffer tree before placement, so make synth (OCN_RESET_UNTIMED=1) leaves it
