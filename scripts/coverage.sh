@@ -30,13 +30,13 @@ mapfile -t tests < <(
 [ ${#tests[@]} -gt 0 ] || problems+=("no tests found")
 # the sources of a unit test are its folder and its file list, those of a
 # top-level test the RTL, the testbench and the model
-top_sources=(rtl dv/tb dv/model scripts/run_test.sh)
+top_sources=(rtl dv/tb dv/model)
 files=()
 for name in "${tests[@]}"; do
   data=$build/$name/coverage.dat
   if [ -f "dv/unit/$name/tb.f" ]; then
     mapfile -t sources < <(grep -v -e '^[-+]' -e '^[[:space:]]*$' "dv/unit/$name/tb.f")
-    sources+=("dv/unit/$name" scripts/run_test.sh)
+    sources+=("dv/unit/$name")
   else
     sources=("${top_sources[@]}")
   fi

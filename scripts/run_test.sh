@@ -87,7 +87,7 @@ finish() {
 # unit tests build their own binary, top-level tests share one
 if [ -f "dv/unit/$name/tb.f" ]; then
   build_runtime || finish "build error, see $runtime/build.log"
-  verilator "${flags[@]}" -MAKEFLAGS VM_PARALLEL_BUILDS=0 -f "dv/unit/$name/tb.f" --top-module "tb_$name" \
+  verilator "${flags[@]}" --output-groups 2 -f "dv/unit/$name/tb.f" --top-module "tb_$name" \
     -Mdir "$out/obj" -o tb >"$out/build.log" 2>&1 || finish "build error, see $out/build.log"
   binary=$out/obj/tb
   plusargs=()
