@@ -264,8 +264,9 @@ tests with the largest sources first, then the lean build and the top-level
 tests, which wait for their build. dv/tb/tests.list is kept in order of run
 time, longest first. The Verilator run-time library is compiled once per
 build folder and linked into every testbench. Generated C++ is compiled at
--O1, code that Verilator marks as run once at -O0, and a unit testbench as a
-single file. Tracing is off and random initial state stays on. Every build
+-O1 and code that Verilator marks as run once at -O0, in 8 groups for the
+top level and in 2 for a unit testbench. Tracing is off and random initial
+state stays on. Every build
 counts Verilator's line, branch and user coverage points (toggle coverage is
 off), so each test leaves build/test/NAME/coverage.dat, and make coverage,
 run after make test, only merges and checks these files. The mutant runs
@@ -301,15 +302,32 @@ and 1,330 s for the 24 unit testbenches) and about 1,050 s to running them. The 
 tests take about 500 s of that.
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, and rumur from
-Debian. Formal proofs and the layout flow are not set up yet, and make
-coverage is not part of .ci/run.
+Debian. The layout flow is not set up yet.
 
 Coverage counts Verilator's line and branch points in rtl/ only. A line
 point is a block of statements, which includes every case item and every arm
 of an if and else-if chain. A branch point is one arm of a two-way if or of
 a conditional operator. Exclusions are listed with their reasons in
 dv/coverage_exclusions.txt, and an exclusion that matches no point fails the
-run.
+run. The cover points of doc/test_plan.rst are SVA cover properties in
+dv/tb/tb_ocn_cover.sv (the top's ports) and dv/tb/tb_ocn_cover_units.sv
+(bound into units), read from the merged data by their labels, because
+get_coverage() returns 0 in Verilator.
+
+The coverage build of the top level was measured on its own, with JOBS=2 on
+the shared machine, by compiling Verilator's output with the flags of make
+test. Verilation takes 25 s with or without coverage. The C++ takes 347 CPU
+seconds with coverage against 245 s without, and 1.76 GB of memory at most
+against 0.86 GB. Of the 57,951 coverage counters of the top level, 47,772
+are copies of 323 source points inside per-function and per-entry generate
+loops, which Verilator instruments in every copy. They are kept, because
+leaving them out would leave those lines unmeasured, and they cost about
+100 CPU seconds. Most of the time went elsewhere. make coverage built every
+testbench a second time, and a unit testbench was compiled as one file, so
+its run-once code, including the table of its coverage points, was compiled
+at -O1. The fetch_arb testbench (14,254 counters from 817 source points)
+took 16.5 CPU minutes that way and 105 CPU seconds in two groups. make test
+now builds once with coverage, and make coverage only merges.
 
 ## Layout
 
@@ -387,11 +405,20 @@ or measured, or a weakness found by a test or by reading the RTL.
   either. The random traffic keeps the memory page size at 4 KB and runs no
   SGL, PI, deletes or resets. An FLR in the last two cycles of a controller
   reset is not covered.
-- top_wrr (about 140 s) and top_throughput (about 120 s of CPU time) run
-  longer than the two minutes aimed at for a top-level test. The 20,000 SQEs
-  of top_wrr take about 500,000 cycles because at most 24 CQE writes are
-  outstanding, and top_throughput drains the 2,048 commands of its queues
-  before its final checks, which takes about 270,000 cycles and 1 GB.
+- The intr unit test fails at seed 1 when built with coverage, as make test
+  now builds it: the MSI-X write of vector 6 carries AWUSER 2 against the
+  owner the test expects (cycle 3345). The same test passes when built
+  without coverage (COVERAGE=0), and so did it on the tree before this
+  change. Coverage counters change only the order in which Verilator
+  evaluates processes, so the result depends on that order somewhere in
+  ocn_intr or its testbench. It is listed in dv/known_issues.txt.
+- top_wrr (about 140 s of CPU time) runs longer than the two minutes aimed
+  at for a top-level test. Its 20,000 SQEs take about 500,000 cycles, because
+  the host write port lets at most 24 CQE writes be outstanding, so at the
+  specified host latency one Flush completes about every 22 cycles. More
+  CQs do not lift that limit, and the test has no setting that raises it.
+  top_throughput now ends with a controller reset after its window, and the
+  commands still in flight end with the drain.
 - On a two-core machine, lint, test and elab are estimated at about 32
   minutes, far above the ten minutes aimed at, and mutants-ci at about 29
   minutes more (see Build and test).
