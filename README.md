@@ -412,6 +412,11 @@ or measured, or a weakness found by a test or by reading the RTL.
   change. Coverage counters change only the order in which Verilator
   evaluates processes, so the result depends on that order somewhere in
   ocn_intr or its testbench. It is listed in dv/known_issues.txt.
+- top_tag_full_depth fails at seed 1 when built with coverage: at cycle
+  6393, during bring-up, an MSI-X write to vector 0 of function 0
+  (0xFD000000) comes that the model does not expect. This too is a write of
+  the interrupt unit that changes with the build, and the test is listed in
+  dv/known_issues.txt.
 - top_wrr (about 140 s of CPU time) runs longer than the two minutes aimed
   at for a top-level test. Its 20,000 SQEs take about 500,000 cycles, because
   the host write port lets at most 24 CQE writes be outstanding, so at the
