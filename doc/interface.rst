@@ -2210,11 +2210,14 @@ throughout, unaffected.
        ``XD_ABORT`` once its issued bursts have their responses, even when
        every byte was moved.
    * - Control
-     - Creates, deletes and aborts for f are answered ``CR_INVALID``, except
-       deletes already in progress, which complete with ``CR_OK`` after the
-       end. Abort
-       entries of f retire with ``CR_NOT_FOUND``. Other settings for f are
-       applied as usual. A second ``CTL_FLR`` for f is answered ``CR_BUSY``.
+     - Creates, deletes and aborts for f accepted after the start are
+       answered ``CR_INVALID``, except deletes already in progress, which
+       complete with ``CR_OK`` after the end. Aborts of f accepted before
+       the start and not yet answered retire with ``CR_NOT_FOUND``, whether
+       or not their entry was installed. For an abort accepted within 8
+       cycles before the start, ``CR_INVALID`` or ``CR_NOT_FOUND`` is free.
+       Other settings for f are applied as usual. A second ``CTL_FLR`` for f
+       is answered ``CR_BUSY``.
    * - Events
      - A controller reset raises ``EVT_CC_CHANGE`` at its start. An FLR
        raises none.

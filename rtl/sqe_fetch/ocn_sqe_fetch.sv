@@ -684,7 +684,9 @@ module ocn_sqe_fetch
       entry_in.kind = SQM_ABORT;
       entry_in.sqid = s3_r.sqid;
       entry_in.admin_pool = 1'b0;
-      entry_in.err = !s3_found_r;
+      // an abort asked for during a reset of its function is refused here, one
+      // asked for before it retires as not found at the parser
+      entry_in.err = !s3_found_r || i_func_rst[FIDX_W'(s3_r.func)];
       entry_in.cid = s3_r.cid;
     end
   end

@@ -252,11 +252,13 @@ module tb_cmd_parse #(
 
   task automatic model_abort(sqe_msg_t m);
     int free_e = -1;
-    if (m.err || func_rst[m.func]) begin
+    if (m.err) begin
       abort_rsp(m.func, m.sqid, CR_INVALID);
       return;
     end
-    if (sq_deleting[m.qidx] || m.pos == m.tail) begin
+    // the fetch engine refuses an abort asked for during a reset, so one that
+    // reaches the parser in a reset was asked for before it
+    if (func_rst[m.func] || sq_deleting[m.qidx] || m.pos == m.tail) begin
       abort_rsp(m.func, m.sqid, CR_NOT_FOUND);
       return;
     end

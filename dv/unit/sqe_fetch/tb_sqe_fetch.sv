@@ -708,7 +708,7 @@ module tb_sqe_fetch;
       a.qidx  = qidx_t'(int'(func_res[f].qbase) + int'(sqid) - 1);
       a.found = 1'b1;
     end
-    a.found = a.found && exists_m[a.qidx];
+    a.found = a.found && exists_m[a.qidx] && !(int'(f) < FUNCS && func_rst[f]);
     if (a.found) begin
       for (int i = 0; i < hist[a.qidx].size(); i++) begin
         if (hist[a.qidx][i].notified) a.lower = i;
@@ -1153,6 +1153,8 @@ module tb_sqe_fetch;
     func_rst[5] = 1'b1;
     tick(2);
     ready_pct = 100;
+    // an abort asked for during the reset is refused
+    abort(5, sqid_of(q), 16'h0077);
     settle();
     if (stat_dropped - dropped != 4)
       fail($sformatf("%0d reads dropped in reset, expected 4", stat_dropped - dropped));
