@@ -2215,7 +2215,9 @@ throughout, unaffected.
        complete with ``CR_OK`` after the end. Aborts of f accepted before
        the start and not yet answered retire with ``CR_NOT_FOUND``, whether
        or not their entry was installed. For an abort accepted within 8
-       cycles before the start, ``CR_INVALID`` or ``CR_NOT_FOUND`` is free.
+       cycles before the start, or accepted before it behind other abort
+       requests not yet answered, ``CR_INVALID`` or ``CR_NOT_FOUND`` is
+       free.
        Other settings for f are applied as usual. A second ``CTL_FLR`` for f
        is answered ``CR_BUSY``.
    * - Events

@@ -359,29 +359,25 @@ or measured, or a weakness found by a test or by reading the RTL.
   bounded service) are not set up. The queue sizes are package constants, so
   small-size proofs need a reduced package first. Place and route has not
   been run.
-- By reading the RTL against rule 4 of the protocol models: the SQ delete
-  marker does not wait for an SQ tail doorbell or arbiter notification of
-  that SQ already past the register checks. The path is a few cycles long
-  against the steps of the delete that follow, so the order holds by margin
-  and is not enforced. The reset drain does wait for these doorbells and for
-  every SQE between grant and parser (rule 10). Rule 6 (no SQE behind its
-  delete marker) is checked by the sqe_fetch unit test but not asserted in
-  the RTL.
-- SQE fetch reads of a function that are queued in the fetch engine or the
-  host read port when its reset starts are still issued, up to its fetch
-  limit, while the interface specification (Controller reset and FLR)
-  allows at most 2 reads queued at the host port. top_drain_inflight shows
-  one such read when the host holds ARREADY low. The reference model does
-  not check late reads.
-- top_sgl_fairness has not been run against a planted fault, so it is not
-  shown that it would catch a missing per-burst charge, because the SGL
-  function is also held back by its limit of 4 list reads.
-- The reference model cannot predict which status wins when one transfer
-  meets two errors of different kinds, and reports a host read error on SGL
-  descriptors read ahead but never used as a model limit. No test does
-  either. The random traffic keeps the memory page size at 4 KB and runs no
-  SGL, PI, deletes or resets. An FLR in the last two cycles of a controller
-  reset is not covered.
+- Data and list reads of a function that are already queued in the data
+  mover, the PRP and SGL engines or the host read port when its reset starts
+  can still be issued, and the interface specification (Controller reset and
+  FLR) gives no number for them. By reading the RTL they are at most the
+  bursts of those queues, but no test measures the bound. Only SQE fetch
+  reads are limited, to the 2 in the AR register (assertion in ocn_host_rd).
+- When a write error response and another error of the same transfer lie
+  within 128 bytes of each other after the start of the burst, which status
+  is recorded is left free by the interface specification (Transfer errors),
+  because the data mover marks the errors of its pipe per 32-byte beat and
+  not per byte. No top-level test in this tree sends two errors to one
+  transfer, nor a host read error on SGL descriptors read ahead, so only the
+  pi and dma unit tests check the rule. The random traffic keeps the memory
+  page size at 4 KB and runs no SGL, PI, deletes or resets.
+- An FLR in the last two cycles of a controller reset, and a controller
+  reset request that meets the end of an FLR, are covered by the rst_err and
+  regs unit tests only. The port-level boundary of the last two cycles in
+  the interface specification (Controller reset and FLR) is derived from the
+  RTL's pipeline depths and has not been measured by a top-level test.
 - top_wrr (about 140 s) and top_throughput (about 120 s of CPU time) run
   longer than the two minutes aimed at for a top-level test. The 20,000 SQEs
   of top_wrr take about 500,000 cycles because at most 24 CQE writes are
