@@ -126,7 +126,13 @@ With two or more functions:
 | Constrained-random traffic on fixed seeds: many functions and queues, queue sizes from 2 entries, lengths up to MDTS, PRP lists, random host latency, back-end completions out of order with transfers cut at random byte offsets, error statuses and back-pressure | top_random_1, top_random_2, top_random_3 |
 
 Tests that fail are listed in dv/known_issues.txt and under Known issues
-below. Every unit also has its own testbench in dv/unit.
+below. Every unit also has its own testbench in dv/unit. Among them, qctx
+holds an SQ delete marker until the tail doorbells in flight at its turn
+have been notified, host_rd and sqe_fetch drop the SQE fetch reads of a
+function in reset and make up their SQEs, pi and dma record the first of two
+errors of one transfer in data order, rst_err takes an FLR in each of the
+last two cycles of a controller reset, and regs absorbs into an FLR a
+controller reset request raised during it.
 
 ## Measured results
 
