@@ -1823,9 +1823,10 @@ issued has its response.
 Transfer errors
 ~~~~~~~~~~~~~~~
 
-These errors are found while a transfer runs. The first one found for a tag
-is recorded as its hardware status, the transfer ends with ``XD_ERROR``, and
-the command's CQE carries that status.
+These errors are found while a transfer runs. A transfer that meets one
+ends with ``XD_ERROR`` and its status. The status of the first transfer of
+a tag that ends with an error is recorded as the tag's hardware status, and
+the command's CQE carries it.
 
 .. list-table::
    :header-rows: 1
