@@ -1894,9 +1894,10 @@ issued has its response.
 Transfer errors
 ~~~~~~~~~~~~~~~
 
-These errors are found while a transfer runs. The first one found for a tag
-is recorded as its hardware status, the transfer ends with ``XD_ERROR``, and
-the command's CQE carries that status.
+These errors are found while a transfer runs. A transfer that meets one
+ends with ``XD_ERROR`` and its status. The status of the first transfer of
+a tag that ends with an error is recorded as the tag's hardware status, and
+the command's CQE carries it.
 
 .. list-table::
    :header-rows: 1
@@ -2281,11 +2282,16 @@ throughout, unaffected.
        ``XD_ABORT`` once its issued bursts have their responses, even when
        every byte was moved.
    * - Control
-     - Creates, deletes and aborts for f are answered ``CR_INVALID``, except
-       deletes already in progress, which complete with ``CR_OK`` after the
-       end. Abort
-       entries of f retire with ``CR_NOT_FOUND``. Other settings for f are
-       applied as usual. A second ``CTL_FLR`` for f is answered ``CR_BUSY``.
+     - Creates, deletes and aborts for f accepted after the start are
+       answered ``CR_INVALID``, except deletes already in progress, which
+       complete with ``CR_OK`` after the end. Aborts of f accepted before
+       the start and not yet answered retire with ``CR_NOT_FOUND``, whether
+       or not their entry was installed. For an abort accepted within 8
+       cycles before the start, or accepted before it behind other abort
+       requests not yet answered, ``CR_INVALID`` or ``CR_NOT_FOUND`` is
+       free.
+       Other settings for f are applied as usual. A second ``CTL_FLR`` for f
+       is answered ``CR_BUSY``.
    * - Events
      - A controller reset raises ``EVT_CC_CHANGE`` at its start. An FLR
        raises none.

@@ -143,7 +143,13 @@ With two or more functions:
 | Constrained-random traffic on fixed seeds: many functions and queues, queue sizes from 2 entries, lengths up to MDTS, PRP lists, random host latency, back-end completions out of order with transfers cut at random byte offsets, error statuses and back-pressure | top_random_1, top_random_2, top_random_3 |
 
 Tests that fail are listed in dv/known_issues.txt and under Known issues
-below. Every unit also has its own testbench in dv/unit.
+below. Every unit also has its own testbench in dv/unit. Among them, qctx
+holds an SQ delete marker until the tail doorbells in flight at its turn
+have been notified, host_rd and sqe_fetch drop the SQE fetch reads of a
+function in reset and make up their SQEs, pi and dma record the first of two
+errors of one transfer in data order, rst_err takes an FLR in each of the
+last two cycles of a controller reset, and regs absorbs into an FLR a
+controller reset request raised during it.
 
 ## Measured results
 
@@ -451,24 +457,35 @@ or measured, or a weakness found by a test or by reading the RTL.
   target. The test plan has no cover points yet, and coverage is not part of
   .ci/run.
 - Formal proofs (the three invariants at four queues and eight tags, and
-  bounded service) are not set up.
-- By reading the RTL against rule 4 of the protocol models: the SQ delete
-  marker does not wait for an SQ tail doorbell or arbiter notification of
-  that SQ already past the register checks. The path is a few cycles long
-  against the steps of the delete that follow, so the order holds by margin
-  and is not enforced. The reset drain does wait for these doorbells and for
-  every SQE between grant and parser (rule 10). Rule 6 (no SQE behind its
-  delete marker) is checked by the sqe_fetch unit test but not asserted in
-  the RTL.
-- Host reads of a function queued in the block when its reset starts are
-  still issued, while the interface specification (Controller reset and
-  FLR) lets only 2 reads queued at the host port issue after the start. The
-  host port monitor counts them in every test. top_reset_fetch_hold fails
-  on SQE fetch reads held behind ARREADY, and top_reset_parked on the data
-  reads of a chunk that go on about 100 cycles after the CC write.
-- top_sgl_fairness has not been run against a planted fault, so it is not
-  shown that it would catch a missing per-burst charge, because the SGL
-  function is also held back by its limit of 4 list reads.
+  bounded service) are not set up. The queue sizes are package constants, so
+  small-size proofs need a reduced package first. Place and route has not
+  been run.
+- Data and list reads of a function that are already queued in the data
+  mover, the PRP and SGL engines or the host read port when its reset starts
+  can still be issued, and the interface specification (Controller reset and
+  FLR) gives no number for them. By reading the RTL they are at most the
+  bursts of those queues, but no test measures the bound. Only SQE fetch
+  reads are limited, to the 2 in the AR register (assertion in ocn_host_rd).
+- When a write error response and another error of the same transfer lie
+  within 128 bytes of each other after the start of the burst, which status
+  is recorded is left free by the interface specification (Transfer errors),
+  because the data mover marks the errors of its pipe per 32-byte beat and
+  not per byte. No top-level test in this tree sends two errors to one
+  transfer, nor a host read error on SGL descriptors read ahead, so only the
+  pi and dma unit tests check the rule. The random traffic keeps the memory
+  page size at 4 KB and runs no SGL, PI, deletes or resets.
+- top_sgl_fairness does not catch a planted fault that removes the
+  per-burst minimum charge of the data mover (deliberate test bug t001 in
+  dv/mutants/test_bugs.tsv, run on a copy with `MUTANT_TABLE=dv/mutants/test_bugs.tsv
+  bash scripts/mutant_run.sh --one t001`). With the fault the PRP share moves
+  only from 99.64% to 99.63%, because the SGL function is held back by its
+  limit of 4 list reads rather than by its charge. The test needs an SGL
+  function that keeps chunks waiting.
+- An FLR in the last two cycles of a controller reset, and a controller
+  reset request that meets the end of an FLR, are covered by the rst_err and
+  regs unit tests only. The port-level boundary of the last two cycles in
+  the interface specification (Controller reset and FLR) is derived from the
+  RTL's pipeline depths and has not been measured by a top-level test.
 - top_double_errors fails: a B2H read with PRACT set ends with Data
   Transfer Error from a host write error in block 3 although block 1 fails
   its guard check, and the error first in host data order decides. The
