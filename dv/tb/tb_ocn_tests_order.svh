@@ -36,7 +36,7 @@ class tb_ocn_tests_order extends tb_ocn_tests_reset;
 
   // tests: SQ delete against tail doorbells
 
-  // The tail doorbell of SQ 2 lands at each cycle from 10 before to 10 after
+  // The tail doorbell of SQ 2 lands at each cycle from 16 before to 16 after
   // the delete request, with two earlier entries still being fetched. SQ 1
   // runs alongside.
   task automatic t_sq_delete_race();
@@ -424,8 +424,15 @@ class tb_ocn_tests_order extends tb_ocn_tests_reset;
     sp.settle();
 
     // two PI errors keep their block order
-    sp.pi_case(1'b0, 2, 512, 1, 8, sp.PRCHK_ALL, sp.L_PRP, apptag_err, "application tag error alone",
-               sp.F_APPTAG, 4);
+    begin
+      tb_ocn_tests_sgl_pi::bytes_t stream;
+      int unsigned ilbrt = $urandom;
+      sp.pi_stream(8, 512, 1'b1, 1, ilbrt, 16'h5A5A, stream);
+      sp.spoil(stream, 512, 5, sp.F_GUARD);
+      sp.spoil(stream, 512, 2, sp.F_APPTAG);
+      sp.pi_issue(1'b0, 2, 512, 8, sp.PRCHK_ALL, ilbrt, 32'hFFFF_5A5A, sp.L_PRP, stream, apptag_err,
+                  "application tag error in block 2, guard error in block 5");
+    end
     sp.settle();
     sp.finish();
   endtask

@@ -675,7 +675,107 @@ class tb_ocn_tests_sgl_pi extends tb_ocn_tests;
                                         worst_cqe, limit));
     check(worst_msix <= limit, $sformatf("light MSI-X AW %0d cycles after the CQE response, limit %0d",
                                          worst_msix, limit));
+    sgl_burst_charge();
     finish();
+  endtask
+
+  // The same PRP reads against 16 KB SGL reads of 128-byte data blocks, each
+  // inside one 512-byte block, so every burst of the SGL function is charged
+  // 256 bytes for 128 of data. The PRP function gets 4 times the SGL
+  // function's quantum. At equal weights the SGL function cannot use its
+  // share, since its walks give it only about 5 bytes a cycle, and a wrong
+  // charge would not show.
+  task automatic sgl_burst_charge();
+    int sets = 10;
+    int depth = 8;
+    int warmup = 5000;
+    int window = 30000;
+    longint unsigned prp1[10];
+    longint unsigned prp2[10];
+    desc_t sgl1[10];
+    int prp_cid[10];
+    int sgl_cid[10];
+    longint base_prp, base_sgl, prp_bytes, sgl_bytes, bound;
+    longint unsigned block = (frag_next + 64'h1FF) & ~64'h1FF;
+    ctl_rc_e rc;
+
+    for (int i = 0; i < sets; i++) begin
+      longint unsigned pages[$];
+      longint unsigned lists[$];
+      int per_segment[$];
+      desc_t pieces[$];
+      pages_for(0, 65536, pages);
+      lists.push_back(list_page());
+      make_prps(pages, 0, 65536, lists, prp1[i], prp2[i]);
+      for (int k = 0; k < 128; k++) begin
+        pieces.push_back(desc(block + longint'($urandom_range(384)), 128, D_DATA));
+        block += 64'h400;
+      end
+      even_segments(pieces.size(), per_segment);
+      sgl1[i] = chain(pieces, per_segment);
+      prp_cid[i] = -1;
+      sgl_cid[i] = -1;
+    end
+    frag_next = block;
+    env.fw.ctl(CTL_DMA_WEIGHT, 0, 0, 64'd16384, 64'd0, rc);
+    check(rc == CR_OK, $sformatf("DMA weight of function 0 answered %s", rc.name()));
+    env.wait_idle();
+
+    for (int cycle = 0; cycle < warmup + window && !tb_ocn_check_pkg::failed; cycle++) begin
+      if (cycle % 16 == 0) begin
+        int prp_busy = 0;
+        int sgl_busy = 0;
+        for (int i = 0; i < sets; i++) begin
+          if (prp_cid[i] >= 0 && env.sw.find(0, 1, 1, prp_cid[i]) != null) prp_cid[i] = -1;
+          if (sgl_cid[i] >= 0 && env.sw.find(1, 1, 1, sgl_cid[i]) != null) sgl_cid[i] = -1;
+          prp_busy += int'(prp_cid[i] >= 0);
+          sgl_busy += int'(sgl_cid[i] >= 0);
+        end
+        for (int i = 0; i < sets; i++) begin
+          if (prp_cid[i] < 0 && prp_busy < depth) begin
+            logic [511:0] q = io_sqe(8'h02, 1, {prp2[i], prp1[i]}, 0, 128);
+            prp_cid[i] = int'(q[31:16]);
+            env.sw.post(0, 1, q);
+            prp_busy++;
+          end
+          if (sgl_cid[i] < 0 && sgl_busy < depth) begin
+            logic [511:0] q = io_sqe(8'h02, 1, sgl1[i], 1, 32);
+            sgl_cid[i] = int'(q[31:16]);
+            env.sw.post(1, 1, q);
+            sgl_busy++;
+          end
+        end
+      end
+      if (cycle == warmup) begin
+        base_prp = env.host.data_bytes[0];
+        base_sgl = env.host.data_bytes[1];
+      end
+      @(posedge env.sys.clk);
+    end
+    prp_bytes = env.host.data_bytes[0] - base_prp;
+    sgl_bytes = env.host.data_bytes[1] - base_sgl;
+    env.wait_idle(600000);
+    env.fw.ctl(CTL_DMA_WEIGHT, 0, 0, 64'd4096, 64'd0, rc);
+    check(rc == CR_OK, $sformatf("DMA weight of function 0 answered %s", rc.name()));
+
+    // The SGL function is charged at least twice its bytes, less the charge
+    // trailing its chunks in translation. Per quantum the two charges differ
+    // by at most one round, a quantum and a chunk of each, and 32 KB is
+    // taken off for host writes in flight at the window's edges.
+    bound = 4 * (2 * sgl_bytes - 4096 - 4096 - 4080 * depth) - 16384 - 4096 - 64 * 512;
+    $display("measure: sgl_burst_charge window=%0d prp_bytes=%0d sgl_bytes=%0d prp_share=%0.4f bound=%0d",
+             window, prp_bytes, sgl_bytes, real'(prp_bytes) / real'(prp_bytes + sgl_bytes), bound);
+    check(prp_bytes >= bound, $sformatf(
+          "PRP function moved %0d bytes against %0d of the 128-byte SGL function, below the bound of %0d",
+          prp_bytes,
+          sgl_bytes,
+          bound
+          ));
+    check(16 * sgl_bytes >= prp_bytes, $sformatf(
+          "the 128-byte SGL function moved only %0d bytes against %0d, too few to show its charge",
+          sgl_bytes,
+          prp_bytes
+          ));
   endtask
 
   // PI tests

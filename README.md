@@ -145,6 +145,7 @@ data byte and interrupt of them is checked against the reference model.
 |---|---|---|---|
 | Unloaded doorbell-to-dispatch latency, host latency 533 cycles | at most 581 cycles | 568 cycles | make test (top_latency) |
 | Host data bytes of a PRP function against a one-byte-SGL function at equal weight, 30,000 cycles | the share in doc/interface.rst (Transfers) | 451,584 against 1,648 bytes (99.6%) | make test (top_sgl_fairness) |
+| Host data bytes of a PRP function at four times the quantum of a 128-byte-SGL function, 30,000 cycles | at least 615,936 by the charge in doc/interface.rst (Transfers) | 717,952 against 104,064 bytes | make test (top_sgl_fairness) |
 | 4 KB random reads, one function, 64 SQs at depth 32: host W channel busy | at least 90% | 100.0% | make test (top_throughput) |
 | the same: cycles per completed command | at most 142 | 129.9 | make test (top_throughput) |
 | Light function doorbell to dispatch, 99.9th percentile, another function saturating reads | at most 1,133 cycles | 696 cycles | make test (top_light_latency_reads) |
@@ -378,9 +379,13 @@ or measured, or a weakness found by a test or by reading the RTL.
   host port monitor counts them in every test. top_reset_fetch_hold fails
   on SQE fetch reads held behind ARREADY, and top_reset_parked on the data
   reads of a chunk that go on about 100 cycles after the CC write.
-- top_sgl_fairness has not been run against a planted fault, so it is not
-  shown that it would catch a missing per-burst charge, because the SGL
-  function is also held back by its limit of 4 list reads.
+- top_sgl_fairness has not been run against a planted fault. Its first
+  phase could not show a missing per-burst charge, because the SGL function
+  is held back by its list reads, so a second phase with 128-byte SGL data
+  blocks and unequal quanta checks the charge. Without the minimum the SGL
+  function should take about twice its bytes and fail by a wide margin, but
+  this is reasoned, not run. The second phase passed on seeds 1 to 3 with a
+  margin of 8% to 23% of the bound.
 - top_double_errors fails: a B2H read with PRACT set ends with Data
   Transfer Error from a host write error in block 3 although block 1 fails
   its guard check, and the error first in host data order decides. The
