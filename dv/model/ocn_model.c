@@ -1056,7 +1056,7 @@ void ocn_model_host_ar(long long cycle, long long addr, int beats, int func) {
   q = sqe_read_of(func, (uint64_t)addr);
   note(cycle, "host read 0x%llx beats %d func %d%s", (unsigned long long)addr, beats, func, q >= 0 ? " sqe" : "");
   if ((fn->crst || fn->flr) && cycle > fn->drain_start + DRAIN_START_CYCLES && ++fn->late_reads > DRAIN_QUEUED_READS)
-    fail(cycle, "%s read at 0x%llx for func %d issued at cycle %lld, the %dth after its %s started at %lld",
+    fail(cycle, "%s read at 0x%llx for func %d issued at cycle %lld, read %d after its %s started at %lld",
          q >= 0 ? "SQE fetch" : "data or list", (unsigned long long)addr, func, cycle, fn->late_reads,
          fn->flr ? "FLR" : "controller reset", fn->drain_start);
   if (q >= 0) sqe_read(cycle, q, (uint64_t)addr, beats);

@@ -379,13 +379,16 @@ or measured, or a weakness found by a test or by reading the RTL.
   host port monitor counts them in every test. top_reset_fetch_hold fails
   on SQE fetch reads held behind ARREADY, and top_reset_parked on the data
   reads of a chunk that go on about 100 cycles after the CC write.
-- top_sgl_fairness has not been run against a planted fault. Its first
-  phase could not show a missing per-burst charge, because the SGL function
-  is held back by its list reads, so a second phase with 128-byte SGL data
-  blocks and unequal quanta checks the charge. Without the minimum the SGL
-  function should take about twice its bytes and fail by a wide margin, but
-  this is reasoned, not run. The second phase passed on seeds 1 to 3 with a
-  margin of 8% to 23% of the bound.
+- The per-burst charge is shown by a narrow margin. The first phase of
+  top_sgl_fairness cannot show it, because list reads hold the SGL function
+  back. Its second phase (128-byte SGL data blocks, four times the quantum
+  on the PRP function) catches the deliberate test bug that removes the
+  per-burst minimum (PRP function 687,008 bytes against a bound of 730,624,
+  seed 1), but the SGL function then gains only 14% more bytes, so the
+  failure is 6% below the bound, and the clean tree passes on seeds 1 to 3
+  by 8% to 23%. The SGL function seems held by the chunks it has ready in
+  each round rather than by its charge. An eight-fold quantum gave a wider
+  clean margin but missed the bound by only 2% under the bug.
 - top_double_errors fails: a B2H read with PRACT set ends with Data
   Transfer Error from a host write error in block 3 although block 1 fails
   its guard check, and the error first in host data order decides. The
