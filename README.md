@@ -163,6 +163,7 @@ data byte and interrupt of them is checked against the reference model.
 |---|---|---|---|
 | Unloaded doorbell-to-dispatch latency, host latency 533 cycles | at most 581 cycles | 568 cycles | make test (top_latency) |
 | Host data bytes of a PRP function against a one-byte-SGL function at equal weight, 30,000 cycles | the share in doc/interface.rst (Transfers) | 451,584 against 1,648 bytes (99.6%) | make test (top_sgl_fairness) |
+| Host data bytes of a PRP function at four times the quantum of a 128-byte-SGL function, 30,000 cycles | at least 615,936 by the charge in doc/interface.rst (Transfers) | 717,952 against 104,064 bytes | make test (top_sgl_fairness) |
 | 4 KB random reads, one function, 64 SQs at depth 32: host W channel busy | at least 90% | 100.0% | make test (top_throughput) |
 | the same: cycles per completed command | at most 142 | 129.9 | make test (top_throughput) |
 | Light function doorbell to dispatch, 99.9th percentile, another function saturating reads | at most 1,133 cycles | 696 cycles | make test (top_light_latency_reads) |
@@ -486,6 +487,30 @@ or measured, or a weakness found by a test or by reading the RTL.
   regs unit tests only. The port-level boundary of the last two cycles in
   the interface specification (Controller reset and FLR) is derived from the
   RTL's pipeline depths and has not been measured by a top-level test.
+- By reading the RTL against rule 4 of the protocol models: the SQ delete
+  marker does not wait for an SQ tail doorbell or arbiter notification of
+  that SQ already past the register checks. The path is a few cycles long
+  against the steps of the delete that follow, so the order holds by margin
+  and is not enforced. The reset drain does wait for these doorbells and for
+  every SQE between grant and parser (rule 10). Rule 6 (no SQE behind its
+  delete marker) is checked by the sqe_fetch unit test but not asserted in
+  the RTL.
+- Host reads of a function queued in the block when its reset starts are
+  still issued, while the interface specification (Controller reset and
+  FLR) lets only 2 reads queued at the host port issue after the start. The
+  host port monitor counts them in every test. top_reset_fetch_hold fails
+  on SQE fetch reads held behind ARREADY, and top_reset_parked on the data
+  reads of a chunk that go on about 100 cycles after the CC write.
+- The per-burst charge is shown by a narrow margin. The first phase of
+  top_sgl_fairness cannot show it, because list reads hold the SGL function
+  back. Its second phase (128-byte SGL data blocks, four times the quantum
+  on the PRP function) catches the deliberate test bug that removes the
+  per-burst minimum (PRP function 687,008 bytes against a bound of 730,624,
+  seed 1), but the SGL function then gains only 14% more bytes, so the
+  failure is 6% below the bound, and the clean tree passes on seeds 1 to 3
+  by 8% to 23%. The SGL function seems held by the chunks it has ready in
+  each round rather than by its charge. An eight-fold quantum gave a wider
+  clean margin but missed the bound by only 2% under the bug.
 - top_double_errors fails: a B2H read with PRACT set ends with Data
   Transfer Error from a host write error in block 3 although block 1 fails
   its guard check, and the error first in host data order decides. The
