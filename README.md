@@ -145,7 +145,7 @@ data byte and interrupt of them is checked against the reference model.
 | Light function doorbell to dispatch, 99.9th percentile, another function saturating reads | at most 1,133 cycles | 696 cycles | make test (top_light_latency_reads) |
 | the same, another function saturating writes | at most 1,133 cycles | 841 cycles | make test (top_light_latency_writes) |
 | Host data bytes per function, eight functions at equal DMA weight, four with 4 KB and four with 128 KB reads, 200,000 cycles | 12.5% plus or minus 1.5% each | 12.3% to 12.7% | make test (top_fairness) |
-| Weighted round robin classes over 20,000 SQEs, weights 4, 2 and 1, share over weight share | 0.98 to 1.02 | high 1.000, medium 1.000, low 1.000 | make test (top_wrr) |
+| Weighted round robin classes over 20,000 SQEs, weights 4, 2 and 1, share over weight share | 0.98 to 1.02 | high 1.001, medium 0.999, low 1.000 | make test (top_wrr) |
 | Line and branch coverage of rtl/ | at least 90% of each | not yet measured over the full suite (see known issues) | make coverage |
 
 The throughput window is 40,000 cycles after 10,000 of warm-up. The
@@ -167,8 +167,11 @@ then OpenSTA at the slow corner with syn/constraint.sdc: one 533 MHz clock,
 input and output delays of 30% of the period on every port as maximum and 0
 as minimum. It prints the cell count, the area, the macro count, the worst
 setup slack of each path group (reg2reg, in2reg, reg2out, in2out) and the
-failing endpoints by unit, and fails when any of these is missing. The flow
-runs in `$(BUILD)/synth`, and the path details are written to
+failing endpoints by unit and source unit. It also prints one line per unit
+with its cells, area and macros, where a unit is an instance in the top
+module of the elaborated design and the cells of the top module itself get a
+line of their own. It fails when a figure or a unit's line is missing. The
+flow runs in `$(BUILD)/synth`, and the path details are written to
 `$(BUILD)/synth/timing.rpt`.
 
 The reset input is left untimed, because its buffer tree is only built at
@@ -181,51 +184,6 @@ The slack is printed as synthesized and again after the flow's electrical
 repair (repair_design). Without placement that repair only resizes gates
 and builds no buffer tree, so a net of hundreds of loads must be split in
 the RTL.
-
-The full-size run below was made on the tree before the timing fixes of
-the units, on a shared machine (about two hours). Its failing paths were
-then fixed unit by unit and checked with `make synth TOP=<module>`.
-
-| make synth, full-size default build | Figure |
-|---|---|
-| cells | 1,391,520 |
-| area | 420,051 um2 (of which 875 register-file macros) |
-| worst setup slack, reg2reg, as synthesized and resized | -26,088.6 ps, -10,380.0 ps |
-| worst setup slack, in2reg and reg2out | +745.4 ps, +882.1 ps |
-| failing endpoints after resizing | 19,581 in ocn_tag_pool, ocn_intr, ocn_fetch_arb, ocn_dma, ocn_cpl, ocn_host_rd, ocn_qctx, ocn_sqe_fetch, and from ocn_dma into ocn_tag_pool |
-
-The causes were nets into RAM macro pins (an address, write mask or lane
-select driving up to 492 macro pins), the interrupt unit's 1,024-way flag
-selects, and the data mover's context lookup request decided in the same
-cycle as it addressed every bank of the tag pool's context RAMs. The RAM
-wrappers now give every bank its own address and mask and every group of 8
-banks its own write data, the tag pool and completion engine address each
-RAM from its own register copy, the interrupt unit reads its flags through
-registered one-hot selects, and the lookup request is registered. After
-these changes every unit synthesized alone meets 533 MHz at the slow corner
-(worst slack of any group, resized):
-
-| Unit | Worst slack | Unit | Worst slack |
-|---|---|---|---|
-| ocn_tag_pool | +132.3 ps | ocn_dma_sched | +344.0 ps |
-| ocn_qctx | +104.8 ps | ocn_dma_h2b | +287.5 ps |
-| ocn_cpl | +56.6 ps | ocn_dma_b2h | +365.2 ps |
-| ocn_intr | +404.0 ps | ocn_pi | +688.6 ps |
-| ocn_sqe_fetch | +479.4 ps | ocn_prp | +740.4 ps |
-| ocn_cmd_parse | +100.3 ps | ocn_sgl | +551.3 ps |
-| ocn_be_if | +847.8 ps | ocn_host_rd | +400.0 ps |
-| ocn_fw_if | +755.9 ps | ocn_host_wr | +569.1 ps |
-| ocn_regs | +615.8 ps | ocn_buf_axi | +737.2 ps |
-| ocn_rst_err | +376.4 ps | ocn_fetch_arb | -185.4 ps (fails) |
-
-Each unit figure was taken when that unit's fixes were made. Those taken
-before the switch to hierarchical mapping with the area script used flat
-mapping and the speed script. The small changes merged afterwards (the
-reset drain's doorbell and credit tracking, the tag pool's release rule,
-the interrupt unit's event count, the registered lookup request) have not
-been synthesized. The top of ocn_dma has no unit figure, ocn_fetch_arb
-still fails, and the full-size build has not been synthesized again after
-the fixes (see Known issues).
 
 With OCN_RAM_MACROS defined, as syn/config.mk does, the RAM wrappers build
 every array over 4,096 bits from the platform's macros and keep smaller
@@ -240,6 +198,99 @@ data, because nets into macro pins are not buffered before placement.
 Simulation models of these macros are in syn/models. The lib_ram_macro unit
 test runs the mapped wrappers at ten shapes against a plain array and checks
 the macro, bank, slice and packing chosen for each.
+
+### Full-size run
+
+The latest full-size make synth was run on commit 5b72e5e, before the
+arbiter fix described below, and took about an hour on a shared machine.
+That tree printed totals only, so the unit lines were taken by running the
+current syn/sta.tcl on the same netlist. No full-size run has been made
+since the fix.
+
+| make synth, full-size default build, commit 5b72e5e | Figure |
+|---|---|
+| cells | 1,413,687 |
+| area | 423,621.6 um2 |
+| macros | 879 |
+| worst setup slack, reg2reg, as synthesized and resized | -146.7 ps, -146.7 ps |
+| worst setup slack, in2reg, as synthesized and resized | +562.0 ps, +663.3 ps |
+| worst setup slack, reg2out, as synthesized and resized | +837.9 ps, +837.9 ps |
+| in2out | no paths |
+| failing endpoints after resizing | 586, all in ocn_fetch_arb from ocn_fetch_arb |
+
+| Unit | Instance | Cells | Area (um2) | Macros |
+|---|---|---|---|---|
+| ocn_dma | u_dma | 419,084 | 120,733.1 | 240 |
+| ocn_fetch_arb | u_fetch_arb | 275,182 | 37,083.6 | 8 |
+| ocn_tag_pool | u_tag_pool | 88,131 | 97,254.1 | 315 |
+| ocn_qctx | u_qctx | 72,558 | 27,716.3 | 68 |
+| ocn_prp | u_prp | 68,880 | 10,606.7 | 7 |
+| ocn_intr | u_intr | 59,042 | 13,937.4 | 24 |
+| ocn_host_rd | u_host_rd | 57,752 | 25,020.4 | 64 |
+| ocn_regs | u_regs | 56,780 | 7,869.3 | 2 |
+| ocn_cpl | u_cpl | 53,237 | 30,644.6 | 87 |
+| ocn_fw_if | u_fw_if | 51,962 | 9,616.9 | 9 |
+| ocn_cmd_parse | u_cmd_parse | 47,628 | 9,376.2 | 9 |
+| ocn_sgl | g_sgl.u_sgl | 40,076 | 11,418.5 | 23 |
+| ocn_rst_err | u_rst_err | 39,938 | 4,748.6 | 0 |
+| ocn_sqe_fetch | u_sqe_fetch | 29,399 | 6,183.0 | 8 |
+| ocn_host_wr | u_host_wr | 23,262 | 3,104.2 | 0 |
+| ocn_buf_axi | u_buf_axi | 13,858 | 3,389.4 | 5 |
+| ocn_be_if | u_be_if | 7,670 | 3,869.8 | 10 |
+| ocn_rst_db_track | u_db_track | 5,599 | 732.2 | 0 |
+| ocn_top's own cells | | 3,649 | 317.5 | 0 |
+
+Every failing endpoint lay on one path of the arbiter: from the list unit's
+SQ metadata RAM, through the credit return that its write stage decides,
+into the per-function I/O and fetch slot counts of ocn_fetch_arb_credit
+(549 endpoints in io_used_r, 35 in slots_r and 2 in the back-end queue
+count). The credit return is now registered in the credit unit, so a return
+is counted one cycle later, which can only delay a grant. The list unit's
+next and previous link RAM writes are registered too, because their address
+is a list end chosen late in the write stage and drives the row and lane
+mask pins of every macro bank. Their data is forwarded to the write stage
+from both the pending and the last write. With both changes every
+measured target is still met, with the figures given under Measured results.
+
+### Unit runs
+
+Every unit synthesized alone meets 533 MHz at the slow corner (worst slack
+of any group, resized). Each figure was taken when that unit's fixes were
+made. Those taken before the switch to hierarchical mapping with the area
+script used flat mapping and the speed script. The full-size run above
+contains every unit at a later state and failed only in ocn_fetch_arb.
+
+| Unit | Worst slack | Unit | Worst slack |
+|---|---|---|---|
+| ocn_tag_pool | +132.3 ps | ocn_dma_sched | +344.0 ps |
+| ocn_qctx | +104.8 ps | ocn_dma_h2b | +287.5 ps |
+| ocn_cpl | +56.6 ps | ocn_dma_b2h | +365.2 ps |
+| ocn_intr | +404.0 ps | ocn_pi | +688.6 ps |
+| ocn_sqe_fetch | +479.4 ps | ocn_prp | +740.4 ps |
+| ocn_cmd_parse | +100.3 ps | ocn_sgl | +551.3 ps |
+| ocn_be_if | +847.8 ps | ocn_host_rd | +400.0 ps |
+| ocn_fw_if | +755.9 ps | ocn_host_wr | +569.1 ps |
+| ocn_regs | +615.8 ps | ocn_buf_axi | +737.2 ps |
+| ocn_rst_err | +376.4 ps | ocn_fetch_arb | +156.1 ps |
+| ocn_dma | +217.7 ps | | |
+
+The two latest unit runs were made after the arbiter fix:
+
+| make synth TOP=ocn_fetch_arb | Figure | make synth TOP=ocn_dma | Figure |
+|---|---|---|---|
+| cells | 275,037 | cells | 419,775 |
+| area | 36,908.4 um2 | area | 120,843.4 um2 |
+| macros | 8 | macros | 240 |
+| reg2reg | +218.0 ps | reg2reg | +217.7 ps |
+| in2reg | +156.1 ps | in2reg | +534.2 ps |
+| reg2out | +1,006.3 ps | reg2out | +950.3 ps |
+| failing endpoints | 0 | failing endpoints | 0 |
+
+The slack of both runs is the same as synthesized and resized. The ocn_dma
+figure covers its top (dispatch and ocn_dma_done) together with its
+submodules. Before these runs ocn_fetch_arb failed by 185.4 ps (in2reg) and
+108.3 ps (reg2reg) into the same counts, and ocn_dma had no figure because
+flat mapping did not finish.
 
 ## Build and test
 
@@ -327,29 +378,25 @@ run.
 Each line is a failing test, a feature not yet built, a target not yet met
 or measured, or a weakness found by a test or by reading the RTL.
 
-- ocn_fetch_arb fails 533 MHz when synthesized alone (make synth
-  TOP=ocn_fetch_arb) after two attempts. The first moved the SQ state
-  select out of the list unit's write stage and left -300.4 ps reg2reg,
-  from that stage through the SQE refunds into the selector's deficit
-  update. The second registered the refunds and left -108.3 ps reg2reg,
-  from the list unit's SQ metadata RAM output through the credit return
-  into the per-queue I/O credit counts (io_used_r of ocn_fetch_arb_credit),
-  and -185.4 ps in2reg, from the function configuration input into the same
-  counts with the 30% input budget. The credit return would need to be
-  registered in the credit unit.
-- Timing at 533 MHz is not shown for the whole design after the fixes. The
-  only full-size make synth run was made before them and failed by
-  10,380.0 ps after resizing (see Synthesis). Every other unit synthesized
-  alone meets timing, but the top of ocn_dma (its dispatch logic and
-  ocn_dma_done) has no unit figure, because ocn_dma did not finish
-  technology mapping in the time available. Paths between units are timed
-  only in the full-size run, and the unit runs bound them only through the
-  30% port budgets. By reading the RTL, the arbiter's list unit also writes
-  its next and previous link RAMs at an address chosen late in its write
-  stage, which drives the macros' lane mask, the kind of net that made the
-  tail RAM write of ocn_sqe_fetch fail by 107 ps before it was registered.
-  Before placement the flow builds no buffer tree, so the figures are
-  without wire load and without buffering of nets into macro pins.
+- Timing at 533 MHz of the full-size design rests on the make synth run on
+  commit 5b72e5e and the unit runs after it. That run failed only in
+  ocn_fetch_arb, by 146.7 ps, and the fix was checked with make synth
+  TOP=ocn_fetch_arb alone (see Synthesis). No full-size run has been made
+  since the fix. Paths between units are timed only in full-size runs, and
+  the unit runs bound them only through the 30% port budgets. Before
+  placement the flow builds no buffer tree, so the figures are without wire
+  load and without buffering of nets into macro pins.
+- ocn_fetch_arb takes 275,182 cells, a fifth of the design's cells, for its
+  ready lists and credit checks. Its list unit keeps the ready state of the
+  1,088 SQs (4,352 bits) and the heads and tails of the 320 lists (7,040
+  bits) in flops, behind 1,088-way and 320-way selects, because the state
+  must be reset and a list end is chosen in the write stage from the
+  metadata RAM's output. A list-end RAM would need one more pipeline stage.
+  Its selector and credit unit work out a candidate and counts for all 64
+  functions every cycle. The RAM wrappers keep arrays of up to 4,096 bits
+  in flops, which costs ocn_dma between 8,667 and 17,790 cells for each of
+  twelve such arrays (the H2B PI setup RAM is the largest). None of this has
+  been reduced yet.
 - make coverage has not completed a run over the whole suite. A partial
   report over three lean top-level tests and the cmd_parse, cpl and dma unit
   tests gave 86.1% of lines and 85.5% of branches of rtl/, below the 90%
