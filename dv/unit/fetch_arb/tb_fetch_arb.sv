@@ -913,6 +913,75 @@ module tb_fetch_arb;
     end
   endtask
 
+  // An append followed within three cycles by the delete of the new tail, or
+  // of the SQ before it, so that the unlink reads link words whose writes are
+  // still on their way into the link RAMs. A first pass leaves other values
+  // in those words, so a stale read cannot pass for the right one.
+  task automatic test_link_hazards();
+    func_t f = 11;
+    qidx_t blocker = ioq(f, 0);
+    qidx_t a = ioq(f, 1);
+    qidx_t b = ioq(f, 2);
+    qidx_t c = ioq(f, 3);
+    phase = "link hazards";
+    set_cfg(f, 0);
+    send_ctl(CTL_FETCH_LIMIT, f, 64'd1);
+    create(blocker, f);
+    create(a, f);
+    create(b, f);
+    create(c, f);
+    for (int i = 0; i < 8; i++) begin
+      bit tail = i < 4;
+      qidx_t victim = tail ? c : b;
+      longint at;
+
+      // stale links: c behind a, or b ahead of a
+      hold_slots[f] = 1'b1;
+      ring(blocker, 1);
+      wait_grants(1);
+      if (tail) begin
+        ring(a, 1);
+        ring(c, 1);
+      end else begin
+        ring(b, 1);
+        ring(a, 1);
+      end
+      tick(20);
+      hold_slots[f] = 1'b0;
+      drain();
+
+      // c appended behind b, or behind a and b, then the delete
+      hold_slots[f] = 1'b1;
+      ring(blocker, 1);
+      wait_grants(1);
+      if (!tail) ring(a, 1);
+      ring(b, 1);
+      tick(20);
+      at = cycle + 2;
+      ring(c, 1, at);
+      qb_drv.push_back('{
+          m: '{kind: QB_SQ_DELETE_START, qidx: victim, func: f, qclass: CLASS_MEDIUM, cqidx: '0,
+               size_m1: '0},
+          at: at + longint'(i % 4)});
+      while (!idle_seen[victim]) tick();
+
+      // a is appended to the list the unlink left behind
+      ring(a, 1);
+      tick(20);
+      bcast(QB_SQ_INVALIDATE, victim);
+      tick(5);
+      create(victim, f);
+      hold_slots[f] = 1'b0;
+      drain();
+      if (depth[a] != 0 || depth[b] != 0 && victim != b || depth[c] != 0 && victim != c)
+        fail($sformatf("neighbours of %0d deleted behind an append not fetched", victim));
+      ring(victim, 1);
+      drain();
+      if (depth[victim] != 0) fail($sformatf("%0d not fetched after it was made again", victim));
+    end
+    send_ctl(CTL_FETCH_LIMIT, f, 64'd6);
+  endtask
+
   // unloaded, a notify is granted within the 8 cycles the plan allows
   task automatic test_latency();
     func_t f = 8;
@@ -1487,6 +1556,7 @@ module tb_fetch_arb;
     test_latency();
     test_relink();
     test_notify_races();
+    test_link_hazards();
     test_rearm();
     test_priority();
     test_drr(0, 1, 8000);
