@@ -296,8 +296,17 @@ per cycle. The read stage reads the next, previous, list and metadata RAMs
 and the ready state, valid and deleting flags of the SQ. The write stage
 updates the list ends, the links and those flags. An operation on the SQ
 that the write stage is updating takes the flags being written, so
-operations on one SQ may follow each other in consecutive cycles. An
-unloaded notify is granted 7 cycles after it enters the arbiter.
+operations on one SQ may follow each other in consecutive cycles. The next
+and previous link RAMs are written one cycle after the write stage, because
+their address is a list end chosen late in that stage and drives the row and
+lane mask pins of every macro bank. The write stage therefore takes a link
+word from the pending write or the write before it when either hits its SQ.
+An unloaded notify is granted 7 cycles after it enters the arbiter.
+
+Credits handed back by the list unit (the unused part of a grant, or a pop
+that found its list changed) are registered in the credit unit and counted
+one cycle after the list unit reports them, so the counts of tags, fetch
+slots and queue space stay high for that cycle.
 
 The SQE fetch engine writes the tail RAM one cycle after the doorbell or
 queue reset is accepted, because the lane mask of the register file macro
