@@ -458,11 +458,11 @@ class tb_ocn_tests_random extends tb_ocn_tests_traffic;
 
   // commands of the function, or of some of its SQs, that will get no CQE; their memory
   // is released once the block can no longer touch it
-  function void drop_commands(int func, int sqs[$], ref tb_io gone[$]);
+  function void drop_commands(int func, bit every, int sqs[$], ref tb_io gone[$]);
     longint keys[$];
     drain();
     foreach (inflight[k]) begin
-      bit hit = inflight[k].func == func && sqs.size() == 0;
+      bit hit = inflight[k].func == func && every;
       foreach (sqs[i]) if (inflight[k].func == func && inflight[k].sqid == sqs[i]) hit = 1'b1;
       if (hit) keys.push_back(k);
     end
@@ -517,7 +517,7 @@ class tb_ocn_tests_random extends tb_ocn_tests_traffic;
     keys.delete();
     foreach (env.sw.cqs[k]) if (env.sw.cqs[k].func == func) keys.push_back(k);
     foreach (keys[i]) env.sw.cqs.delete(keys[i]);
-    drop_commands(func, none, gone);
+    drop_commands(func, 1'b1, none, gone);
     $display("tb: %s of function %0d at cycle %0d with %0d commands outstanding",
              flr ? "FLR" : "controller reset", func, env.cycle, gone.size());
     tally(flr ? "FLRs" : "controller resets");
@@ -559,7 +559,7 @@ class tb_ocn_tests_random extends tb_ocn_tests_traffic;
   // SQs deleted with commands outstanding, the CQ too at random, and all made again
   task automatic delete_queues(int func);
     tb_func_cfg c = cfgs[func];
-    int cq = c.cq_ids[rng.range(0, c.cq_ids.size() - 1)];
+    int cq = c.sq_cq[c.sq_ids[rng.range(0, c.sq_ids.size() - 1)]];
     bit with_cq = rng.percent(50);
     int sqs[$];
     int cqs[$];
@@ -596,7 +596,7 @@ class tb_ocn_tests_random extends tb_ocn_tests_traffic;
 
     // every CQE of the deleted SQs is in the CQ by now
     if (env.sw.cqs.exists(env.sw.key(func, cq))) env.sw.poll(env.sw.cqs[env.sw.key(func, cq)], env.cycle);
-    drop_commands(func, sqs, gone);
+    drop_commands(func, 1'b0, sqs, gone);
     foreach (gone[i]) release_io(gone[i]);
 
     if (with_cq) begin
@@ -613,11 +613,23 @@ class tb_ocn_tests_random extends tb_ocn_tests_traffic;
     tasks_running--;
   endtask
 
-  task automatic abort_cmd(int func, int sqid, int cid);
+  // forked tasks take their values as arguments, copied when they start
+  task automatic abort_cmd(tb_bar_op doorbell, int func, int sqid, int cid);
     ctl_rc_e rc;
+    env.wait_op(doorbell);
     env.fw.ctl(CTL_ABORT, func, sqid, longint'(cid), 0, rc);
     tally($sformatf("aborts answered %s", rc.name()));
     abort_out.delete(key(func, sqid));
+  endtask
+
+  task automatic run_event(int kind, int func);
+    $display("tb: event %0d on function %0d at cycle %0d", kind, func, env.cycle);
+    case (kind)
+      0: reset_func(func, 1'b0);
+      1: reset_func(func, 1'b1);
+      2: delete_queues(func);
+      default: coalescing_change(func);
+    endcase
   endtask
 
   task automatic coalescing_change(int func);
@@ -693,7 +705,7 @@ class tb_ocn_tests_random extends tb_ocn_tests_traffic;
     end
     $display("tb: random traffic over every feature, seed %0d, %0d functions, %0d commands", seed,
              nfunc, total);
-    env.watchdog = 3_000_000;
+    env.watchdog = 1_000_000;
     env.sw.default_poll = 16;
 
     foreach (order[i]) order[i] = i;
@@ -757,12 +769,7 @@ class tb_ocn_tests_random extends tb_ocn_tests_traffic;
           busy[f] = 1'b1;
           tasks_running++;
           fork
-            case (kind)
-              0: reset_func(f, 1'b0);
-              1: reset_func(f, 1'b1);
-              2: delete_queues(f);
-              default: coalescing_change(f);
-            endcase
+            run_event(kind, f);
           join_none
         end
       end
@@ -788,10 +795,7 @@ class tb_ocn_tests_random extends tb_ocn_tests_traffic;
             int cid = rng.percent(70) ? last_io.cid : (last_io.cid - rng.range(1, 8)) & 16'hFFFF;
             abort_out[key(c.func, q)] = 1'b1;
             fork
-              begin
-                env.wait_op(op);
-                abort_cmd(c.func, q, cid);
-              end
+              abort_cmd(op, c.func, q, cid);
             join_none
           end
         end
@@ -800,6 +804,12 @@ class tb_ocn_tests_random extends tb_ocn_tests_traffic;
     $display("tb: random traffic posted %0d, completed %0d, %0d lost to deletes and resets", posted,
              completed, lost);
     while (abort_out.size() > 0 && !tb_ocn_check_pkg::failed) @(posedge env.sys.clk);
+    // the AER posted at the end of a late reset may reach firmware after this point
+    wait_done();
+    repeat (3) begin
+      env.cycles(2000);
+      env.fw.release_aers();
+    end
     finish();
     check(completed + lost == posted, $sformatf(
           "%0d commands posted, %0d completed and %0d lost to deletes and resets", posted, completed,

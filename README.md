@@ -124,6 +124,7 @@ With two or more functions:
 | Data mover deficit round robin in bytes by DMA weight, both directions | top_dma_drr |
 | A flooding function and one never draining its CQ beside a light function | top_isolation |
 | Constrained-random traffic on fixed seeds: many functions and queues, queue sizes from 2 entries, lengths up to MDTS, PRP lists, random host latency, back-end completions out of order with transfers cut at random byte offsets, error statuses and back-pressure | top_random_1, top_random_2, top_random_3 |
+| Constrained-random traffic over every feature on fixed seeds: CC.MPS 0 to 4 per function with PRP lists chained at each page size, SGLs of every descriptor type, PI types 1 to 3 and metadata without PI at 512 and 4096 bytes with PRACT 0 and 1 and random PRCHK in both directions, SQ and CQ deletes with commands outstanding, aborts, controller resets and FLRs of random functions while the others run, and coalescing thresholds and timers on random vectors | top_random_full_1, top_random_full_2, top_random_full_3 |
 
 Tests that fail are listed in dv/known_issues.txt and under Known issues
 below. Every unit also has its own testbench in dv/unit.
@@ -251,7 +252,7 @@ the targets below and closes with one line `N passed, N failed`.
 | make lint | Verilator -Wall and slang on the default build and on the build with SGL, PI and virtualization left out (rtl/ocn_lean.f); waivers with reasons in rtl/lint_waivers.vlt |
 | make test | every unit test and every top-level test in dv/tb/tests.list, Verilator with assertions on, random initial state, fixed seed, and the reference model on its own cases in dv/cases (model_cases) |
 | make elab | Yosys (read_slang) on both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| make test-seeds SEEDS="4 5 6" | the random traffic test on further seeds, outside CI |
+| make test-seeds | top_random_full on seeds 1 to 50, JOBS at a time, with a pass and fail count (SEEDS and SEED_TEST pick others), outside CI |
 | make mutants-ci | the drawn RTL mutants of the units listed in dv/mutants/enabled.txt (deliberate test bugs, applied only to copies) |
 | make model | the two Murphi models in dv/murphi (outside CI; needs the rumur package) |
 | make coverage | every test of make test rebuilt with Verilator line and branch coverage and run at its CI seed, the data merged with verilator_coverage, and the figures of rtl/ printed per unit; fails below 90% of lines or of branches, on a failed test or on missing data (outside CI) |
@@ -379,9 +380,9 @@ or measured, or a weakness found by a test or by reading the RTL.
 - The reference model cannot predict which status wins when one transfer
   meets two errors of different kinds, and reports a host read error on SGL
   descriptors read ahead but never used as a model limit. No test does
-  either. The random traffic keeps the memory page size at 4 KB and runs no
-  SGL, PI, deletes or resets. An FLR in the last two cycles of a controller
-  reset is not covered.
+  either, so top_random_full keeps PI commands away from erroring host pages
+  and buffer ranges, and injects no host error on SGL descriptors. An FLR in
+  the last two cycles of a controller reset is not covered.
 - top_wrr (about 140 s) and top_throughput (about 120 s of CPU time) run
   longer than the two minutes aimed at for a top-level test. The 20,000 SQEs
   of top_wrr take about 500,000 cycles because at most 24 CQE writes are
