@@ -369,6 +369,9 @@ typedef struct {
   int rc_mask;
   uint64_t arg0, arg1;
   int sq, target;
+  /* an abort's acceptance, and whether other aborts were unanswered then */
+  long long cycle;
+  int behind;
 } ctlx_t;
 
 enum { BK_DATA = 1, BK_CQE, BK_MSIX, BK_BAD };
@@ -939,8 +942,12 @@ static void func_drain_start(long long cycle, int f) {
       int id;
       while ((id = sq_pop_disp(i)) >= 0) (void)id;
     }
+  /* an abort taken close to the start, or queued behind other aborts, may also meet the reset unanswered */
   for (i = 0; i < nctlxs; i++)
-    if (ctlxs[i].used && ctlxs[i].op == OP_ABORT && ctlxs[i].func == f) ctlxs[i].rc_mask |= 1 << CR_NOT_FOUND;
+    if (ctlxs[i].used && ctlxs[i].op == OP_ABORT && ctlxs[i].func == f) {
+      ctlxs[i].rc_mask |= 1 << CR_NOT_FOUND;
+      if (cycle - ctlxs[i].cycle <= 8 || ctlxs[i].behind) ctlxs[i].rc_mask |= 1 << CR_INVALID;
+    }
   /* a running aggregation timer may or may not fire before the drain clears it */
   for (i = 0; i < (int)fns[f].vcount && fns[f].vbase + (unsigned)i < NV; i++)
     if (vecs[fns[f].vbase + (unsigned)i].timing) vecs[fns[f].vbase + (unsigned)i].approx = 1;
@@ -1301,6 +1308,8 @@ static int ctl_expect(int op, int func, unsigned index, int rc_mask, uint64_t ar
   ctlxs[i].arg1 = arg1;
   ctlxs[i].sq = -1;
   ctlxs[i].target = -1;
+  ctlxs[i].cycle = 0;
+  ctlxs[i].behind = 0;
   return i;
 }
 
@@ -1337,6 +1346,8 @@ static void abort_install(long long cycle, int f, int q, unsigned cid, unsigned 
   if (held >= ABORT_ENTRIES) rc |= RC(CR_BUSY);
   note(cycle, "abort func %d sq %u cid %u, target %d, %d held", f, index, cid, target, held);
   slot = ctl_expect(OP_ABORT, f, index, rc, arg0, arg1);
+  ctlxs[slot].cycle = cycle;
+  ctlxs[slot].behind = held > 0;
   ctlxs[slot].sq = q;
   ctlxs[slot].target = target;
   if (target >= 0) {
