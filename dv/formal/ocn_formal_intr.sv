@@ -212,6 +212,43 @@ module ocn_formal_intr
     end
   end
 
+  // helper invariants for the unbounded proof
+  logic last_hit;
+  logic prev_hit;
+  logic arch_active;
+  logic [1:0] owed;
+  logic [2:0] queued_watch;
+
+  assign last_hit = u_dut.last_wr_valid_r && u_dut.last_wr_vector_r == watch_r;
+  assign prev_hit = u_dut.prev_wr_valid_r && u_dut.prev_wr_vector_r == watch_r;
+  assign arch_active = last_hit ? u_dut.last_wr_entry_r.state.active :
+      coal_entry_t'(u_dut.u_coal.g_flop.mem[watch_r]).state.active;
+  assign owed = 2'(u_dut.s1_valid_r && u_dut.s1_r.kind == IOP_CQE && u_dut.s1_r.vector == watch_r)
+      + 2'(u_dut.pba_r[watch_r]) + 2'(u_dut.state_ok_r[watch_r] && arch_active);
+
+  always_comb begin
+    queued_watch = '0;
+    for (int i = 0; i < 4; i++) begin
+      if (3'(i) < 3'(u_dut.u_send.u_msg_q.count_r) &&
+          msix_msg_t'(u_dut.u_send.u_msg_q.mem_r[2'(u_dut.u_send.u_msg_q.rd_ptr_r + 2'(i))]).local_vector == watch_r) begin
+        queued_watch = queued_watch + 1'b1;
+      end
+    end
+    if (u_dut.u_send.aw_sent_r && u_dut.u_send.head.local_vector == watch_r) begin
+      queued_watch = queued_watch - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      assert ({1'b0, credit_r} >= 4'(owed));
+      assert (decided_r == queued_watch);
+      if (u_dut.s1_valid_r && u_dut.s1_r.vector == watch_r && !last_hit && !prev_hit) begin
+        assert (u_dut.u_coal.o_rd_data == u_dut.u_coal.g_flop.mem[watch_r]);
+      end
+    end
+  end
+
   // reachability
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
