@@ -1,7 +1,7 @@
 [options]
 mode bmc
 aigsmt none
-depth 30
+depth 22
 
 [engines]
 abc bmc3

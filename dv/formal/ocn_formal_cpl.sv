@@ -395,6 +395,88 @@ module ocn_formal_cpl
     end
   end
 
+  // helper invariants for the unbounded proof, which checks at the queue
+  function automatic logic in_span(qptr_t value, qptr_t low, qptr_t high);
+    return (low <= high) ? (value >= low && value <= high) : (value >= low || value <= high);
+  endfunction
+
+  cq_state_t ram_state;
+  qptr_t ram_head;
+  logic create_pending;
+  logic queued_watch;
+  logic w1_hit;
+  logic w2_hit;
+
+  assign ram_state = cq_state_t'(u_dut.u_state.g_flop.mem[watch_r]);
+  assign ram_head = u_dut.u_head.g_flop.mem[watch_r];
+  // the broadcast skid holds {kind, qidx}
+  assign create_pending = (u_dut.u_qb_in.out_valid_r &&
+      u_dut.u_qb_in.out_data_r == {QB_CQ_CREATE, watch_r})
+      || (u_dut.u_qb_in.skid_valid_r && u_dut.u_qb_in.skid_data_r == {QB_CQ_CREATE, watch_r})
+      || (u_dut.s1_valid_r && u_dut.s1_r.kind == CO_CREATE && u_dut.s1_r.cq == watch_r)
+      || (u_dut.s2_valid_r && u_dut.s2_r.kind == CO_CREATE && u_dut.s2_r.cq == watch_r);
+  assign queued_watch = u_dut.s3_cqe_r && u_dut.s3_cq_r == watch_r;
+  assign w1_hit = u_dut.w1_valid_r && u_dut.w1_cq_r == watch_r;
+  assign w2_hit = u_dut.w2_valid_r && u_dut.w2_cq_r == watch_r;
+
+  // head doorbells of the watched CQ on their way, oldest first
+  logic [3:0] db_pend;
+  qptr_t db_value[4];
+  cq_db_t db_out;
+  cq_db_t db_skid;
+
+  assign db_out = u_dut.u_db_in.out_data_r;
+  assign db_skid = u_dut.u_db_in.skid_data_r;
+  assign db_pend[0] = u_dut.s2_valid_r && u_dut.s2_r.kind == CO_DB && u_dut.s2_r.cq == watch_r;
+  assign db_pend[1] = u_dut.s1_valid_r && u_dut.s1_r.kind == CO_DB && u_dut.s1_r.cq == watch_r;
+  assign db_pend[2] = u_dut.u_db_in.out_valid_r && db_out.qidx == watch_r;
+  assign db_pend[3] = u_dut.u_db_in.skid_valid_r && db_skid.qidx == watch_r;
+  assign db_value[0] = u_dut.s2_r.db_head;
+  assign db_value[1] = u_dut.s1_r.db_head;
+  assign db_value[2] = db_out.head;
+  assign db_value[3] = db_skid.head;
+
+  if (AT_QUEUE) begin : g_doorbells
+    always_ff @(posedge i_clk) begin
+      if (i_rst_n && live_r[watch_r] && !create_pending) begin
+        if (db_pend == '0) begin
+          assert (ram_head == head_r);
+        end
+        for (int i = 0; i < 4; i++) begin
+          if (db_pend[i]) begin
+            assert (in_span(db_value[i], ram_head, head_r));
+            assert (db_value[i] <= qptr_t'(size_r[watch_r]));
+            if (db_pend >> (i + 1) == '0) begin
+              assert (db_value[i] == head_r);
+            end
+            for (int j = i + 1; j < 4; j++) begin
+              if (db_pend[j]) begin
+                assert (in_span(db_value[j], db_value[i], head_r));
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  if (AT_QUEUE) begin : g_helpers
+    always_ff @(posedge i_clk) begin
+      if (i_rst_n && live_r[watch_r] && !create_pending) begin
+        assert (ram_state.tail == (queued_watch ? tail_next : tail_r));
+        assert (in_span(head_r, ram_head, ram_state.tail));
+        assert (ram_state.tail <= qptr_t'(size_r[watch_r]) && ram_head <= qptr_t'(size_r[watch_r]));
+        assert (tail_r <= qptr_t'(size_r[watch_r]) && head_r <= qptr_t'(size_r[watch_r]));
+        if (u_dut.s2_valid_r && u_dut.s2_r.cq == watch_r) begin
+          assert (u_dut.state == ram_state && u_dut.head == ram_head);
+        end
+      end
+      if (i_rst_n && u_dut.s2_valid_r && u_dut.s2_r.cq == watch_r && !w1_hit && !w2_hit) begin
+        assert (u_dut.s2_state_r == ram_state);
+      end
+    end
+  end
+
   // reachability
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin

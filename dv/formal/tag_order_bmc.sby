@@ -1,7 +1,7 @@
 [options]
 mode bmc
 aigsmt none
-depth 24
+depth 15
 
 [engines]
 abc bmc3

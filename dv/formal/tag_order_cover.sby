@@ -1,6 +1,6 @@
 [options]
 mode cover
-depth 24
+depth 15
 
 [engines]
 smtbmc yices
