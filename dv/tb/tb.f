@@ -7,6 +7,9 @@ dv/tb/tb_ocn_fw_if.sv
 dv/tb/tb_ocn_be_if.sv
 dv/tb/tb_ocn_pkg.sv
 dv/tb/tb_ocn.sv
+dv/tb/tb_ocn_props_fetch.sv
+dv/tb/tb_ocn_props_dma.sv
+dv/tb/tb_ocn_props_tag.sv
 dv/model/ocn_model.c
 dv/model/ocn_model_sgl.c
 dv/model/ocn_model_pi.c

@@ -1,0 +1,247 @@
+module fv_dma_service
+  import ocn_pkg::*;
+  import ocn_dma_pkg::*;
+#(
+    parameter int FUNCS = 2,
+    parameter int QUANTUM_MAX = 2,
+    parameter int LEN_MAX = 2,
+    parameter int CHARGE_MAX = 2,
+    parameter int BOUND = 40
+) (
+    input logic i_clk,
+
+    input logic [FUNCS-1:0] i_func_rst,
+
+    input logic  i_in_valid,
+    input xfer_t i_in,
+
+    input logic i_cut_ready,
+
+    input logic  [1:0] i_xl_valid,
+    input lid_t        i_xl_id0,
+    input lid_t        i_xl_id1,
+    input logic  [1:0] i_xl_err,
+    input clen_t       i_xl_len,
+
+    input logic i_id_free_valid,
+    input lid_t i_id_free_id,
+
+    input logic    i_charge_valid,
+    input charge_t i_charge,
+
+    input logic i_term_ready
+);
+
+  localparam int PEND_W = 5;
+
+  typedef enum logic [1:0] {
+    ID_IDLE,
+    ID_OUT,
+    ID_DONE
+  } id_phase_e;
+
+  logic rst_n = 1'b0;
+
+  always_ff @(posedge i_clk) rst_n <= 1'b1;
+
+  // quanta and the watched function, free but fixed from reset
+  logic [1:0] quantum_r[FUNCS];
+  func_t watch_r;
+  quantum_t quantum[FUNCS];
+
+  always_ff @(posedge i_clk) begin
+    quantum_r <= quantum_r;
+    watch_r <= watch_r;
+  end
+
+  for (genvar f = 0; f < FUNCS; f++) begin : g_quantum
+    assign quantum[f] = quantum_t'(quantum_r[f]);
+  end
+
+  logic in_ready;
+  logic cut_valid;
+  cut_t cut;
+  logic xl_done;
+  logic charge_ready;
+  logic term_valid;
+  term_t term;
+  dchunk_t ct_rd_data;
+  err_kind_e err_q_kind;
+  lid_t xl_id[2];
+
+  assign xl_id[0] = i_xl_id0;
+  assign xl_id[1] = i_xl_id1;
+
+  ocn_dma_sched #(
+      .FUNCS(FUNCS),
+      .DIR  (DIR_H2B)
+  ) dut (
+      .i_clk           (i_clk),
+      .i_rst_n         (rst_n),
+      .i_func_rst      (i_func_rst),
+      .i_quantum       (quantum),
+      .i_in_valid      (i_in_valid),
+      .o_in_ready      (in_ready),
+      .i_in            (i_in),
+      .o_cut_valid     (cut_valid),
+      .i_cut_ready     (i_cut_ready),
+      .o_cut           (cut),
+      .i_xl_valid      (i_xl_valid),
+      .i_xl_id         (xl_id),
+      .i_xl_err        (i_xl_err),
+      .i_xl_cut        (1'b0),
+      .i_xl_len        (i_xl_len),
+      .o_xl_done       (xl_done),
+      .i_ct_rd_en      (1'b0),
+      .i_ct_rd_id      ('0),
+      .o_ct_rd_data    (ct_rd_data),
+      .i_id_free_valid (i_id_free_valid),
+      .i_id_free_id    (i_id_free_id),
+      .i_charge_valid  (i_charge_valid),
+      .o_charge_ready  (charge_ready),
+      .i_charge        (i_charge),
+      .o_term_valid    (term_valid),
+      .i_term_ready    (i_term_ready),
+      .o_term          (term),
+      .i_err_q_valid   (1'b0),
+      .i_err_q_tag     ('0),
+      .o_err_q_kind    (err_q_kind),
+      .i_err_mark_valid(1'b0),
+      .i_err_mark_tag  ('0),
+      .i_err_mark_kind (EK_NONE)
+  );
+
+  // transfers and chunk ids as the data mover and tag pool see them
+  logic [NUM_TAG-1:0] live_r;
+  id_phase_e id_phase_r[DIR_IDS];
+  tag_t id_tag_r[DIR_IDS];
+  func_t id_func_r[DIR_IDS];
+  logic [DIR_IDS-1:0] id_end_r;
+  logic [PEND_W-1:0] pend_r[FUNCS];
+  logic intake;
+  logic cut_take;
+  lid_t cut_id;
+  logic term_take;
+  logic charge_take;
+
+  assign intake = i_in_valid && in_ready;
+  assign cut_take = cut_valid && i_cut_ready;
+  assign cut_id = lid_t'(cut.id);
+  assign term_take = term_valid && i_term_ready;
+  assign charge_take = i_charge_valid && charge_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      live_r <= '0;
+      for (int i = 0; i < DIR_IDS; i++) begin
+        id_phase_r[i] <= ID_IDLE;
+      end
+    end else begin
+      if (i_id_free_valid && id_end_r[i_id_free_id]) begin
+        live_r[id_tag_r[i_id_free_id]] <= 1'b0;
+      end
+      if (term_take) begin
+        live_r[term.tag] <= 1'b0;
+      end
+      if (intake) begin
+        live_r[i_in.tag] <= 1'b1;
+      end
+      if (i_id_free_valid) begin
+        id_phase_r[i_id_free_id] <= ID_IDLE;
+      end
+      for (int e = 0; e < 2; e++) begin
+        if (i_xl_valid[e]) begin
+          id_phase_r[xl_id[e]] <= ID_DONE;
+        end
+      end
+      if (cut_take) begin
+        id_phase_r[cut_id] <= ID_OUT;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cut_take) begin
+      id_tag_r[cut_id]  <= cut.tag;
+      id_func_r[cut_id] <= cut.func;
+      id_end_r[cut_id]  <= cut.last;
+    end
+    for (int e = 0; e < 2; e++) begin
+      if (i_xl_valid[e] && i_xl_err[e]) begin
+        id_end_r[xl_id[e]] <= 1'b1;
+      end
+    end
+  end
+
+  // one charge at most for every chunk done
+  for (genvar f = 0; f < FUNCS; f++) begin : g_pend
+    always_ff @(posedge i_clk) begin
+      if (!rst_n) begin
+        pend_r[f] <= '0;
+      end else begin
+        pend_r[f] <= pend_r[f] +
+            PEND_W'(i_id_free_valid && id_func_r[i_id_free_id] == func_t'(f)) -
+            PEND_W'(charge_take && i_charge.func == func_t'(f));
+      end
+    end
+  end
+
+  // wait of the watched function, in cycles the scheduler is not held by its outputs
+  logic [7:0] wait_r;
+  logic waiting;
+  logic served;
+  logic stalled;
+
+  assign waiting = dut.nonempty_r[watch_r];
+  // scheduler states by value: issue 2, cut 6, terminate 7
+  assign served = dut.state_r == 3'd2 && !dut.drain_r && dut.pop_f_r == watch_r;
+  assign stalled = (dut.state_r == 3'd6 && !dut.cut_fire) || (dut.state_r == 3'd7 && !term_take);
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n || served || !waiting) begin
+      wait_r <= '0;
+    end else if (!stalled && wait_r != '1) begin
+      wait_r <= wait_r + 1'b1;
+    end
+  end
+
+  // environment
+  always_comb begin
+    if (rst_n) begin
+      assume (32'(watch_r) < FUNCS);
+      assume (!i_func_rst[watch_r]);
+      for (int f = 0; f < FUNCS; f++) begin
+        assume (quantum_r[f] != '0 && 32'(quantum_r[f]) <= QUANTUM_MAX);
+      end
+      if (i_in_valid) begin
+        assume (32'(i_in.func) < FUNCS);
+        assume (!i_func_rst[i_in.func]);
+        assume (!live_r[i_in.tag]);
+        assume (i_in.dir == DIR_H2B);
+        assume (i_in.length != '0 && i_in.length <= xlen_t'(LEN_MAX));
+        assume (!i_in.pi_en);
+      end
+      for (int e = 0; e < 2; e++) begin
+        if (i_xl_valid[e]) begin
+          assume (id_phase_r[xl_id[e]] == ID_OUT);
+        end
+      end
+      assume (!(i_xl_valid == 2'b11 && i_xl_id0 == i_xl_id1));
+      if (i_id_free_valid) begin
+        assume (id_phase_r[i_id_free_id] == ID_DONE);
+      end
+      if (i_charge_valid) begin
+        assume (32'(i_charge.func) < FUNCS);
+        assume (pend_r[i_charge.func] != '0);
+        assume (i_charge.amount >= 0 && i_charge.amount <= CHARGE_W'(CHARGE_MAX));
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (wait_r <= 8'(BOUND));
+    end
+  end
+
+endmodule

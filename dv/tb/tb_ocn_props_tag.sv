@@ -1,0 +1,119 @@
+module tb_ocn_props_tag
+  import ocn_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic take,
+    input tag_t free_tag,
+    input logic alloc,
+    input tag_alloc_t tag_alloc,
+    input logic cpl_take,
+    input tag_t cpl_tag,
+    input logic release_take,
+    input tag_t release_tag,
+    input logic push,
+    input tag_t push_tag,
+    input logic xfer_take,
+    input tag_t xfer_tag,
+    input logic end_take,
+    input tag_t end_tag,
+    input logic fw_msg,
+    input tag_t fw_msg_tag,
+    input logic be_msg,
+    input tag_t be_msg_tag
+);
+
+  typedef enum logic [2:0] {
+    TS_FREE,
+    TS_TAKEN,
+    TS_OPEN,
+    TS_DROPPED,
+    TS_CPL_OUT,
+    TS_RELEASED
+  } tag_phase_e;
+
+  tag_phase_e phase_r[NUM_TAG];
+  logic [NUM_TAG-1:0] moving_r;
+  logic [NUM_TAG-1:0] used_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int t = 0; t < NUM_TAG; t++) begin
+        phase_r[t] <= TS_FREE;
+      end
+      moving_r <= '0;
+      used_r   <= '0;
+    end else begin
+      if (take) begin
+        phase_r[free_tag] <= TS_TAKEN;
+      end
+      if (alloc) begin
+        phase_r[tag_alloc.tag] <= (tag_alloc.kind == TA_DROP) ? TS_DROPPED : TS_OPEN;
+        used_r[tag_alloc.tag]  <= 1'b1;
+      end
+      if (cpl_take) begin
+        phase_r[cpl_tag] <= TS_CPL_OUT;
+      end
+      if (release_take) begin
+        phase_r[release_tag] <= TS_RELEASED;
+      end
+      if (push) begin
+        phase_r[push_tag] <= TS_FREE;
+      end
+      if (xfer_take) begin
+        moving_r[xfer_tag] <= 1'b1;
+      end
+      if (end_take) begin
+        moving_r[end_tag] <= 1'b0;
+      end
+    end
+  end
+
+  // assumptions of the tag pool proof
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      alloc |-> phase_r[tag_alloc.tag] == TS_TAKEN)
+  else $error("tb_ocn_props_tag: allocation of tag %0d, which the parser did not take", tag_alloc.tag);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) end_take |-> moving_r[end_tag])
+  else $error("tb_ocn_props_tag: transfer end of tag %0d without a transfer", end_tag);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      release_take |-> phase_r[release_tag] == TS_CPL_OUT)
+  else $error("tb_ocn_props_tag: release of tag %0d without its completion", release_tag);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fw_msg |-> used_r[fw_msg_tag])
+  else $error("tb_ocn_props_tag: firmware names tag %0d, never allocated since reset", fw_msg_tag);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) be_msg |-> used_r[be_msg_tag])
+  else $error("tb_ocn_props_tag: back end names tag %0d, never allocated since reset", be_msg_tag);
+
+  // one tag, one command, one completion request
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> phase_r[free_tag] == TS_FREE)
+  else $error("tb_ocn_props_tag: tag %0d handed out while in use", free_tag);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cpl_take |-> phase_r[cpl_tag] == TS_OPEN)
+  else $error("tb_ocn_props_tag: completion request of tag %0d not open", cpl_tag);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      push |-> phase_r[push_tag] == TS_DROPPED || phase_r[push_tag] == TS_RELEASED)
+  else $error("tb_ocn_props_tag: tag %0d freed before its release", push_tag);
+
+endmodule
+
+bind ocn_tag_pool tb_ocn_props_tag u_props_tag (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .take        (o_free_tag_valid && i_free_tag_ready),
+    .free_tag    (o_free_tag),
+    .alloc       (i_tag_alloc_valid && o_tag_alloc_ready),
+    .tag_alloc   (i_tag_alloc),
+    .cpl_take    (o_cpl_req_valid && i_cpl_req_ready),
+    .cpl_tag     (o_cpl_req.tag),
+    .release_take(i_cpl_release_valid && o_cpl_release_ready),
+    .release_tag (i_cpl_release.tag),
+    .push        (u_free.i_push_valid),
+    .push_tag    (u_free.i_push_tag),
+    .xfer_take   (o_xfer_valid && i_xfer_ready),
+    .xfer_tag    (o_xfer.tag),
+    .end_take    (i_xfer_end_valid && o_xfer_end_ready),
+    .end_tag     (i_xfer_end.tag),
+    .fw_msg      (i_fw_xfer_valid && o_fw_xfer_ready),
+    .fw_msg_tag  (i_fw_xfer.tag),
+    .be_msg      (i_be_xfer_valid && o_be_xfer_ready),
+    .be_msg_tag  (i_be_xfer.tag)
+);
