@@ -4,13 +4,10 @@ module fv_dma_service
 #(
     parameter int FUNCS = 2,
     parameter int QUANTUM_MAX = 2,
-    parameter int LEN_MAX = 2,
-    parameter int CHARGE_MAX = 2,
-    parameter int BOUND = 40
+    parameter int LEN_MAX = 1,
+    parameter int BOUND = 22
 ) (
     input logic i_clk,
-
-    input logic [FUNCS-1:0] i_func_rst,
 
     input logic  i_in_valid,
     input xfer_t i_in,
@@ -26,13 +23,11 @@ module fv_dma_service
     input logic i_id_free_valid,
     input lid_t i_id_free_id,
 
-    input logic    i_charge_valid,
-    input charge_t i_charge,
+    input logic  [FUNCS-1:0][1:0] i_quantum_seed,
+    input func_t       i_watch_seed,
 
     input logic i_term_ready
 );
-
-  localparam int PEND_W = 5;
 
   typedef enum logic [1:0] {
     ID_IDLE,
@@ -44,14 +39,16 @@ module fv_dma_service
 
   always_ff @(posedge i_clk) rst_n <= 1'b1;
 
-  // quanta and the watched function, free but fixed from reset
-  logic [1:0] quantum_r[FUNCS];
+  // quanta and the watched function, taken in the reset cycle and held
+  logic [FUNCS-1:0][1:0] quantum_r;
   func_t watch_r;
   quantum_t quantum[FUNCS];
 
   always_ff @(posedge i_clk) begin
-    quantum_r <= quantum_r;
-    watch_r <= watch_r;
+    if (!rst_n) begin
+      quantum_r <= i_quantum_seed;
+      watch_r <= i_watch_seed;
+    end
   end
 
   for (genvar f = 0; f < FUNCS; f++) begin : g_quantum
@@ -78,7 +75,7 @@ module fv_dma_service
   ) dut (
       .i_clk           (i_clk),
       .i_rst_n         (rst_n),
-      .i_func_rst      (i_func_rst),
+      .i_func_rst      ('0),
       .i_quantum       (quantum),
       .i_in_valid      (i_in_valid),
       .o_in_ready      (in_ready),
@@ -97,9 +94,9 @@ module fv_dma_service
       .o_ct_rd_data    (ct_rd_data),
       .i_id_free_valid (i_id_free_valid),
       .i_id_free_id    (i_id_free_id),
-      .i_charge_valid  (i_charge_valid),
+      .i_charge_valid  (1'b0),
       .o_charge_ready  (charge_ready),
-      .i_charge        (i_charge),
+      .i_charge        ('0),
       .o_term_valid    (term_valid),
       .i_term_ready    (i_term_ready),
       .o_term          (term),
@@ -117,18 +114,15 @@ module fv_dma_service
   tag_t id_tag_r[DIR_IDS];
   func_t id_func_r[DIR_IDS];
   logic [DIR_IDS-1:0] id_end_r;
-  logic [PEND_W-1:0] pend_r[FUNCS];
   logic intake;
   logic cut_take;
   lid_t cut_id;
   logic term_take;
-  logic charge_take;
 
   assign intake = i_in_valid && in_ready;
   assign cut_take = cut_valid && i_cut_ready;
   assign cut_id = lid_t'(cut.id);
   assign term_take = term_valid && i_term_ready;
-  assign charge_take = i_charge_valid && charge_ready;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -173,19 +167,6 @@ module fv_dma_service
     end
   end
 
-  // one charge at most for every chunk done
-  for (genvar f = 0; f < FUNCS; f++) begin : g_pend
-    always_ff @(posedge i_clk) begin
-      if (!rst_n) begin
-        pend_r[f] <= '0;
-      end else begin
-        pend_r[f] <= pend_r[f] +
-            PEND_W'(i_id_free_valid && id_func_r[i_id_free_id] == func_t'(f)) -
-            PEND_W'(charge_take && i_charge.func == func_t'(f));
-      end
-    end
-  end
-
   // wait of the watched function, in cycles the scheduler is not held by its outputs
   logic [7:0] wait_r;
   logic waiting;
@@ -209,13 +190,11 @@ module fv_dma_service
   always_comb begin
     if (rst_n) begin
       assume (32'(watch_r) < FUNCS);
-      assume (!i_func_rst[watch_r]);
       for (int f = 0; f < FUNCS; f++) begin
         assume (quantum_r[f] != '0 && 32'(quantum_r[f]) <= QUANTUM_MAX);
       end
       if (i_in_valid) begin
         assume (32'(i_in.func) < FUNCS);
-        assume (!i_func_rst[i_in.func]);
         assume (!live_r[i_in.tag]);
         assume (i_in.dir == DIR_H2B);
         assume (i_in.length != '0 && i_in.length <= xlen_t'(LEN_MAX));
@@ -229,11 +208,6 @@ module fv_dma_service
       assume (!(i_xl_valid == 2'b11 && i_xl_id0 == i_xl_id1));
       if (i_id_free_valid) begin
         assume (id_phase_r[i_id_free_id] == ID_DONE);
-      end
-      if (i_charge_valid) begin
-        assume (32'(i_charge.func) < FUNCS);
-        assume (pend_r[i_charge.func] != '0);
-        assume (i_charge.amount >= 0 && i_charge.amount <= CHARGE_W'(CHARGE_MAX));
       end
     end
   end

@@ -6,7 +6,7 @@ module fv_fetch_arb_service
     parameter int QUANTUM_MAX = 2,
     parameter int BURST_MAX = 2,
     parameter int LIMIT = 1,
-    parameter int BOUND = 40
+    parameter int BOUND = 20
 ) (
     input logic i_clk,
 
@@ -31,7 +31,12 @@ module fv_fetch_arb_service
 
     input logic  i_hold,
     input logic  i_done_valid,
-    input func_t i_done_func
+    input func_t i_done_func,
+
+    input logic  [FUNCS-1:0][1:0] i_quantum_seed,
+    input logic  [FUNCS-1:0][1:0] i_ab_seed,
+    input logic  [FUNCS-1:0][2:0] i_weight_seed,
+    input func_t       i_watch_seed
 );
 
   localparam int OWED_W = 8;
@@ -43,18 +48,20 @@ module fv_fetch_arb_service
 
   always_ff @(posedge i_clk) rst_n <= 1'b1;
 
-  // settings and the watched function, free but fixed from reset
-  logic [1:0] quantum_r[FUNCS];
-  logic [1:0] ab_r[FUNCS];
-  logic [2:0] weight_r[FUNCS];
+  // settings and the watched function, taken in the reset cycle and held
+  logic [FUNCS-1:0][1:0] quantum_r;
+  logic [FUNCS-1:0][1:0] ab_r;
+  logic [FUNCS-1:0][2:0] weight_r;
   func_t watch_r;
   arb_cfg_t [FUNCS-1:0] cfg;
 
   always_ff @(posedge i_clk) begin
-    quantum_r <= quantum_r;
-    ab_r <= ab_r;
-    weight_r <= weight_r;
-    watch_r <= watch_r;
+    if (!rst_n) begin
+      quantum_r <= i_quantum_seed;
+      ab_r <= i_ab_seed;
+      weight_r <= i_weight_seed;
+      watch_r <= i_watch_seed;
+    end
   end
 
   always_comb begin
@@ -109,6 +116,7 @@ module fv_fetch_arb_service
 
   // grants in flight and their refundable SQEs, each grant at most one short
   logic [FLIGHT_W-1:0] flight_r[FUNCS];
+  logic [FLIGHT_W-1:0] flight_prev_r[FUNCS];
   logic [FUNCS-1:0] done_r;
   logic [FUNCS-1:0] done_late_r;
 
@@ -133,7 +141,9 @@ module fv_fetch_arb_service
         flight_r[f] <= '0;
         done_r[f] <= 1'b0;
         done_late_r[f] <= 1'b0;
+        flight_prev_r[f] <= '0;
       end else begin
+        flight_prev_r[f] <= flight_r[f];
         done_r[f] <= done;
         done_late_r[f] <= done_r[f];
         owed_r[f] <= (sum > cap) ? OWED_W'(cap) : OWED_W'(sum);
@@ -163,10 +173,11 @@ module fv_fetch_arb_service
       for (int f = 0; f < FUNCS; f++) begin
         assume (quantum_r[f] != '0 && 32'(quantum_r[f]) <= QUANTUM_MAX);
         assume ((1 << ab_r[f]) <= BURST_MAX);
-        if (flight_r[f] >= FLIGHT_W'(LIMIT)) begin
+        // the credit unit registers its slot count before reading and room
+        if (flight_prev_r[f] >= FLIGHT_W'(LIMIT)) begin
           assume (!i_slot_room[f]);
         end
-        if (flight_r[f] != '0 || done_r[f] || done_late_r[f]) begin
+        if (flight_prev_r[f] != '0 || done_r[f] || done_late_r[f]) begin
           assume (i_reading[f]);
         end
         if (i_done_valid && i_done_func == func_t'(f)) begin

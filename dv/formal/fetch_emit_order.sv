@@ -16,7 +16,9 @@ module fv_fetch_emit_order
     input rd_beat_t i_fetch_rdata,
 
     input logic i_sqe_ready,
-    input logic i_sq_head_ready
+    input logic i_sq_head_ready,
+
+    input qidx_t i_watch_seed
 );
 
   localparam int COUNT_W = 6;
@@ -129,8 +131,8 @@ module fv_fetch_emit_order
   assign out_marker = sqe_take && sqe.kind == SQM_DELETE && sqe.qidx == watch_r;
 
   always_ff @(posedge i_clk) begin
-    watch_r <= watch_r;
     if (!rst_n) begin
+      watch_r <= i_watch_seed;
       expected_r <= '0;
       out_r <= '0;
       reads_r <= '0;

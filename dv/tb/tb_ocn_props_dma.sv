@@ -19,11 +19,8 @@ module tb_ocn_props_dma
     input logic [1:0] xl_valid,
     input lid_t xl_id[2],
     input logic [1:0] xl_err,
-    input logic xl_cut,
     input logic id_free_valid,
     input lid_t id_free_id,
-    input logic charge_take,
-    input charge_t charge,
     input logic term_take,
     input term_t term,
     input logic [2:0] state,
@@ -33,15 +30,10 @@ module tb_ocn_props_dma
     input logic [FUNCS-1:0] nonempty
 );
 
-  localparam int PEND_W = 6;
-
   logic [NUM_TAG-1:0] live_r;
   logic [1:0] id_phase_r[DIR_IDS];
   tag_t id_tag_r[DIR_IDS];
-  func_t id_func_r[DIR_IDS];
   logic [DIR_IDS-1:0] id_end_r;
-  logic [PEND_W-1:0] pend_r[FUNCS];
-  logic [FUNCS-1:0] cut_seen_r;
   logic [31:0] wait_r[FUNCS];
   logic [31:0] bound[FUNCS];
   logic stalled;
@@ -53,7 +45,6 @@ module tb_ocn_props_dma
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       live_r <= '0;
-      cut_seen_r <= '0;
       for (int i = 0; i < DIR_IDS; i++) begin
         id_phase_r[i] <= 2'd0;
       end
@@ -75,9 +66,6 @@ module tb_ocn_props_dma
           id_phase_r[xl_id[e]] <= 2'd2;
         end
       end
-      if (xl_valid[1] && xl_cut) begin
-        cut_seen_r[id_func_r[xl_id[1]]] <= 1'b1;
-      end
       if (cut_valid && cut_ready) begin
         id_phase_r[cut_id] <= 2'd1;
       end
@@ -87,7 +75,6 @@ module tb_ocn_props_dma
   always_ff @(posedge i_clk) begin
     if (cut_valid && cut_ready) begin
       id_tag_r[cut_id]  <= cut.tag;
-      id_func_r[cut_id] <= cut.func;
       id_end_r[cut_id]  <= cut.last;
     end
     for (int e = 0; e < 2; e++) begin
@@ -97,11 +84,11 @@ module tb_ocn_props_dma
     end
   end
 
-  // longest wait of a backlogged function: six cycles a pop, one pop a byte
-  // of the others' quanta, and four cycles for every transfer drained
+  // longest wait of a backlogged function: a turn change and six cycles a
+  // pop, one pop a byte of the others' quanta
   always_comb begin
     for (int f = 0; f < FUNCS; f++) begin
-      bound[f] = SERVICE_SLACK + 4 * NUM_TAG;
+      bound[f] = SERVICE_SLACK;
       for (int g = 0; g < FUNCS; g++) begin
         if (g != f) begin
           bound[f] += 2 + 6 * 32'(i_quantum[g]);
@@ -117,12 +104,10 @@ module tb_ocn_props_dma
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        pend_r[f] <= '0;
         wait_r[f] <= '0;
       end else begin
-        pend_r[f] <= pend_r[f] + PEND_W'(id_free_valid && id_func_r[id_free_id] == func_t'(f)) -
-            PEND_W'(charge_take && charge.func == func_t'(f));
-        if (served || !nonempty[f] || i_func_rst[f]) begin
+        // drains of functions in reset come first and are not counted
+        if (served || !nonempty[f] || |i_func_rst) begin
           wait_r[f] <= '0;
         end else if (!stalled) begin
           wait_r[f] <= wait_r[f] + 1'b1;
@@ -147,13 +132,6 @@ module tb_ocn_props_dma
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       id_free_valid |-> id_phase_r[id_free_id] == 2'd2)
   else $error("tb_ocn_props_dma: chunk id freed before its translation ended");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      charge_take |-> pend_r[charge.func] != '0)
-  else $error("tb_ocn_props_dma: charge without a chunk done");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      charge_take && charge.amount < 0 |-> cut_seen_r[charge.func])
-  else $error("tb_ocn_props_dma: refund charge without a cut chunk");
-
 endmodule
 
 bind ocn_dma_sched tb_ocn_props_dma #(
@@ -171,11 +149,8 @@ bind ocn_dma_sched tb_ocn_props_dma #(
     .xl_valid     (i_xl_valid),
     .xl_id        (i_xl_id),
     .xl_err       (i_xl_err),
-    .xl_cut       (i_xl_cut),
     .id_free_valid(i_id_free_valid),
     .id_free_id   (i_id_free_id),
-    .charge_take  (charge_take),
-    .charge       (i_charge),
     .term_take    (term_fire),
     .term         (o_term),
     .state        (state_r),

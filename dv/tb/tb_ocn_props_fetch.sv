@@ -33,6 +33,7 @@ module tb_ocn_props_fetch
 
   fcnt_t granted_r[NUM_QSLOT];
   logic [FLIGHT_W-1:0] flight_r[FUNCS];
+  logic [FLIGHT_W-1:0] flight_prev_r[FUNCS];
   logic [FUNCS-1:0] done_r;
   logic [FUNCS-1:0] done_late_r;
   logic [31:0] wait_r[FUNCS];
@@ -69,10 +70,12 @@ module tb_ocn_props_fetch
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         flight_r[f] <= '0;
+        flight_prev_r[f] <= '0;
         done_r[f] <= 1'b0;
         done_late_r[f] <= 1'b0;
         wait_r[f] <= '0;
       end else begin
+        flight_prev_r[f] <= flight_r[f];
         flight_r[f] <= flight_r[f] + FLIGHT_W'(picked) - FLIGHT_W'(finished);
         done_r[f] <= finished;
         done_late_r[f] <= done_r[f];
@@ -86,10 +89,10 @@ module tb_ocn_props_fetch
 
     // assumptions of the service proof
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        flight_r[f] != '0 || done_r[f] || done_late_r[f] |-> reading[f])
+        flight_prev_r[f] != '0 || done_r[f] || done_late_r[f] |-> reading[f])
     else $error("tb_ocn_props_fetch: function %0d not reading with a grant out", f);
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        32'(flight_r[f]) >= 32'(cfg[f].fetch_limit) |-> !slot_room[f])
+        32'(flight_prev_r[f]) >= 32'(cfg[f].fetch_limit) |-> !slot_room[f])
     else $error("tb_ocn_props_fetch: function %0d has slot room past its limit", f);
 
     // bounded service
