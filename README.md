@@ -355,10 +355,34 @@ or measured, or a weakness found by a test or by reading the RTL.
   tests gave 86.1% of lines and 85.5% of branches of rtl/, below the 90%
   target. The test plan has no cover points yet, and coverage is not part of
   .ci/run.
-- Formal proofs (the three invariants at four queues and eight tags, and
-  bounded service) are not set up. The queue sizes are package constants, so
-  small-size proofs need a reduced package first. Place and route has not
-  been run.
+- The first invariant (one CQE per fetched SQE) is proved only in parts
+  (doc/formal_fetch.rst). The fetch engine's delete marker order is proved
+  unbounded. The tag pool's one-completion-per-allocation proof does not
+  close unbounded within its time limit and passes only as bounded
+  (tag_pool_once fails as a timeout, tag_pool_once_bmc passes to its
+  depth). The parser's one tag per SQE, the completion engine's one CQE or
+  discard per completion request, and the arbiter's stop of grants at an SQ
+  delete are assumed by the composition and not proved.
+- Bounded service is proved at two functions only, for the fetch arbiter
+  with quanta of at most 2 SQEs and bursts of at most 2, and for the data
+  mover with 1-byte transfers and no resets, charges, errors, PI or SGL cuts.
+  Beyond two functions the arbiter's bound is not proved. By reading the RTL,
+  a function that goes idle gets its full quantum back at once, and a grant
+  that fetches nothing (a pick whose SQ left the list head, or a rearmed SQ
+  whose doorbell added no entry) refunds its whole charge, so a function
+  that keeps doing either can hold off the refill that a function with no
+  deficit left waits for. The proof assumes every grant fetches at least one
+  SQE.
+- The tag state RAM is not cleared by reset, and its phase is the only
+  record of whether a tag is in use. A transfer request or completion from
+  firmware or the back end for a tag not allocated since reset meets the
+  phase that the RAM held before, and a completion that finds a dispatched
+  phase issues a completion request (a CQE for no command). The tag pool
+  proof fails this way at step 10 without its assumption that messages name
+  only tags allocated since reset. top_hw_reset sends such a completion for
+  tag 5, and its outcome depends on the phase that tag 5 held before the
+  reset.
+- Place and route has not been run.
 - By reading the RTL against rule 4 of the protocol models: the SQ delete
   marker does not wait for an SQ tail doorbell or arbiter notification of
   that SQ already past the register checks. The path is a few cycles long
