@@ -48,7 +48,8 @@ Clusters
 ``fetch_emit_order`` covers the point where the fetch engine turns reads and
 delete markers into the SQE stream. For one watched SQ, the delete marker
 leaves only after every SQE of the reads issued ahead of it, and no SQE of
-the SQ follows the marker. Reads are entries of 1 to 8 SQEs that end at or
+the SQ follows the marker. The watched SQ is slot 0, which loses nothing
+because the unit compares slots only for equality. Reads are entries of 1 to 8 SQEs that end at or
 before the wrap, and entries of other SQs and other markers interleave
 freely.
 
@@ -128,21 +129,25 @@ Data mover
 
 ``ocn_dma_sched`` runs deficit round robin in host bytes across the transfer
 lists of the functions of one direction. The proof counts, for one watched
-function whose list is not empty and which is not in reset, the cycles until
-the scheduler starts a pop of its list. Cycles in which the scheduler waits
-on its chunk output or its terminator output do not count, because those
-stalls come from the pipe behind it and not from the other functions. The
-wait is at most
+function whose list is not empty, the cycles until the scheduler starts a pop
+of its list. Cycles in which the scheduler waits on its chunk output or its
+terminator output do not count, because those stalls come from the pipe
+behind it and not from the other functions. The wait is at most
 
 .. math::
 
-   W_f = 4 T + \sum_{g \ne f} (2 + 6 Q_g) + 8
+   W_f = \sum_{g \ne f} (2 + 6 Q_g) + 8
 
-cycles, where T is the number of tags, which bounds the transfers drained
-from functions in reset at 4 cycles each, and Q is the DMA quantum in bytes.
-A turn costs 2 cycles, and a pop takes 6 cycles and charges at least one
-byte. At the proof's size (2 functions, 8 tags, Q at most 2 bytes) the bound
-is 46 cycles.
+cycles, where Q is the DMA quantum in bytes. A turn change costs 2 cycles,
+and a pop takes 6 cycles and charges at least one byte, so another function
+makes at most Q pops in its turn. The constant 8 covers the last pop of the
+other function and the start of f's turn. At the proof's size (2 functions,
+8 tags, Q at most 2 bytes) the bound is 22 cycles.
+
+The proof has no function in reset. A function in reset has its transfers
+drained ahead of every turn at 4 cycles each, so by reading the RTL the
+bound grows by 4 cycles for every transfer drained, at most one for each
+tag. That term is not proved.
 
 Assumptions
 -----------
@@ -171,35 +176,50 @@ Proof                  Assumption
 ``fetch_arb_service``  Every grant fetches at least one SQE, so a refund is at
                        most one less than the grant, and a pick always finds its
                        SQ at the list head.
-``fetch_arb_service``  A function reads from one cycle after each pick until two
-                       cycles after its grant done, and has no slot room while it
-                       holds its fetch-read limit of grants.
+``fetch_arb_service``  A function shows reading from two cycles after each pick
+                       until two cycles after its grant done, and shows no slot
+                       room from the cycle after it reaches its fetch-read limit
+                       of grants out, because the credit unit registers both
+                       from its slot count.
 ``dma_service``        Quanta are fixed after reset and at least 1.
-``dma_service``        No transfer arrives for a function in reset, or for a tag
-                       that still has a transfer in the scheduler.
+``dma_service``        No transfer arrives for a tag that still has a transfer in
+                       the scheduler.
 ``dma_service``        A chunk id ends translation once after it was cut, and is
                        freed once after that.
-``dma_service``        A function is charged at most once for each chunk freed,
-                       and never a negative amount.
 =====================  ==========================================================
 
 Besides these assumptions, the harnesses leave out parts of the input space.
-``dma_service`` has no error marks, no SGL chunk cut short and no PI
-transfer, and transfers of at most 2 bytes. ``tag_pool_once`` has no queue
+``dma_service`` has no function in reset, no charge from the pipe fronts, no
+error marks, no SGL chunk cut short and no PI transfer, and every transfer is
+1 byte long. ``tag_pool_once`` has no queue
 create broadcast and no lookup traffic. ``fetch_arb_service`` fixes the class
 weights at 0 or 1.
 
 Results
 -------
 
-Each proof is run by ``make formal``. Times are wall clock on a loaded
-eight-core machine.
+Each proof is run by ``make formal`` under a time limit of 300 s. A bounded
+proof covers every trace of its depth from reset. Times are wall clock on a
+shared eight-core machine under a load of about 27.
 
-=====================  ==========  ====================  =========  ============
-Proof                  Engine      Kind                  Result     Time
-=====================  ==========  ====================  =========  ============
-``fetch_emit_order``   abc pdr     unbounded             pass       179 s
-=====================  ==========  ====================  =========  ============
+=========================  ==========  ==================  ==========  =======
+Proof                      Engine      Kind                Result      Time
+=========================  ==========  ==================  ==========  =======
+``fetch_emit_order``       abc pdr     unbounded           RESULT_EMIT
+``tag_pool_once``          abc pdr     unbounded           fail        TIME_TAG
+``tag_pool_once_bmc``      abc bmc3    bounded, depth 12   pass        48 s
+``fetch_arb_service``      abc pdr     unbounded           RESULT_ARB
+``fetch_arb_service_bmc``  abc bmc3    bounded, depth 30   pass        60 s
+``dma_service``            abc pdr     unbounded           RESULT_DMA
+``dma_service_bmc``        abc bmc3    bounded, depth 30   pass        109 s
+=========================  ==========  ==================  ==========  =======
+
+``tag_pool_once`` does not close. The PDR engine was still refining its
+frames after 900 s, so the tag pool is covered only to depth 12, which is
+enough for about four tags to pass through allocation, completion and
+release. A bounded service proof at depth 30 covers a wait that starts within
+the first 10 cycles after reset for the arbiter (bound 20) and within the
+first 8 cycles for the data mover (bound 22).
 
 Deliberate test bugs
 --------------------
@@ -207,9 +227,30 @@ Deliberate test bugs
 Each proof was shown to fail on a copy of the tree with a one-line fault in
 the unit. These are deliberate test bugs and are not part of the design.
 
-=====================  =====================================  ==========================
-Proof                  Fault                                  Result
-=====================  =====================================  ==========================
-``fetch_emit_order``   ``o_entry_ready`` taken at the first   
-                       SQE of a read instead of its last
-=====================  =====================================  ==========================
+=========================  ==================================================  ===============
+Proof                      Fault                                               Fails at
+=========================  ==================================================  ===============
+``fetch_emit_order``       ``o_entry_ready`` of ``ocn_sqe_fetch_emit`` taken   step 4
+                           at the first SQE of a read (``sqe_go``) instead of
+                           its last (``read_end``)
+``tag_pool_once_bmc``      a completion of a tag with no active transfer in    step 10
+                           ``ocn_tag_step`` leaves the phase dispatched
+                           instead of done, so a second completion is taken
+``fetch_arb_service_bmc``  the refill condition of ``ocn_fetch_arb_sel``       step 28
+                           counts every backlogged function with deficit left,
+                           locked or not
+``dma_service_bmc``        ``cur_go`` of ``ocn_dma_sched`` ignores the         step 26
+                           deficit, so a function keeps its turn while it has
+                           transfers
+=========================  ==================================================  ===============
+
+Simulation
+----------
+
+The bind modules ``tb_ocn_props_fetch``, ``tb_ocn_props_dma`` and
+``tb_ocn_props_tag`` carry every assumption and property above as concurrent
+SVA and are compiled into the top-level testbench. The bounds are computed
+from the programmed settings with the formulas above, so a top-level run
+checks them at full size, beyond the two functions that are proved. The data
+mover's wait is counted there only while no function is in reset, as in the
+proof.

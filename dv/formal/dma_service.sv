@@ -112,7 +112,6 @@ module fv_dma_service
   logic [NUM_TAG-1:0] live_r;
   id_phase_e id_phase_r[DIR_IDS];
   tag_t id_tag_r[DIR_IDS];
-  func_t id_func_r[DIR_IDS];
   logic [DIR_IDS-1:0] id_end_r;
   logic intake;
   logic cut_take;
@@ -157,7 +156,6 @@ module fv_dma_service
   always_ff @(posedge i_clk) begin
     if (cut_take) begin
       id_tag_r[cut_id]  <= cut.tag;
-      id_func_r[cut_id] <= cut.func;
       id_end_r[cut_id]  <= cut.last;
     end
     for (int e = 0; e < 2; e++) begin

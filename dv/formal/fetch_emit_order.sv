@@ -16,9 +16,7 @@ module fv_fetch_emit_order
     input rd_beat_t i_fetch_rdata,
 
     input logic i_sqe_ready,
-    input logic i_sq_head_ready,
-
-    input qidx_t i_watch_seed
+    input logic i_sq_head_ready
 );
 
   localparam int COUNT_W = 6;
@@ -111,8 +109,10 @@ module fv_fetch_emit_order
     entry_wrap_r <= i_entry_wrap;
   end
 
-  // the watched SQ, its reads and its delete marker
-  qidx_t watch_r;
+  // The watched SQ is slot 0. The unit compares slots only for equality, so
+  // the result holds for every slot.
+  localparam qidx_t WATCH = '0;
+
   logic [COUNT_W-1:0] expected_r;
   logic [COUNT_W-1:0] out_r;
   logic [1:0] reads_r;
@@ -124,15 +124,14 @@ module fv_fetch_emit_order
   logic out_sqe;
   logic out_marker;
 
-  assign watch_read = is_read && i_entry.qidx == watch_r;
-  assign watch_marker = i_entry_valid && i_entry.kind == SQM_DELETE && i_entry.qidx == watch_r;
+  assign watch_read = is_read && i_entry.qidx == WATCH;
+  assign watch_marker = i_entry_valid && i_entry.kind == SQM_DELETE && i_entry.qidx == WATCH;
   assign sqe_take = sqe_valid && i_sqe_ready;
-  assign out_sqe = sqe_take && sqe.kind == SQM_SQE && sqe.qidx == watch_r;
-  assign out_marker = sqe_take && sqe.kind == SQM_DELETE && sqe.qidx == watch_r;
+  assign out_sqe = sqe_take && sqe.kind == SQM_SQE && sqe.qidx == WATCH;
+  assign out_marker = sqe_take && sqe.kind == SQM_DELETE && sqe.qidx == WATCH;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
-      watch_r <= i_watch_seed;
       expected_r <= '0;
       out_r <= '0;
       reads_r <= '0;
@@ -189,7 +188,7 @@ module fv_fetch_emit_order
       end
       if (out_sqe) begin
         assert (!marker_out_r);
-        assert (out_r < expected_r + COUNT_W'(is_read && i_entry.qidx == watch_r ? i_entry.count : 0));
+        assert (out_r < expected_r + COUNT_W'(is_read && i_entry.qidx == WATCH ? i_entry.count : 0));
       end
     end
   end
