@@ -379,13 +379,16 @@ or measured, or a weakness found by a test or by reading the RTL.
   transfer, nor a host read error on SGL descriptors read ahead, so only the
   pi and dma unit tests check the rule. The random traffic keeps the memory
   page size at 4 KB and runs no SGL, PI, deletes or resets.
-- top_sgl_fairness does not catch a planted fault that removes the
-  per-burst minimum charge of the data mover (deliberate test bug t001 in
-  dv/mutants/test_bugs.tsv, run on a copy with `MUTANT_TABLE=dv/mutants/test_bugs.tsv
-  bash scripts/mutant_run.sh --one t001`). With the fault the PRP share moves
-  only from 99.64% to 99.63%, because the SGL function is held back by its
-  limit of 4 list reads rather than by its charge. The test needs an SGL
-  function that keeps chunks waiting.
+- top_sgl_fairness as it stands in this tree does not catch a planted fault
+  that removes the data mover's per-burst minimum charge (deliberate test
+  bug t001 in dv/mutants/test_bugs.tsv, run on a copy with
+  `MUTANT_TABLE=dv/mutants/test_bugs.tsv bash scripts/mutant_run.sh --one
+  t001`). The PRP share moves only from 99.64% to 99.63%, because the SGL
+  function is held back by its limit of 4 list reads rather than by its
+  charge. A second phase written for it, 128-byte SGL data blocks against
+  64 KB PRP reads at a 4:1 DMA quantum, catches the fault on a copy (687,008
+  PRP bytes against 118,400, below its bound of 730,624, where the clean
+  tree gives 717,952 against 104,064). That phase is not in this tree yet.
 - An FLR in the last two cycles of a controller reset, and a controller
   reset request that meets the end of an FLR, are covered by the rst_err and
   regs unit tests only. The port-level boundary of the last two cycles in
