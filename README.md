@@ -228,8 +228,10 @@ Each unit figure was taken when that unit's fixes were made. Those taken
 before the switch to hierarchical mapping with the area script used flat
 mapping and the speed script. The small changes merged afterwards (the
 reset drain's doorbell and credit tracking, the tag pool's release rule,
-the interrupt unit's event count, the registered lookup request) have not
-been synthesized. The top of ocn_dma has no unit figure, ocn_fetch_arb
+the interrupt unit's event count, the registered lookup request, the delete
+marker's doorbell wait with the current deleting bit looked up by the
+doorbell check, the host port's drop of fetch reads in reset, and the error
+lane of the data mover's pipes) have not been synthesized. The top of ocn_dma has no unit figure, ocn_fetch_arb
 still fails, and the full-size build has not been synthesized again after
 the fixes (see Known issues).
 
