@@ -210,6 +210,53 @@ repair (repair_design). Without placement that repair only resizes gates
 and builds no buffer tree, so a net of hundreds of loads must be split in
 the RTL.
 
+The full-size run below was made on the tree before the timing fixes of
+the units, on a shared machine (about two hours). Its failing paths were
+then fixed unit by unit and checked with `make synth TOP=<module>`.
+
+| make synth, full-size default build | Figure |
+|---|---|
+| cells | 1,391,520 |
+| area | 420,051 um2 (of which 875 register-file macros) |
+| worst setup slack, reg2reg, as synthesized and resized | -26,088.6 ps, -10,380.0 ps |
+| worst setup slack, in2reg and reg2out | +745.4 ps, +882.1 ps |
+| failing endpoints after resizing | 19,581 in ocn_tag_pool, ocn_intr, ocn_fetch_arb, ocn_dma, ocn_cpl, ocn_host_rd, ocn_qctx, ocn_sqe_fetch, and from ocn_dma into ocn_tag_pool |
+
+The causes were nets into RAM macro pins (an address, write mask or lane
+select driving up to 492 macro pins), the interrupt unit's 1,024-way flag
+selects, and the data mover's context lookup request decided in the same
+cycle as it addressed every bank of the tag pool's context RAMs. The RAM
+wrappers now give every bank its own address and mask and every group of 8
+banks its own write data, the tag pool and completion engine address each
+RAM from its own register copy, the interrupt unit reads its flags through
+registered one-hot selects, and the lookup request is registered. After
+these changes every unit synthesized alone meets 533 MHz at the slow corner
+(worst slack of any group, resized):
+
+| Unit | Worst slack | Unit | Worst slack |
+|---|---|---|---|
+| ocn_tag_pool | +132.3 ps | ocn_dma_sched | +344.0 ps |
+| ocn_qctx | +104.8 ps | ocn_dma_h2b | +287.5 ps |
+| ocn_cpl | +56.6 ps | ocn_dma_b2h | +365.2 ps |
+| ocn_intr | +404.0 ps | ocn_pi | +688.6 ps |
+| ocn_sqe_fetch | +479.4 ps | ocn_prp | +740.4 ps |
+| ocn_cmd_parse | +100.3 ps | ocn_sgl | +551.3 ps |
+| ocn_be_if | +847.8 ps | ocn_host_rd | +400.0 ps |
+| ocn_fw_if | +755.9 ps | ocn_host_wr | +569.1 ps |
+| ocn_regs | +615.8 ps | ocn_buf_axi | +737.2 ps |
+| ocn_rst_err | +376.4 ps | ocn_fetch_arb | -185.4 ps (fails) |
+
+Each unit figure was taken when that unit's fixes were made. Those taken
+before the switch to hierarchical mapping with the area script used flat
+mapping and the speed script. The small changes merged afterwards (the
+reset drain's doorbell and credit tracking, the tag pool's release rule,
+the interrupt unit's event count, the registered lookup request, the delete
+marker's doorbell wait with the current deleting bit looked up by the
+doorbell check, the host port's drop of fetch reads in reset, and the error
+lane of the data mover's pipes) have not been synthesized. The top of ocn_dma has no unit figure, ocn_fetch_arb
+still fails, and the full-size build has not been synthesized again after
+the fixes (see Known issues).
+
 With OCN_RAM_MACROS defined, as syn/config.mk does, the RAM wrappers build
 every array over 4,096 bits from the platform's macros and keep smaller
 arrays as flops. ocn_ram_1r1w uses the register files (128x64, 64x64 and
@@ -549,13 +596,16 @@ or measured, or a weakness found by a test or by reading the RTL.
   transfer, nor a host read error on SGL descriptors read ahead, so only the
   pi and dma unit tests check the rule. The random traffic keeps the memory
   page size at 4 KB and runs no SGL, PI, deletes or resets.
-- top_sgl_fairness does not catch a planted fault that removes the
-  per-burst minimum charge of the data mover (deliberate test bug t001 in
-  dv/mutants/test_bugs.tsv, run on a copy with `MUTANT_TABLE=dv/mutants/test_bugs.tsv
-  bash scripts/mutant_run.sh --one t001`). With the fault the PRP share moves
-  only from 99.64% to 99.63%, because the SGL function is held back by its
-  limit of 4 list reads rather than by its charge. The test needs an SGL
-  function that keeps chunks waiting.
+- top_sgl_fairness as it stands in this tree does not catch a planted fault
+  that removes the data mover's per-burst minimum charge (deliberate test
+  bug t001 in dv/mutants/test_bugs.tsv, run on a copy with
+  `MUTANT_TABLE=dv/mutants/test_bugs.tsv bash scripts/mutant_run.sh --one
+  t001`). The PRP share moves only from 99.64% to 99.63%, because the SGL
+  function is held back by its limit of 4 list reads rather than by its
+  charge. A second phase written for it, 128-byte SGL data blocks against
+  64 KB PRP reads at a 4:1 DMA quantum, catches the fault on a copy (687,008
+  PRP bytes against 118,400, below its bound of 730,624, where the clean
+  tree gives 717,952 against 104,064). That phase is not in this tree yet.
 - An FLR in the last two cycles of a controller reset, and a controller
   reset request that meets the end of an FLR, are covered by the rst_err and
   regs unit tests only. The port-level boundary of the last two cycles in
