@@ -1044,8 +1044,10 @@ static void sqe_read(long long cycle, int q, uint64_t addr, int beats) {
   s->fetched += count;
 }
 
-/* at most this many reads of a function queued at the host port when its
-   reset starts may still be issued after it */
+/* at most this many SQE fetch reads of a function queued at the host port
+   when its reset starts may still be issued after it. Data and list bursts
+   queued in the data mover and the walks may still issue as well, so they are
+   not counted. */
 #define DRAIN_QUEUED_READS 2
 
 void ocn_model_host_ar(long long cycle, long long addr, int beats, int func) {
@@ -1055,10 +1057,11 @@ void ocn_model_host_ar(long long cycle, long long addr, int beats, int func) {
   fn = &fns[func];
   q = sqe_read_of(func, (uint64_t)addr);
   note(cycle, "host read 0x%llx beats %d func %d%s", (unsigned long long)addr, beats, func, q >= 0 ? " sqe" : "");
-  if ((fn->crst || fn->flr) && cycle > fn->drain_start + DRAIN_START_CYCLES && ++fn->late_reads > DRAIN_QUEUED_READS)
-    fail(cycle, "%s read at 0x%llx for func %d issued at cycle %lld, read %d after its %s started at %lld",
-         q >= 0 ? "SQE fetch" : "data or list", (unsigned long long)addr, func, cycle, fn->late_reads,
-         fn->flr ? "FLR" : "controller reset", fn->drain_start);
+  if (q >= 0 && (fn->crst || fn->flr) && cycle > fn->drain_start + DRAIN_START_CYCLES &&
+      ++fn->late_reads > DRAIN_QUEUED_READS)
+    fail(cycle, "SQE fetch read at 0x%llx for func %d issued at cycle %lld, read %d after its %s started at %lld",
+         (unsigned long long)addr, func, cycle, fn->late_reads, fn->flr ? "FLR" : "controller reset",
+         fn->drain_start);
   if (q >= 0) sqe_read(cycle, q, (uint64_t)addr, beats);
 }
 

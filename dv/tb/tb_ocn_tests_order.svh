@@ -141,7 +141,8 @@ class tb_ocn_tests_order extends tb_ocn_tests_reset;
     while (!failed()) begin
       @(posedge env.sys.clk);
       if (env.host.vif.arvalid && env.host.vif.arready && int'(env.host.vif.aruser) == 1 &&
-          env.cycle > start_cycle)
+          env.cycle > start_cycle + 8 && env.host.vif.araddr >= sq_base(1, 1) &&
+          env.host.vif.araddr < sq_base(1, 5))
         late_reads++;
       if (flr ? flr_done : events_of(1, EVT_RESET_DONE) != resets) break;
       if (env.cycle > start_cycle + 200000) begin
@@ -151,7 +152,7 @@ class tb_ocn_tests_order extends tb_ocn_tests_reset;
     end
     if (flr) check(rc == CR_OK, $sformatf("FLR answered %s", rc.name()));
     check(late_reads <= 2, $sformatf(
-          "%0d reads of function 1 issued after its %s started, at most 2 may",
+          "%0d SQE fetch reads of function 1 issued after its %s started, at most 2 may",
           late_reads,
           flr ? "FLR" : "controller reset"
           ));

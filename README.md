@@ -373,12 +373,14 @@ or measured, or a weakness found by a test or by reading the RTL.
   every SQE between grant and parser (rule 10). Rule 6 (no SQE behind its
   delete marker) is checked by the sqe_fetch unit test but not asserted in
   the RTL.
-- Host reads of a function queued in the block when its reset starts are
-  still issued, while the interface specification (Controller reset and
-  FLR) lets only 2 reads queued at the host port issue after the start. The
-  host port monitor counts them in every test. top_reset_fetch_hold fails
-  on SQE fetch reads held behind ARREADY, and top_reset_parked on the data
-  reads of a chunk that go on about 100 cycles after the CC write.
+- SQE fetch reads of a function queued in the block when its reset starts
+  are still issued, up to its fetch limit, while the interface
+  specification (Controller reset and FLR) lets only 2 have their AR after
+  the start. The host port monitor counts them in every test, and
+  top_reset_fetch_hold fails on reads held behind ARREADY. Data and list
+  reads are not counted. In top_reset_parked the data reads of a chunk go
+  on about 100 cycles after the CC write, which the specification allows
+  only for bursts already queued in the data mover and the walks.
 - The per-burst charge is shown by a narrow margin. The first phase of
   top_sgl_fairness cannot show it, because list reads hold the SGL function
   back. Its second phase (128-byte SGL data blocks, four times the quantum
