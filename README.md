@@ -379,8 +379,8 @@ or measured, or a weakness found by a test or by reading the RTL.
   the start. The host port monitor counts them in every test, and
   top_reset_fetch_hold fails on reads held behind ARREADY. Data and list
   reads are not counted. In top_reset_parked the data reads of a chunk go
-  on about 100 cycles after the CC write, which the specification allows
-  only for bursts already queued in the data mover and the walks.
+  on about 100 cycles after the CC write, and whether they were already
+  queued in the data mover at the start is not seen at the ports.
 - The per-burst charge is shown by a narrow margin. The first phase of
   top_sgl_fairness cannot show it, because list reads hold the SGL function
   back. Its second phase (128-byte SGL data blocks, four times the quantum
@@ -400,8 +400,8 @@ or measured, or a weakness found by a test or by reading the RTL.
   A list read error and a data read error give the same status, so that
   pair shows no order.
 - An FLR in the last two cycles of a controller reset cannot be placed from
-  the ports. The control port holds a ``CTL_FLR`` offered from about 7
-  cycles before ``EVT_RESET_DONE`` until 2 cycles after it, and an FLR
+  the ports. The control port holds a CTL_FLR offered from about 7 cycles
+  before EVT_RESET_DONE until 2 cycles after it, and an FLR
   starts up to 8 cycles after its handshake. top_reset_edges therefore
   checks only that each FLR either takes the reset over or runs after it,
   in that order as the offer moves later.
