@@ -126,6 +126,16 @@ With two or more functions:
 | Constrained-random traffic on fixed seeds: many functions and queues, queue sizes from 2 entries, lengths up to MDTS, PRP lists, random host latency, back-end completions out of order with transfers cut at random byte offsets, error statuses and back-pressure | top_random_1, top_random_2, top_random_3 |
 | Constrained-random traffic over every feature on fixed seeds: CC.MPS 0 to 4 per function with PRP lists chained at each page size, SGLs of every descriptor type, PI types 1 to 3 and metadata without PI at 512 and 4096 bytes with PRACT 0 and 1 and random PRCHK in both directions, SQ and CQ deletes with commands outstanding, aborts, controller resets and FLRs of random functions while the others run, and coalescing thresholds and timers on random vectors | top_random_full_1, top_random_full_2, top_random_full_3 |
 
+make test-seeds ran top_random_full on seeds 1 to 50 (JOBS=3): 44 seeds
+passed and 6 failed. Seeds 3, 13, 33, 36 and 39 fail on an abort that meets
+its function's controller reset, and seed 50 on an I/O command dispatched in
+the cycle its function's CTL_FLR was accepted (see Known issues). The 44
+passing seeds completed 17,503 I/O commands, among them 10,112 PRP commands
+spread over the five page sizes, 4,812 SGL commands and 4,899 commands on PI
+or metadata namespaces, and ran 132 controller resets, 132 FLRs, 216 SQ
+deletes, 83 CQ deletes and 506 aborts (369 answered CR_ABORTED). A seed
+takes 36 s of CPU time at the median and 49 s at most.
+
 Tests that fail are listed in dv/known_issues.txt and under Known issues
 below. Every unit also has its own testbench in dv/unit.
 
@@ -383,6 +393,21 @@ or measured, or a weakness found by a test or by reading the RTL.
   either, so top_random_full keeps PI commands away from erroring host pages
   and buffer ranges, and injects no host error on SGL descriptors. An FLR in
   the last two cycles of a controller reset is not covered.
+- top_random_full_3 (in make test) and seeds 13, 33, 36 and 39 of make
+  test-seeds fail: an abort accepted well before its function's controller
+  reset starts, and not yet answered, is answered CR_INVALID where the
+  interface specification (Controller reset and FLR) retires it with
+  CR_NOT_FOUND.
+- Seed 50 of make test-seeds fails on a limit of the reference model, which
+  takes an FLR to start when CTL_FLR is accepted. The block dispatched an I/O
+  command of the function in that same cycle, which the specification
+  allows (Ordering and collisions), and the model reports it as sent after
+  the start.
+- top_random_full reached a PRP list chained over two list pages only 3
+  times in 50 seeds, because the list offset is drawn evenly over the page.
+  It injects no host error on SGL descriptors or on PI data, holds no
+  command at the back end until the end, and writes no invalid doorbell,
+  which top_random_N still covers apart from SGL and PI.
 - top_wrr (about 140 s) and top_throughput (about 120 s of CPU time) run
   longer than the two minutes aimed at for a top-level test. The 20,000 SQEs
   of top_wrr take about 500,000 cycles because at most 24 CQE writes are
