@@ -501,6 +501,8 @@ class tb_ocn_tests_random extends tb_ocn_tests_traffic;
     int none[$];
     int done_before = resets_done(func);
     int keys[$];
+    string what = "controller reset";
+    if (flr) what = "FLR";
     // half the time the back end first sits on the function's commands, and its flush
     // marker lets them go
     if (rng.percent(50)) begin
@@ -508,7 +510,7 @@ class tb_ocn_tests_random extends tb_ocn_tests_traffic;
       busy[func] = 1'b0;
       env.cycles(rng.range(500, 3000));
       busy[func] = 1'b1;
-      tally($sformatf("commands held at the back end at %s", flr ? "FLRs" : "controller resets"),
+      tally($sformatf("commands held at the back end at %ss", what),
             env.be.held_of(func));
     end
     wait_bar_clear(func);
@@ -519,9 +521,9 @@ class tb_ocn_tests_random extends tb_ocn_tests_traffic;
     foreach (keys[i]) env.sw.cqs.delete(keys[i]);
     drop_commands(func, 1'b1, none, gone);
     $display("tb: %s of function %0d at cycle %0d with %0d commands outstanding",
-             flr ? "FLR" : "controller reset", func, env.cycle, gone.size());
-    tally(flr ? "FLRs" : "controller resets");
-    tally(flr ? "commands outstanding at FLRs" : "commands outstanding at controller resets",
+             what, func, env.cycle, gone.size());
+    tally({what, "s"});
+    tally($sformatf("commands outstanding at %ss", what),
           gone.size());
 
     if (flr) begin
