@@ -21,6 +21,9 @@ commands in flight, on a 256-bit data path at 533 MHz.
      - faults found in the architecture plan and their fixes and tests
    * - :doc:`protocol_models`
      - the Murphi models of the doorbell, fetch and completion protocols
+   * - :doc:`formal`
+     - the SymbiYosys proofs of completion and interrupt ordering, their
+       assumptions and results
 
 .. toctree::
    :hidden:
@@ -29,3 +32,4 @@ commands in flight, on a 256-bit data path at 533 MHz.
    microarchitecture
    design_review
    protocol_models
+   formal

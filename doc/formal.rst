@@ -1,0 +1,356 @@
+Formal verification
+===================
+
+The completion and interrupt ordering of the block is proved with
+SymbiYosys on small builds of single units. Each proof has a harness module
+in ``dv/formal`` that instantiates one unit, drives every input from a free
+signal, restricts those signals with assumptions that describe the
+neighbouring units, and keeps shadow state from which the properties are
+written. Properties are immediate assertions over registered state, because
+the Yosys front end takes no SVA implications.
+
+The same assumptions and properties are written again as concurrent
+assertions in bind modules (``dv/tb/tb_ocn_props_cpl.sv``,
+``dv/tb/tb_ocn_props_intr.sv`` and ``dv/tb/tb_ocn_props_tag.sv``), which are
+bound into the full-size units of the top-level testbench. Every top-level
+test therefore checks that the rest of the design keeps each assumption and
+that each property holds at the full sizes.
+
+Build size
+----------
+
+Every proof reads the RTL with the size defines below and ``SYNTHESIS``
+defined, which leaves out the RTL's own concurrent assertions.
+
+================  =====  ========================================================
+Define            Value  Note
+================  =====  ========================================================
+OCN_NUM_FUNC      1      eight tags cannot hold the six admin-only tags of two
+                         functions (``ADMIN_TAGS``), so one function is built
+OCN_NUM_IOQ       4      four I/O queues and the function's admin queue
+OCN_NUM_VEC       4      four MSI-X vectors, all owned by the function
+OCN_NUM_TAG       8
+OCN_NUM_NS        4
+================  =====  ========================================================
+
+A CQ of the completion proof holds two to four entries, so that it fills and
+wraps within the proof depth.
+
+Proofs
+------
+
+Each harness is run three ways: an unbounded proof with ``abc pdr``, a
+bounded proof with ``abc bmc3`` to the stated depth in cycles from reset,
+and a cover run with ``smtbmc yices`` that must reach every cover statement
+of the harness within the same depth. The cover statements show which cases
+the bounded proof reaches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Harness
+     - Cover statements
+   * - ``cpl_tail``
+     - a completion of the watched CQ parked because the CQ is full, and a
+       CQE written into the last free slot of the watched CQ
+   * - ``intr_order``
+     - an MSI-X write of the watched vector put on AW, a write decided by the
+       coalescing sweep, and a write decided by an unmask of an entry with
+       its PBA bit set
+   * - ``tag_order``
+     - a held completion released by the end of the tag's transfer, and a
+       transfer end of the watched tag
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 68
+
+   * - Harness
+     - Unit
+     - Properties
+   * - ``cpl_tail``
+     - ``ocn_cpl``
+     - Every CQE write to the watched CQ goes to the slot after the previous
+       one. No CQE write is issued while the CQ is full, where the CQ is full
+       when the slot after the tail is the head last written by the host.
+       Interrupt notices never outnumber the CQE write responses without
+       error.
+   * - ``intr_order``
+     - ``ocn_intr``
+     - The MSI-X writes decided for the watched vector never outnumber the
+       CQE events of that vector that have entered the vector pipeline.
+       Every MSI-X write put on AW for the vector was decided for it.
+   * - ``tag_order``
+     - ``ocn_tag_pool``
+     - No completion request for the watched tag is presented while a
+       transfer of that tag is with the data mover. No transfer of the tag
+       is handed to the data mover between its completion request and its
+       release.
+
+The watched CQ, vector and tag are free constants, chosen by the solver in
+the reset cycle, so a proof covers every one of them.
+
+Together the proofs cover the second and third invariants of the block from
+the tag pool onward. The tag pool holds a completion until the data mover
+reports the end of the command's transfer, the completion engine writes a CQE
+only into a free slot and tells the interrupt unit only after the CQE's write
+response, and the interrupt unit writes MSI-X messages only for CQE events it
+has taken. That the data mover reports a transfer's end only after the write
+responses of all its data is not proved (see Limits).
+
+Results
+-------
+
+Figures are from one run of ``make formal`` with ``JOBS=2`` on a shared
+eight-core machine under heavy load from other jobs. The whole run took
+about nine minutes of wall time, most of it in the two unbounded proofs
+that ran to their limit. Earlier runs of the same two proofs, of up to
+about ten minutes each, did not close either.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 18 14 26
+
+   * - Proof
+     - Engine
+     - Bound
+     - Result
+     - Run time
+   * - ``cpl_tail``
+     - abc pdr
+     - unbounded
+     - time-out
+     - 300 s (limit)
+   * - ``cpl_tail_bmc``
+     - abc bmc3
+     - 13 cycles
+     - pass
+     - 24 s
+   * - ``cpl_tail_cover``
+     - smtbmc yices
+     - 13 cycles
+     - pass
+     - 17 s
+   * - ``intr_order``
+     - abc pdr
+     - unbounded
+     - pass
+     - 83 s
+   * - ``intr_order_bmc``
+     - abc bmc3
+     - 22 cycles
+     - pass
+     - 12 s
+   * - ``intr_order_cover``
+     - smtbmc yices
+     - 22 cycles
+     - pass
+     - 8 s
+   * - ``tag_order``
+     - abc pdr
+     - unbounded
+     - time-out
+     - 300 s (limit)
+   * - ``tag_order_bmc``
+     - abc bmc3
+     - 15 cycles
+     - pass
+     - 42 s
+   * - ``tag_order_cover``
+     - smtbmc yices
+     - 15 cycles
+     - pass
+     - 31 s
+
+Completion engine
+-----------------
+
+The harness of ``cpl_tail`` plays the queue context store, the tag pool, the
+register unit, the host write port and the reset manager. It returns the CQ
+context two cycles after each lookup, with the base at ``qidx`` × 64 KB so
+that the CQ and slot of every CQE write can be read from its address. The
+shadow state of the watched CQ is the host head, set by each head doorbell,
+and the written tail, advanced by each CQE write accepted on AW. Both return
+to zero when the CQ is created.
+
+The bounded proof and the cover run check each CQE write on AW. The
+unbounded proof (parameter ``AT_QUEUE``) checks each CQE where it enters the
+CQE write queue in ``ocn_cpl_out``, which keeps AW in queue order, and then
+advances the tail at that point. For it the harness asserts, and proves
+along with the properties, that the CQ word in the state RAM holds the
+shadow tail (one ahead while the CQE is in the last stage), that the shadow
+head lies from the head in the head RAM to the RTL tail, that every head
+doorbell of the CQ on its way through the doorbell skid and the first two
+stages lies between the RAM head and the shadow head in arrival order, that
+the newest of them is the shadow head, and that the forwarded CQ word and
+head seen by the decision stage equal the RAM contents.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Input
+     - Assumption
+   * - every input
+     - no valid input during the reset cycle
+   * - completion requests
+     - the tag is not already in the unit (from its request to its release),
+       and the CQ and SQ are used slots and the CQ exists
+   * - head doorbells
+     - the CQ exists, the head is below the CQ size, and a doorbell of the
+       watched CQ names a head from the current host head to the written
+       tail, so the host frees only entries it has seen written. In the
+       unbounded proof the written tail is the tail of CQEs queued for
+       writing, which allows more doorbells.
+   * - queue broadcasts
+     - taken only when the unit is ready. A CQ is created only while it does
+       not exist, holds no tag and no head doorbell waits in the unit, and
+       not while the function is in reset, with a size of two to four
+       entries. A CQ is invalidated only when it exists and holds no tag,
+       and during a function reset only after the park list flush is done.
+   * - function reset
+     - the reset may start at any time, one park list flush is requested
+       during it, and it ends only after the flush is done and the unit
+       holds no tag
+   * - CQE write responses
+     - only while a CQE write beat has been sent without its response
+   * - every ready and the CQ size
+     - free
+
+Interrupt unit
+--------------
+
+The harness of ``intr_order`` plays the completion engine, the register unit,
+firmware and the host write port. The function owns all four vectors. The
+credit of the watched vector rises by one for each CQE operation of the
+vector that enters the vector pipeline and falls by one for each MSI-X write
+decided for it. The credit saturates at seven, which can only make the check
+stricter. Coalescing lets one write stand for several CQEs, so the property
+bounds the number of writes and does not pair each write with one CQE.
+
+The harness also asserts three invariants that abc pdr needs to close the
+proof, and proves them with it. The credit covers every write still owed to
+the vector: a CQE operation of the vector in the decision stage, its PBA
+bit, and an active coalescing count in its RAM word or in the write about to
+reach the RAM. The count of writes decided and not yet on AW equals the
+entries of the vector in the MSI-X write queue. The RAM word read for an
+operation of the vector equals the RAM contents when neither of the two
+forwarded writes is for that vector.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Input
+     - Assumption
+   * - every input
+     - no valid input during the reset cycle
+   * - CQE events
+     - each event follows its count-in pulse (``i_intr_push_valid``) by at
+       least one cycle, with at most two counted in and not yet taken, and
+       names function 0
+   * - MSI-X table and PBA accesses, control requests, clears
+     - name function 0, and are otherwise free (any entry, data, mask,
+       coalescing setting or tick)
+   * - MSI-X write responses
+     - only while a write beat has been sent without its response
+   * - MSI-X enable, function mask, function reset, readies
+     - free
+
+Tag pool
+--------
+
+The harness of ``tag_order`` plays the parser, firmware, the back end, the
+data mover and the completion engine. Transfer requests and completions from
+firmware and from the back end are free, for any tag, so the proof includes
+stray and repeated messages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Input
+     - Assumption
+   * - every input
+     - no valid input during the reset cycle
+   * - free tags and allocations
+     - the parser holds at most one tag taken from the free list, and
+       allocates that tag next, with function 0 and used queue slots
+   * - transfer ends
+     - only for a tag with a transfer handed to the data mover and not yet
+       ended
+   * - tag releases
+     - only for a tag whose completion request was taken and not yet
+       released
+   * - queue broadcasts
+     - taken only when the unit is ready, for function 0 and used slots
+   * - function reset, lookups, readies
+     - free
+
+Deliberate test bugs
+--------------------
+
+Each bounded proof was run once against a planted one-line fault, applied to
+a copy of the tree and never present in the RTL. These are deliberate test
+bugs. Each run failed on the assertion named below, at the cycle from reset
+given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Proof
+     - Fault
+     - Result
+   * - ``cpl_tail_bmc``
+     - ``ocn_cpl``: ``assign full = tail_next == head;`` made
+       ``assign full = 1'b0;``
+     - FAIL, the not-full assertion at cycle 9
+   * - ``cpl_tail_bmc``
+     - ``ocn_cpl_out``: the interrupt notice queue pushed when a CQE is
+       queued (``.i_in_valid (i_cqe_valid)``) in place of at its write
+       response
+     - FAIL, the interrupt notice assertion at cycle 8
+   * - ``intr_order_bmc``
+     - ``ocn_intr``: the sweep fires without the active flag
+       (``s1_fire = state_ok &&``)
+     - FAIL, the credit assertion at cycle 8
+   * - ``tag_order_bmc``
+     - ``ocn_tag_step``: a completion is never held for an active transfer
+       (``end else if (1'b0) begin``)
+     - FAIL, the completion request assertion at cycle 10
+
+Running
+-------
+
+``make formal`` runs every ``dv/formal/*.sby`` in its own folder under
+``$(BUILD)/formal``, ``JOBS`` at a time, each under ``FORMAL_TIMEOUT``
+seconds (default 300). It prints PASS or FAIL per proof and a closing line
+with the counts. A proof passes only when SymbiYosys reports PASS: an
+unbounded proof must close, a bounded proof must hold to its depth and a
+cover run must reach every cover statement. A failure, an error, a time-out
+or an undecided result fails, and so does a missing tool.
+
+Limits
+------
+
+- The bounded completion proof reaches a full CQ and a parked completion
+  but not a tail wrap, a park list replay or a flush, which lie beyond 13
+  cycles from reset. On the shared machine each further step took over two
+  minutes. Those cases
+  rest on the unbounded proof, which does not close (see Results), and on
+  the bind modules in simulation.
+- The data mover is not part of any proof. That it reports the end of a
+  transfer only after the write responses of all the transfer's data writes
+  rests on simulation only.
+- Head doorbells of the watched CQ that lie beyond the written entries are
+  left out of ``cpl_tail``. The completion engine checks a doorbell against
+  its own tail, which counts CQEs decided but not yet written, so such a
+  doorbell may be taken. The bind module raises an error for a doorbell
+  between the written and the decided tail.
+- The proofs are of single units. The channels between them are covered by
+  the bind modules in simulation only.
+- The interrupt proof bounds the number of MSI-X writes by the CQE events of
+  the vector. A write that is early but paid for by an earlier coalesced
+  event is not told apart.

@@ -128,6 +128,17 @@ With two or more functions:
 Tests that fail are listed in dv/known_issues.txt and under Known issues
 below. Every unit also has its own testbench in dv/unit.
 
+make formal checks, at four I/O queues, four vectors and eight tags, that the
+completion engine writes CQEs in slot order and never into a full CQ, that
+it tells the interrupt unit only after a CQE's write response, that the
+interrupt unit writes no more MSI-X messages for a vector than it has taken
+CQEs for it, and that the tag pool holds a completion while its transfer is
+with the data mover. The interrupt property is proved unbounded, and the
+others hold as bounded proofs of 13 and 15 cycles from reset, because their
+unbounded proofs do not close yet (see Known issues and doc/formal.rst). The
+same properties and their assumptions are bound into the top-level
+testbench as concurrent assertions.
+
 ## Measured results
 
 Every figure is measured at the ports, as the specification's measured
@@ -253,6 +264,7 @@ the targets below and closes with one line `N passed, N failed`.
 | make elab | Yosys (read_slang) on both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | make test-seeds SEEDS="4 5 6" | the random traffic test on further seeds, outside CI |
 | make mutants-ci | the drawn RTL mutants of the units listed in dv/mutants/enabled.txt (deliberate test bugs, applied only to copies) |
+| make formal | every SymbiYosys proof in dv/formal, each in its own folder under build/formal, JOBS at a time and each under FORMAL_TIMEOUT seconds (300 unless set); a failure, an error, a time-out or an undecided proof fails |
 | make model | the two Murphi models in dv/murphi (outside CI; needs the rumur package) |
 | make coverage | every test of make test rebuilt with Verilator line and branch coverage and run at its CI seed, the data merged with verilator_coverage, and the figures of rtl/ printed per unit; fails below 90% of lines or of branches, on a failed test or on missing data (outside CI) |
 | make synth | synthesis of the full-size default build for ASAP7 in the stock OpenROAD flow, then OpenSTA at 533 MHz at the slow corner (outside CI; needs the flow in FLOW_HOME) |
@@ -296,8 +308,9 @@ and 1,330 s for the 24 unit testbenches) and about 1,050 s to running them. The 
 tests take about 500 s of that.
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, and rumur from
-Debian. Formal proofs and the layout flow are not set up yet, and make
-coverage is not part of .ci/run.
+Debian, and SymbiYosys with abc and yices for make formal. The layout flow
+is not set up yet, and make coverage and make formal are not part of
+.ci/run.
 
 Coverage counts Verilator's line and branch points in rtl/ only. A line
 point is a block of statements, which includes every case item and every arm
@@ -355,10 +368,26 @@ or measured, or a weakness found by a test or by reading the RTL.
   tests gave 86.1% of lines and 85.5% of branches of rtl/, below the 90%
   target. The test plan has no cover points yet, and coverage is not part of
   .ci/run.
-- Formal proofs (the three invariants at four queues and eight tags, and
-  bounded service) are not set up. The queue sizes are package constants, so
-  small-size proofs need a reduced package first. Place and route has not
-  been run.
+- The unbounded proofs cpl_tail and tag_order of make formal time out at
+  their 300 s limit, so make formal fails. Earlier runs of up to about ten
+  minutes each on the shared machine did not close either. Their properties
+  pass as bounded proofs of 13 and 15 cycles from reset, with every cover
+  statement reached within those depths (doc/formal.rst). The bounded
+  completion proof does not reach a CQ tail wrap, a park list replay or a
+  park list flush. The interrupt proof (intr_order) closes unbounded.
+- No proof covers the data mover. That a transfer end follows the write
+  responses of all its data, the first step of the third invariant, rests
+  on simulation only. The first invariant and bounded service are not
+  proved by the harnesses in doc/formal.rst.
+- Head doorbells that name a slot between the written and the decided CQ
+  tail are outside the completion proof, and the completion engine can take
+  one, because it checks a head against its own tail. The bind module in
+  the testbench reports such a doorbell as an error.
+- By reading the RTL, ocn_tag_pool holds o_tag_alloc_ready high while
+  i_rst_n is low (it is i_room_ok alone), although every ready is meant to
+  be low in reset. The parser sends nothing during reset, so no allocation
+  is taken then, and the tag pool proof assumes no input during reset.
+- Place and route has not been run.
 - By reading the RTL against rule 4 of the protocol models: the SQ delete
   marker does not wait for an SQ tail doorbell or arbiter notification of
   that SQ already past the register checks. The path is a few cycles long
