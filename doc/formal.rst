@@ -205,7 +205,8 @@ head seen by the decision stage equal the RAM contents.
        writing, which allows more doorbells.
    * - queue broadcasts
      - taken only when the unit is ready. A CQ is created only while it does
-       not exist, holds no tag and no head doorbell waits in the unit, and
+       not exist, holds no tag and no head doorbell of it waits at the unit's
+       input, and
        not while the function is in reset, with a size of two to four
        entries. A CQ is invalidated only when it exists and holds no tag,
        and during a function reset only after the park list flush is done.
@@ -291,10 +292,10 @@ stray and repeated messages.
 Deliberate test bugs
 --------------------
 
-Each bounded proof was run once against a planted one-line fault, applied to
-a copy of the tree and never present in the RTL. These are deliberate test
-bugs. Each run failed on the assertion named below, at the cycle from reset
-given.
+Each bounded proof, and the unbounded interrupt proof, was run once against
+a planted one-line fault, applied to a copy of the tree and never present in
+the RTL. These are deliberate test bugs. Each bounded run failed on the
+assertion named below, at the cycle from reset given.
 
 .. list-table::
    :header-rows: 1
@@ -316,6 +317,9 @@ given.
      - ``ocn_intr``: the sweep fires without the active flag
        (``s1_fire = state_ok &&``)
      - FAIL, the credit assertion at cycle 8
+   * - ``intr_order``
+     - the same fault
+     - FAIL after 59 s
    * - ``tag_order_bmc``
      - ``ocn_tag_step``: a completion is never held for an active transfer
        (``end else if (1'b0) begin``)

@@ -218,14 +218,29 @@ module ocn_formal_cpl
     end
   end
 
-  // doorbells accepted and not yet taken into the pipeline
-  logic [1:0] db_pending_r;
+  // CQs of the doorbells accepted and not yet taken into the pipeline, in order
+  logic [1:0] db_count_r;
+  qidx_t db_cq_r[2];
+  logic [NUM_QSLOT-1:0] db_waiting;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      db_pending_r <= '0;
+      db_count_r <= '0;
     end else begin
-      db_pending_r <= db_pending_r + 2'(db_take) - 2'(o_cq_db_taken);
+      db_count_r <= db_count_r + 2'(db_take) - 2'(o_cq_db_taken);
+      if (o_cq_db_taken) begin
+        db_cq_r[0] <= db_cq_r[1];
+      end
+      if (db_take) begin
+        db_cq_r[db_count_r - 2'(o_cq_db_taken)] <= i_cq_db.qidx;
+      end
+    end
+  end
+
+  always_comb begin
+    db_waiting = '0;
+    for (int i = 0; i < 2; i++) begin
+      if (2'(i) < db_count_r) db_waiting[db_cq_r[i]] = 1'b1;
     end
   end
 
@@ -367,7 +382,7 @@ module ocn_formal_cpl
       end
       if (cq_create) begin
         assume (!live_r[i_qbcast.qidx] && !cq_busy[i_qbcast.qidx]);
-        assume (db_pending_r == '0 && !func_rst_r[0]);
+        assume (!db_waiting[i_qbcast.qidx] && !func_rst_r[0]);
         assume (i_qbcast.size_m1 != '0 && i_qbcast.size_m1 < qptr_t'(2 ** SIZE_W));
       end
       if (cq_invalidate) begin
