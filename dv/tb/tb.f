@@ -6,6 +6,9 @@ dv/tb/tb_ocn_bar_if.sv
 dv/tb/tb_ocn_fw_if.sv
 dv/tb/tb_ocn_be_if.sv
 dv/tb/tb_ocn_pkg.sv
+dv/tb/tb_ocn_props_cpl.sv
+dv/tb/tb_ocn_props_intr.sv
+dv/tb/tb_ocn_props_tag.sv
 dv/tb/tb_ocn.sv
 dv/model/ocn_model.c
 dv/model/ocn_model_sgl.c

@@ -1,0 +1,120 @@
+module tb_ocn_props_intr
+  import ocn_pkg::*;
+  import ocn_intr_pkg::*;
+#(
+    parameter int FUNCS = NUM_FUNC
+) (
+    input logic      i_clk,
+    input logic      i_rst_n,
+    input logic      i_intr_evt_valid,
+    input logic      o_intr_evt_ready,
+    input intr_evt_t i_intr_evt,
+    input logic      i_intr_push_valid,
+    input func_t     i_intr_push_func,
+    input logic      o_msix_aw_valid,
+    input logic      i_msix_aw_ready,
+    input logic      o_msix_w_valid,
+    input logic      i_msix_w_ready,
+    input logic      i_msix_b_valid,
+    input logic      o_msix_b_ready,
+    input logic      pick_cqe,
+    input intr_evt_t cqe,
+    input logic      s1_valid_r,
+    input logic      s1_send,
+    input intr_op_t  s1_r,
+    input logic      s2_send_r,
+    input intr_late_t s2_r,
+    input vec_t      send_head_vector,
+    input func_t     send_head_func,
+    input func_res_t [FUNCS-1:0] i_func_res
+);
+
+  localparam int FIDX_W = (FUNCS > 1) ? $clog2(FUNCS) : 1;
+
+  logic evt_take;
+  logic aw_take;
+  logic w_take;
+  logic b_take;
+  vec_t aw_vector;
+
+  assign evt_take = i_intr_evt_valid && o_intr_evt_ready;
+  assign aw_take = o_msix_aw_valid && i_msix_aw_ready;
+  assign w_take = o_msix_w_valid && i_msix_w_ready;
+  assign b_take = i_msix_b_valid && o_msix_b_ready;
+  assign aw_vector = i_func_res[FIDX_W'(send_head_func)].vbase + send_head_vector;
+
+  int queued_r[FUNCS];
+  int b_owed_r;
+  int credit_r[NUM_VEC];
+  int decided_r[NUM_VEC];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int f = 0; f < FUNCS; f++) queued_r[f] <= 0;
+      for (int v = 0; v < NUM_VEC; v++) decided_r[v] <= 0;
+      b_owed_r <= 0;
+      for (int v = 0; v < NUM_VEC; v++) credit_r[v] <= 0;
+    end else begin
+      if (i_intr_push_valid) begin
+        queued_r[FIDX_W'(i_intr_push_func)] <= queued_r[FIDX_W'(i_intr_push_func)] + 1
+            - int'(evt_take && i_intr_evt.func == i_intr_push_func);
+      end
+      if (evt_take && !(i_intr_push_valid && i_intr_evt.func == i_intr_push_func)) begin
+        queued_r[FIDX_W'(i_intr_evt.func)] <= queued_r[FIDX_W'(i_intr_evt.func)] - 1;
+      end
+      b_owed_r <= b_owed_r + int'(w_take) - int'(b_take);
+
+      // each CQE operation pays for one write of its vector
+      for (int v = 0; v < NUM_VEC; v++) begin
+        credit_r[v] <= credit_r[v] + int'(pick_cqe && cqe.vector == vec_t'(v))
+            - int'(s1_valid_r && s1_send && s1_r.vector == vec_t'(v));
+        decided_r[v] <= decided_r[v] + int'(s2_send_r && s2_r.vector == vec_t'(v))
+            - int'(aw_take && aw_vector == vec_t'(v));
+      end
+    end
+  end
+
+  // environment of the proof
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      evt_take |-> queued_r[FIDX_W'(i_intr_evt.func)] > 0 && 32'(i_intr_evt.func) < FUNCS)
+  else $error("tb_ocn_props_intr: CQE event that was never counted in");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_msix_b_valid |-> b_owed_r > 0)
+  else $error("tb_ocn_props_intr: MSI-X write response without a write");
+
+  // the writes decided for a vector never outnumber its CQE operations, and
+  // every write goes out as decided
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_valid_r && s1_send |-> credit_r[s1_r.vector] > 0)
+  else $error("tb_ocn_props_intr: MSI-X write decided without a CQE");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_take |-> decided_r[aw_vector] > 0)
+  else $error("tb_ocn_props_intr: MSI-X write that was never decided");
+
+endmodule
+
+bind ocn_intr tb_ocn_props_intr #(
+    .FUNCS(FUNCS)
+) u_props_intr (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_intr_evt_valid (i_intr_evt_valid),
+    .o_intr_evt_ready (o_intr_evt_ready),
+    .i_intr_evt       (i_intr_evt),
+    .i_intr_push_valid(i_intr_push_valid),
+    .i_intr_push_func (i_intr_push_func),
+    .o_msix_aw_valid  (o_msix_aw_valid),
+    .i_msix_aw_ready  (i_msix_aw_ready),
+    .o_msix_w_valid   (o_msix_w_valid),
+    .i_msix_w_ready   (i_msix_w_ready),
+    .i_msix_b_valid   (i_msix_b_valid),
+    .o_msix_b_ready   (o_msix_b_ready),
+    .pick_cqe         (pick_cqe),
+    .cqe              (cqe),
+    .s1_valid_r       (s1_valid_r),
+    .s1_send          (s1_send),
+    .s1_r             (s1_r),
+    .s2_send_r        (s2_send_r),
+    .s2_r             (s2_r),
+    .send_head_vector (u_send.head.local_vector),
+    .send_head_func   (u_send.head.func),
+    .i_func_res       (i_func_res)
+);
