@@ -23,6 +23,9 @@ commands in flight, on a 256-bit data path at 533 MHz.
      - the Murphi models of the doorbell, fetch and completion protocols
    * - :doc:`test_plan`
      - the cover points that the test suite must reach
+   * - :doc:`formal`
+     - the SymbiYosys proofs of completion and interrupt ordering, their
+       assumptions and results
 
 .. toctree::
    :hidden:
@@ -32,3 +35,4 @@ commands in flight, on a 256-bit data path at 533 MHz.
    design_review
    protocol_models
    test_plan
+   formal

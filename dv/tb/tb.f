@@ -8,10 +8,13 @@ dv/tb/tb_ocn_be_if.sv
 dv/tb/tb_ocn_pkg.sv
 dv/tb/tb_ocn_cover.sv
 dv/tb/tb_ocn_cover_units.sv
+dv/tb/tb_ocn_props_cpl.sv
+dv/tb/tb_ocn_props_intr.sv
+dv/tb/tb_ocn_props_tag.sv
 dv/tb/tb_ocn.sv
 dv/tb/tb_ocn_props_fetch.sv
 dv/tb/tb_ocn_props_dma.sv
-dv/tb/tb_ocn_props_tag.sv
+dv/tb/tb_ocn_props_tag_once.sv
 dv/model/ocn_model.c
 dv/model/ocn_model_sgl.c
 dv/model/ocn_model_pi.c

@@ -1,119 +1,97 @@
 module tb_ocn_props_tag
   import ocn_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
-
-    input logic take,
-    input tag_t free_tag,
-    input logic alloc,
-    input tag_alloc_t tag_alloc,
-    input logic cpl_take,
-    input tag_t cpl_tag,
-    input logic release_take,
-    input tag_t release_tag,
-    input logic push,
-    input tag_t push_tag,
-    input logic xfer_take,
-    input tag_t xfer_tag,
-    input logic end_take,
-    input tag_t end_tag,
-    input logic fw_msg,
-    input tag_t fw_msg_tag,
-    input logic be_msg,
-    input tag_t be_msg_tag
+    input logic         i_clk,
+    input logic         i_rst_n,
+    input logic         o_free_tag_valid,
+    input logic         i_free_tag_ready,
+    input tag_t         o_free_tag,
+    input logic         i_tag_alloc_valid,
+    input logic         o_tag_alloc_ready,
+    input tag_alloc_t   i_tag_alloc,
+    input logic         o_xfer_valid,
+    input logic         i_xfer_ready,
+    input xfer_t        o_xfer,
+    input logic         i_xfer_end_valid,
+    input logic         o_xfer_end_ready,
+    input xfer_end_t    i_xfer_end,
+    input logic         o_cpl_req_valid,
+    input logic         i_cpl_req_ready,
+    input cpl_req_t     o_cpl_req,
+    input logic         i_cpl_release_valid,
+    input logic         o_cpl_release_ready,
+    input cpl_release_t i_cpl_release
 );
 
-  typedef enum logic [2:0] {
-    TS_FREE,
-    TS_TAKEN,
-    TS_OPEN,
-    TS_DROPPED,
-    TS_CPL_OUT,
-    TS_RELEASED
-  } tag_phase_e;
+  logic free_take;
+  logic alloc_take;
+  logic xfer_take;
+  logic end_take;
+  logic cpl_take;
+  logic release_take;
 
-  tag_phase_e phase_r[NUM_TAG];
+  assign free_take = o_free_tag_valid && i_free_tag_ready;
+  assign alloc_take = i_tag_alloc_valid && o_tag_alloc_ready;
+  assign xfer_take = o_xfer_valid && i_xfer_ready;
+  assign end_take = i_xfer_end_valid && o_xfer_end_ready;
+  assign cpl_take = o_cpl_req_valid && i_cpl_req_ready;
+  assign release_take = i_cpl_release_valid && o_cpl_release_ready;
+
+  // tags with the parser, transfers with the data mover, completions with
+  // the completion engine
+  logic [NUM_TAG-1:0] taken_r;
   logic [NUM_TAG-1:0] moving_r;
-  logic [NUM_TAG-1:0] used_r;
+  logic [NUM_TAG-1:0] completing_r;
+  tag_t               order_r[NUM_TAG];
+  int                 order_wr_r;
+  int                 order_rd_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int t = 0; t < NUM_TAG; t++) begin
-        phase_r[t] <= TS_FREE;
-      end
-      moving_r <= '0;
-      used_r   <= '0;
+      taken_r      <= '0;
+      moving_r     <= '0;
+      completing_r <= '0;
+      order_wr_r   <= 0;
+      order_rd_r   <= 0;
     end else begin
-      if (take) begin
-        phase_r[free_tag] <= TS_TAKEN;
+      if (free_take) begin
+        taken_r[o_free_tag] <= 1'b1;
+        order_r[order_wr_r%NUM_TAG] <= o_free_tag;
+        order_wr_r <= order_wr_r + 1;
       end
-      if (alloc) begin
-        phase_r[tag_alloc.tag] <= (tag_alloc.kind == TA_DROP) ? TS_DROPPED : TS_OPEN;
-        used_r[tag_alloc.tag]  <= 1'b1;
-      end
-      if (cpl_take) begin
-        phase_r[cpl_tag] <= TS_CPL_OUT;
-      end
-      if (release_take) begin
-        phase_r[release_tag] <= TS_RELEASED;
-      end
-      if (push) begin
-        phase_r[push_tag] <= TS_FREE;
-      end
-      if (xfer_take) begin
-        moving_r[xfer_tag] <= 1'b1;
-      end
-      if (end_take) begin
-        moving_r[end_tag] <= 1'b0;
-      end
+      if (alloc_take) order_rd_r <= order_rd_r + 1;
+      if (alloc_take) taken_r[i_tag_alloc.tag] <= 1'b0;
+      if (xfer_take) moving_r[o_xfer.tag] <= 1'b1;
+      if (end_take) moving_r[i_xfer_end.tag] <= 1'b0;
+      if (cpl_take) completing_r[o_cpl_req.tag] <= 1'b1;
+      if (release_take) completing_r[i_cpl_release.tag] <= 1'b0;
     end
   end
 
-  // assumptions of the tag pool proof
+  // environment of the proof
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_take |-> taken_r[i_tag_alloc.tag])
+  else $error("tb_ocn_props_tag: allocation of a tag the free list did not hand out");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      alloc |-> phase_r[tag_alloc.tag] == TS_TAKEN)
-  else $error("tb_ocn_props_tag: allocation of tag %0d, which the parser did not take", tag_alloc.tag);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) end_take |-> moving_r[end_tag])
-  else $error("tb_ocn_props_tag: transfer end of tag %0d without a transfer", end_tag);
+      alloc_take |-> order_rd_r != order_wr_r && i_tag_alloc.tag == order_r[order_rd_r%NUM_TAG])
+  else $error("tb_ocn_props_tag: tags allocated out of the order the free list handed them out");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      release_take |-> phase_r[release_tag] == TS_CPL_OUT)
-  else $error("tb_ocn_props_tag: release of tag %0d without its completion", release_tag);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fw_msg |-> used_r[fw_msg_tag])
-  else $error("tb_ocn_props_tag: firmware names tag %0d, never allocated since reset", fw_msg_tag);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) be_msg |-> used_r[be_msg_tag])
-  else $error("tb_ocn_props_tag: back end names tag %0d, never allocated since reset", be_msg_tag);
+      free_take && alloc_take |-> i_tag_alloc.tag != o_free_tag)
+  else $error("tb_ocn_props_tag: tag allocated in the cycle it was handed out");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) end_take |-> moving_r[i_xfer_end.tag])
+  else $error("tb_ocn_props_tag: transfer end for a tag without a transfer");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      release_take |-> completing_r[i_cpl_release.tag])
+  else $error("tb_ocn_props_tag: release of a tag without a completion request");
 
-  // one tag, one command, one completion request
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> phase_r[free_tag] == TS_FREE)
-  else $error("tb_ocn_props_tag: tag %0d handed out while in use", free_tag);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cpl_take |-> phase_r[cpl_tag] == TS_OPEN)
-  else $error("tb_ocn_props_tag: completion request of tag %0d not open", cpl_tag);
+  // no completion request while a transfer of the tag is with the data
+  // mover, and no transfer handed out once the completion request is
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      push |-> phase_r[push_tag] == TS_DROPPED || phase_r[push_tag] == TS_RELEASED)
-  else $error("tb_ocn_props_tag: tag %0d freed before its release", push_tag);
+      o_cpl_req_valid |-> !moving_r[o_cpl_req.tag])
+  else $error("tb_ocn_props_tag: completion request while its transfer moves data");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_xfer_valid |-> !completing_r[o_xfer.tag])
+  else $error("tb_ocn_props_tag: transfer handed out after its completion request");
 
 endmodule
 
-bind ocn_tag_pool tb_ocn_props_tag u_props_tag (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .take        (o_free_tag_valid && i_free_tag_ready),
-    .free_tag    (o_free_tag),
-    .alloc       (i_tag_alloc_valid && o_tag_alloc_ready),
-    .tag_alloc   (i_tag_alloc),
-    .cpl_take    (o_cpl_req_valid && i_cpl_req_ready),
-    .cpl_tag     (o_cpl_req.tag),
-    .release_take(i_cpl_release_valid && o_cpl_release_ready),
-    .release_tag (i_cpl_release.tag),
-    .push        (u_free.i_push_valid),
-    .push_tag    (u_free.i_push_tag),
-    .xfer_take   (o_xfer_valid && i_xfer_ready),
-    .xfer_tag    (o_xfer.tag),
-    .end_take    (i_xfer_end_valid && o_xfer_end_ready),
-    .end_tag     (i_xfer_end.tag),
-    .fw_msg      (i_fw_xfer_valid && o_fw_xfer_ready),
-    .fw_msg_tag  (i_fw_xfer.tag),
-    .be_msg      (i_be_xfer_valid && o_be_xfer_ready),
-    .be_msg_tag  (i_be_xfer.tag)
-);
+bind ocn_tag_pool tb_ocn_props_tag u_props_tag (.*);

@@ -162,6 +162,17 @@ errors of one transfer in data order, rst_err takes an FLR in each of the
 last two cycles of a controller reset, and regs absorbs into an FLR a
 controller reset request raised during it.
 
+make formal checks, at four I/O queues, four vectors and eight tags, that the
+completion engine writes CQEs in slot order and never into a full CQ, that
+it tells the interrupt unit only after a CQE's write response, that the
+interrupt unit writes no more MSI-X messages for a vector than it has taken
+CQEs for it, and that the tag pool holds a completion while its transfer is
+with the data mover. The interrupt property is proved unbounded, and the
+others hold as bounded proofs of 13 and 15 cycles from reset, because their
+unbounded proofs do not close yet (see Known issues and doc/formal.rst). The
+same properties and their assumptions are bound into the top-level
+testbench as concurrent assertions.
+
 ## Measured results
 
 Every figure is measured at the ports, as the specification's measured
@@ -417,6 +428,7 @@ the targets below and closes with one line `N passed, N failed`.
 | make elab | Yosys (read_slang) on both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | make test-seeds | top_random_full on seeds 1 to 50, JOBS at a time, with a pass and fail count (SEEDS and SEED_TEST pick others), outside CI |
 | make mutants-ci | the drawn RTL mutants of the units listed in dv/mutants/enabled.txt (deliberate test bugs, applied only to copies) |
+| make formal | every SymbiYosys proof in dv/formal, each in its own folder under build/formal, JOBS at a time and each under FORMAL_TIMEOUT seconds (300 unless set); a failure, an error, a time-out or an undecided proof fails |
 | make model | the two Murphi models in dv/murphi (outside CI; needs the rumur package) |
 | make synth | synthesis of the full-size default build for ASAP7 in the stock OpenROAD flow, then OpenSTA at 533 MHz at the slow corner (outside CI; needs the flow in FLOW_HOME) |
 | make pnr | the stock OpenROAD flow for ASAP7 from synthesis to the final report on the reduced build, then its routing, router DRC and slack figures at both corners (outside CI) |
@@ -471,6 +483,9 @@ tests take about 500 s of that.
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, and rumur from
 Debian. The layout flow is not set up yet.
+Debian, and SymbiYosys with abc and yices for make formal. The layout flow
+is not set up yet, and make coverage and make formal are not part of
+.ci/run.
 
 Coverage counts Verilator's line and branch points in rtl/ only. A line
 point is a block of statements, which includes every case item and every arm
@@ -648,6 +663,25 @@ or measured, or a weakness found by a test or by reading the RTL.
   only tags allocated since reset. top_hw_reset sends such a completion for
   tag 5, and its outcome depends on the phase that tag 5 held before the
   reset.
+- The unbounded proofs cpl_tail and tag_order of make formal time out at
+  their 300 s limit, so make formal fails. Earlier runs of up to about ten
+  minutes each on the shared machine did not close either. Their properties
+  pass as bounded proofs of 13 and 15 cycles from reset, with every cover
+  statement reached within those depths (doc/formal.rst). The bounded
+  completion proof does not reach a CQ tail wrap, a park list replay or a
+  park list flush. The interrupt proof (intr_order) closes unbounded.
+- No proof covers the data mover. That a transfer end follows the write
+  responses of all its data, the first step of the third invariant, rests
+  on simulation only. The first invariant and bounded service are not
+  proved by the harnesses in doc/formal.rst.
+- Head doorbells that name a slot between the written and the decided CQ
+  tail are outside the completion proof, and the completion engine can take
+  one, because it checks a head against its own tail. The bind module in
+  the testbench reports such a doorbell as an error.
+- By reading the RTL, ocn_tag_pool holds o_tag_alloc_ready high while
+  i_rst_n is low (it is i_room_ok alone), although every ready is meant to
+  be low in reset. The parser sends nothing during reset, so no allocation
+  is taken then, and the tag pool proof assumes no input during reset.
 - Place and route has not been run.
 - By reading the RTL against rule 4 of the protocol models: the SQ delete
   marker does not wait for an SQ tail doorbell or arbiter notification of
