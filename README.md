@@ -176,8 +176,8 @@ top-level test (see Known issues). The specified windows are kept.
 make synth runs the synthesis step of the stock OpenROAD flow for ASAP7 on
 the full-size default build (syn/config.mk, Yosys with the slang front end),
 then OpenSTA at the slow corner with syn/constraint.sdc: one 533 MHz clock,
-input and output delays of 30% of the period on every port as maximum and 0
-as minimum. It prints the cell count, the area, the macro count, the worst
+input and output delays of 30% of the period on every port as maximum, and
+10% for inputs and 0 for outputs as minimum. It prints the cell count, the area, the macro count, the worst
 setup slack of each path group (reg2reg, in2reg, reg2out, in2out) and the
 failing endpoints by unit, and fails when any of these is missing. The flow
 runs in `$(BUILD)/synth`, and the path details are written to
@@ -259,7 +259,11 @@ make pnr runs the stock OpenROAD flow for ASAP7 from synthesis to its final
 report, with the config and SDC of make synth (syn/config.mk and
 syn/constraint.sdc), on the reduced build unless OCN_LIST names another. The
 SDC gives one 533 MHz clock and, on every port, a maximum input and output
-delay of 30% of the period and a minimum of 0. The reset is timed here,
+delay of 30% of the period and a minimum of 10% for inputs and 0 for
+outputs. The minimum input delay stands for a launching flop on the same
+clock tree. With 0 instead, the first layout of ocn_host_wr stopped in clock
+tree synthesis after 2,580 hold buffers with -177.4 ps of hold slack left at
+its input flops, about the tree's insertion delay. The reset is timed here,
 because placement builds its buffer tree, while make synth sets
 OCN_RESET_UNTIMED and leaves it out. Timing is checked at the WC and BC
 corners, and the RAM wrappers map their larger arrays to the platform's
@@ -270,14 +274,30 @@ count from the detailed-route log and 5_route_drc.rpt, and fails when a
 report or one of its lines is missing, when a net is unrouted, on any DRC
 violation, or on negative slack.
 
-The whole reduced build does not fit a layout on this machine. Its
-synthesis gives CELLS_REDUCED cells, where about 60,000 cells already take 18
-GB of the 24 GB, because the 256-bit data path and the fixed-depth FIFOs and
-reorder buffers do not shrink with the sizes. The layout is therefore run
-unit by unit at the reduced sizes (`make pnr TOP=<module>`), from the same
-config and SDC.
+The whole reduced build does not fit a layout on this machine. `make synth
+OCN_LIST=rtl/ocn_small.f` gives it 771,718 cells (130,494 um2, 91
+register-file macros), where about 60,000 cells already take 18 GB of the
+24 GB, because the 256-bit data path and the fixed-depth FIFOs and reorder
+buffers do not shrink with the sizes. That synthesis meets 533 MHz at the
+slow corner before placement, with a worst setup slack of +87.1 ps
+(reg2reg, as synthesized and resized) and no failing endpoint, with the
+reset untimed as in make synth. The layout is therefore run unit by unit at
+the reduced sizes (`make pnr TOP=<module>`), from the same config and SDC.
 
-PNR_TABLE
+| Unit at reduced sizes | Cells after synthesis | Result of make pnr |
+|---|---|---|
+| ocn_host_wr | 11,062 | not finished: the second attempt passed clock tree synthesis (43 hold buffers) and was in detailed routing when work stopped, so it has no routing, DRC or slack figure |
+
+Only ocn_host_wr was laid out in the time available. ocn_intr was started
+and stopped in global placement to keep to one layout at a time, and the
+other units have not been run.
+
+make gate has not completed. The Icarus run from unknown state did not
+finish compiling the 771,718-cell netlist of the reduced build (it held
+about 5 GB for 50 minutes on an earlier netlist of the same build with 4
+namespaces, and was run again on the current netlist), and the Verilator
+top-level test of that netlist was not reached, so neither check has a
+result.
 
 ## Build and test
 
@@ -380,6 +400,12 @@ or measured, or a weakness found by a test or by reading the RTL.
   is fetched whole in only 6 of 615 turns while both SQs are backlogged. The
   8 fetch slots and 40 I/O tags of the build may cut the grants short, which
   is not confirmed.
+- Place and route has been run on one unit only (see Place and route). The
+  whole reduced build, at 771,718 cells, is far above what this machine can
+  lay out, and the other units at reduced sizes have not been laid out.
+- make gate has no result. Icarus did not finish compiling the netlist of
+  the reduced build in the time available, and the Verilator top-level test
+  on that netlist was not reached.
 - Top-level tests that need more than the reduced sizes do not run on the
   reduced build: top_ns_isolation (nsidx 10), top_abort_busy and
   top_coalescing_sweep (9 I/O queues of one function), top_fetch_drr,
