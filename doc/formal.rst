@@ -1,7 +1,7 @@
 Formal verification
 ===================
 
-The completion and interrupt ordering of the block is proved with
+The completion and interrupt ordering of the block is checked with
 SymbiYosys on small builds of single units. Each proof has a harness module
 in ``dv/formal`` that instantiates one unit, drives every input from a free
 signal, restricts those signals with assumptions that describe the
@@ -33,34 +33,11 @@ OCN_NUM_TAG       8
 OCN_NUM_NS        4
 ================  =====  ========================================================
 
-A CQ of the completion proof holds two to four entries, so that it fills and
-wraps within the proof depth.
+A CQ of the completion proof holds two to four entries, so that it fills
+after a few completions.
 
 Proofs
 ------
-
-Each harness is run three ways: an unbounded proof with ``abc pdr``, a
-bounded proof with ``abc bmc3`` to the stated depth in cycles from reset,
-and a cover run with ``smtbmc yices`` that must reach every cover statement
-of the harness within the same depth. The cover statements show which cases
-the bounded proof reaches.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 80
-
-   * - Harness
-     - Cover statements
-   * - ``cpl_tail``
-     - a completion of the watched CQ parked because the CQ is full, and a
-       CQE written into the last free slot of the watched CQ
-   * - ``intr_order``
-     - an MSI-X write of the watched vector put on AW, a write decided by the
-       coalescing sweep, and a write decided by an unmask of an entry with
-       its PBA bit set
-   * - ``tag_order``
-     - a held completion released by the end of the tag's transfer, and a
-       transfer end of the watched tag
 
 .. list-table::
    :header-rows: 1
@@ -95,16 +72,39 @@ Together the proofs cover the second and third invariants of the block from
 the tag pool onward. The tag pool holds a completion until the data mover
 reports the end of the command's transfer, the completion engine writes a CQE
 only into a free slot and tells the interrupt unit only after the CQE's write
-response, and the interrupt unit writes MSI-X messages only for CQE events it
-has taken. That the data mover reports a transfer's end only after the write
+response, and the interrupt unit writes no more MSI-X messages for a vector
+than the CQE events of that vector it has taken. That the data mover reports a transfer's end only after the write
 responses of all its data is not proved (see Limits).
+
+Each harness is run three ways: an unbounded proof with ``abc pdr``, a
+bounded proof with ``abc bmc3`` to the stated depth in cycles from reset,
+and a cover run with ``smtbmc yices`` that must reach every cover statement
+of the harness within the same depth. The cover statements show which cases
+the bounded proof reaches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Harness
+     - Cover statements
+   * - ``cpl_tail``
+     - a completion of the watched CQ parked because the CQ is full, and a
+       CQE written into the last free slot of the watched CQ
+   * - ``intr_order``
+     - an MSI-X write of the watched vector put on AW, a write decided by the
+       coalescing sweep, and a write decided by an unmask of an entry with
+       its PBA bit set
+   * - ``tag_order``
+     - a held completion released by the end of the tag's transfer, and a
+       transfer end of the watched tag
 
 Results
 -------
 
 Figures are from one run of ``make formal`` with ``JOBS=2`` on a shared
 eight-core machine under heavy load from other jobs. The whole run took
-about nine minutes of wall time, most of it in the two unbounded proofs
+about ten minutes of wall time, most of it in the two unbounded proofs
 that ran to their limit. Earlier runs of the same two proofs, of up to
 about ten minutes each, did not close either.
 
@@ -126,27 +126,27 @@ about ten minutes each, did not close either.
      - abc bmc3
      - 13 cycles
      - pass
-     - 24 s
+     - 48 s
    * - ``cpl_tail_cover``
      - smtbmc yices
      - 13 cycles
      - pass
-     - 17 s
+     - 29 s
    * - ``intr_order``
      - abc pdr
      - unbounded
      - pass
-     - 83 s
+     - 137 s
    * - ``intr_order_bmc``
      - abc bmc3
      - 22 cycles
      - pass
-     - 12 s
+     - 10 s
    * - ``intr_order_cover``
      - smtbmc yices
      - 22 cycles
      - pass
-     - 8 s
+     - 7 s
    * - ``tag_order``
      - abc pdr
      - unbounded
@@ -156,12 +156,12 @@ about ten minutes each, did not close either.
      - abc bmc3
      - 15 cycles
      - pass
-     - 42 s
+     - 13 s
    * - ``tag_order_cover``
      - smtbmc yices
      - 15 cycles
      - pass
-     - 31 s
+     - 13 s
 
 Completion engine
 -----------------
@@ -324,6 +324,17 @@ assertion named below, at the cycle from reset given.
      - ``ocn_tag_step``: a completion is never held for an active transfer
        (``end else if (1'b0) begin``)
      - FAIL, the completion request assertion at cycle 10
+
+Bind modules in simulation
+--------------------------
+
+The bind modules were run in these top-level tests, built with
+``bash scripts/run_test.sh --build-top``, and every one passed: top_random_1,
+top_random_2, top_db_events, top_cq_wrap, top_cpl_behind_xfer, top_msix,
+top_coalescing_mask, top_reset_parked, top_cq_shared, top_sq_delete and
+top_flr. The rest of make test was not run with them. An earlier form of
+the CQ create assumption, which allowed no head doorbell of any CQ at the
+unit's input, failed in top_random_1 and was narrowed to the created CQ.
 
 Running
 -------
