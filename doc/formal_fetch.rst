@@ -55,9 +55,14 @@ freely.
 
 ``tag_pool_once`` covers the tag pool. The parser takes a free tag and
 allocates it as dispatched, as an internal error completion, or as dropped.
-Firmware and the back end send any transfer request or completion for any tag
-that has been allocated since reset, the data mover ends any transfer it was
-given, and the completion engine releases a completion request once. The
+Firmware and the back end send any transfer request or completion for any
+tag, the data mover ends any transfer it was given, and the completion engine
+releases a completion request once. The tag state RAM is not cleared by
+reset, and the tag pool tells tags allocated since reset from the others by
+an allocation mark, which holds only while tags are allocated in the order
+the free list hands them out. With that order left free, the proof fails at
+step 10 with a completion request for a tag that the parser had taken but
+not allocated. The
 proof shows:
 
 * a tag is handed out only when it is free, so no tag is allocated twice;
@@ -167,8 +172,8 @@ Proof                  Assumption
 ``tag_pool_once``      The data mover ends only a transfer it was given.
 ``tag_pool_once``      The completion engine releases only a completion request
                        it took, and once.
-``tag_pool_once``      Firmware and the back end name only tags allocated since
-                       reset.
+``tag_pool_once``      The parser holds one tag at a time, so tags are allocated
+                       in the order the free list hands them out.
 ``fetch_arb_service``  Settings are fixed after reset, and every quantum is at
                        least 1.
 ``fetch_arb_service``  A function is picked only while it has an SQ queued or a
@@ -200,12 +205,13 @@ Results
 
 Each proof is run by ``make formal`` under a time limit of 300 s. A bounded
 proof covers every trace of its depth from reset. Times are wall clock on a
-shared eight-core machine under a load of about 27.
+shared eight-core machine under a load of about 27, where
+``fetch_emit_order`` took 75 s of CPU time.
 
 =========================  ==========  ==================  ==========  =======
 Proof                      Engine      Kind                Result      Time
 =========================  ==========  ==================  ==========  =======
-``fetch_emit_order``       abc pdr     unbounded           RESULT_EMIT
+``fetch_emit_order``       abc pdr     unbounded           pass        323 s
 ``tag_pool_once``          abc pdr     unbounded           fail        TIME_TAG
 ``tag_pool_once_bmc``      abc bmc3    bounded, depth 12   pass        48 s
 ``fetch_arb_service``      abc pdr     unbounded           RESULT_ARB
@@ -230,7 +236,7 @@ the unit. These are deliberate test bugs and are not part of the design.
 =========================  ==================================================  ===============
 Proof                      Fault                                               Fails at
 =========================  ==================================================  ===============
-``fetch_emit_order``       ``o_entry_ready`` of ``ocn_sqe_fetch_emit`` taken   step 4
+``fetch_emit_order``       ``o_entry_ready`` of ``ocn_sqe_fetch_emit`` taken   step 5
                            at the first SQE of a read (``sqe_go``) instead of
                            its last (``read_end``)
 ``tag_pool_once_bmc``      a completion of a tag with no active transfer in    step 10

@@ -136,7 +136,6 @@ module fv_tag_pool_once
   // reference phase of every tag
   tag_phase_e phase_r[NUM_TAG];
   logic [NUM_TAG-1:0] moving_r;
-  logic [NUM_TAG-1:0] used_r;
   logic take;
   logic alloc;
   logic cpl_take;
@@ -161,14 +160,12 @@ module fv_tag_pool_once
         phase_r[t] <= TS_FREE;
       end
       moving_r <= '0;
-      used_r <= '0;
     end else begin
       if (take) begin
         phase_r[free_tag] <= TS_TAKEN;
       end
       if (alloc) begin
         phase_r[i_tag_alloc_tag] <= (i_tag_alloc_kind == TA_DROP) ? TS_DROPPED : TS_OPEN;
-        used_r[i_tag_alloc_tag] <= 1'b1;
       end
       if (cpl_take) begin
         phase_r[cpl_req.tag] <= TS_CPL_OUT;
@@ -197,13 +194,12 @@ module fv_tag_pool_once
         assume (i_tag_alloc_kind != 2'd3);
         assume (32'(i_tag_alloc_cpl.func) < NUM_FUNC);
       end
-      // The tag state RAM is not cleared by reset, so a message for a tag never
-      // allocated since reset meets a random phase.
-      if (i_fw_xfer_valid) begin
-        assume (used_r[i_fw_xfer.tag]);
-      end
-      if (i_be_xfer_valid) begin
-        assume (used_r[i_be_xfer.tag]);
+      // The parser holds one tag at a time, so tags are allocated in the order
+      // the free list hands them out, which the allocation mark relies on.
+      for (int t = 0; t < NUM_TAG; t++) begin
+        if (phase_r[t] == TS_TAKEN && !(alloc && i_tag_alloc_tag == tag_t'(t))) begin
+          assume (!i_free_tag_ready);
+        end
       end
       if (i_xfer_end_valid) begin
         assume (moving_r[i_xfer_end.tag]);

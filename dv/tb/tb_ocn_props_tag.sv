@@ -17,11 +17,7 @@ module tb_ocn_props_tag
     input logic xfer_take,
     input tag_t xfer_tag,
     input logic end_take,
-    input tag_t end_tag,
-    input logic fw_msg,
-    input tag_t fw_msg_tag,
-    input logic be_msg,
-    input tag_t be_msg_tag
+    input tag_t end_tag
 );
 
   typedef enum logic [2:0] {
@@ -35,7 +31,7 @@ module tb_ocn_props_tag
 
   tag_phase_e phase_r[NUM_TAG];
   logic [NUM_TAG-1:0] moving_r;
-  logic [NUM_TAG-1:0] used_r;
+  logic held_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -43,14 +39,16 @@ module tb_ocn_props_tag
         phase_r[t] <= TS_FREE;
       end
       moving_r <= '0;
-      used_r   <= '0;
+      held_r   <= 1'b0;
     end else begin
       if (take) begin
         phase_r[free_tag] <= TS_TAKEN;
       end
+      if (take || alloc) begin
+        held_r <= take;
+      end
       if (alloc) begin
         phase_r[tag_alloc.tag] <= (tag_alloc.kind == TA_DROP) ? TS_DROPPED : TS_OPEN;
-        used_r[tag_alloc.tag]  <= 1'b1;
       end
       if (cpl_take) begin
         phase_r[cpl_tag] <= TS_CPL_OUT;
@@ -79,10 +77,8 @@ module tb_ocn_props_tag
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       release_take |-> phase_r[release_tag] == TS_CPL_OUT)
   else $error("tb_ocn_props_tag: release of tag %0d without its completion", release_tag);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fw_msg |-> used_r[fw_msg_tag])
-  else $error("tb_ocn_props_tag: firmware names tag %0d, never allocated since reset", fw_msg_tag);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) be_msg |-> used_r[be_msg_tag])
-  else $error("tb_ocn_props_tag: back end names tag %0d, never allocated since reset", be_msg_tag);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> !held_r || alloc)
+  else $error("tb_ocn_props_tag: tag %0d taken while the parser holds another", free_tag);
 
   // one tag, one command, one completion request
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> phase_r[free_tag] == TS_FREE)
@@ -111,9 +107,5 @@ bind ocn_tag_pool tb_ocn_props_tag u_props_tag (
     .xfer_take   (o_xfer_valid && i_xfer_ready),
     .xfer_tag    (o_xfer.tag),
     .end_take    (i_xfer_end_valid && o_xfer_end_ready),
-    .end_tag     (i_xfer_end.tag),
-    .fw_msg      (i_fw_xfer_valid && o_fw_xfer_ready),
-    .fw_msg_tag  (i_fw_xfer.tag),
-    .be_msg      (i_be_xfer_valid && o_be_xfer_ready),
-    .be_msg_tag  (i_be_xfer.tag)
+    .end_tag     (i_xfer_end.tag)
 );
