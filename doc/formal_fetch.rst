@@ -172,8 +172,8 @@ Proof                  Assumption
 ``tag_pool_once``      The data mover ends only a transfer it was given.
 ``tag_pool_once``      The completion engine releases only a completion request
                        it took, and once.
-``tag_pool_once``      The parser holds one tag at a time, so tags are allocated
-                       in the order the free list hands them out.
+``tag_pool_once``      The parser allocates tags in the order it took them from
+                       the free list.
 ``fetch_arb_service``  Settings are fixed after reset, and every quantum is at
                        least 1.
 ``fetch_arb_service``  A function is picked only while it has an SQ queued or a
@@ -212,20 +212,22 @@ shared eight-core machine under a load of about 27, where
 Proof                      Engine      Kind                Result      Time
 =========================  ==========  ==================  ==========  =======
 ``fetch_emit_order``       abc pdr     unbounded           pass        323 s
-``tag_pool_once``          abc pdr     unbounded           fail        TIME_TAG
-``tag_pool_once_bmc``      abc bmc3    bounded, depth 12   pass        48 s
-``fetch_arb_service``      abc pdr     unbounded           RESULT_ARB
+``tag_pool_once``          abc pdr     unbounded           open        900 s
+``tag_pool_once_bmc``      abc bmc3    bounded, depth 12   pass        10 s
+``fetch_arb_service``      abc pdr     unbounded           open        1,200 s
 ``fetch_arb_service_bmc``  abc bmc3    bounded, depth 30   pass        60 s
-``dma_service``            abc pdr     unbounded           RESULT_DMA
+``dma_service``            abc pdr     unbounded           open        1,200 s
 ``dma_service_bmc``        abc bmc3    bounded, depth 30   pass        109 s
 =========================  ==========  ==================  ==========  =======
 
-``tag_pool_once`` does not close. The PDR engine was still refining its
-frames after 900 s, so the tag pool is covered only to depth 12, which is
-enough for about four tags to pass through allocation, completion and
-release. A bounded service proof at depth 30 covers a wait that starts within
-the first 10 cycles after reset for the arbiter (bound 20) and within the
-first 8 cycles for the data mover (bound 22).
+An open proof is one that the engine had neither proved nor refuted when it
+was stopped at the time given. The three open proofs stay in ``dv/formal``
+and fail ``make formal`` as time-outs. Their bounded versions are what this
+document claims. Depth 12 lets about four tags pass through allocation,
+completion and release. Depth 30 covers a wait that starts within the first
+10 cycles after reset for the arbiter (bound 20) and within the first 8
+cycles for the data mover (bound 22). Whether the bounds are tight was not
+checked.
 
 Deliberate test bugs
 --------------------
@@ -239,7 +241,7 @@ Proof                      Fault                                               F
 ``fetch_emit_order``       ``o_entry_ready`` of ``ocn_sqe_fetch_emit`` taken   step 5
                            at the first SQE of a read (``sqe_go``) instead of
                            its last (``read_end``)
-``tag_pool_once_bmc``      a completion of a tag with no active transfer in    step 10
+``tag_pool_once_bmc``      a completion of a tag with no active transfer in    step 9
                            ``ocn_tag_step`` leaves the phase dispatched
                            instead of done, so a second completion is taken
 ``fetch_arb_service_bmc``  the refill condition of ``ocn_fetch_arb_sel``       step 28

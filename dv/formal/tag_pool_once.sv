@@ -185,6 +185,26 @@ module fv_tag_pool_once
     end
   end
 
+  // tags taken and not yet allocated, oldest first
+  tag_t order_r[NUM_TAG];
+  logic [TAG_W:0] count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      count_r <= '0;
+    end else begin
+      if (alloc) begin
+        for (int i = 0; i < NUM_TAG - 1; i++) begin
+          order_r[i] <= order_r[i+1];
+        end
+      end
+      if (take) begin
+        order_r[count_r - (TAG_W + 1)'(alloc)] <= free_tag;
+      end
+      count_r <= count_r + (TAG_W + 1)'(take) - (TAG_W + 1)'(alloc);
+    end
+  end
+
   // the parser allocates the tag it took, the data mover ends only transfers
   // it was given, and the completion engine releases each completion once
   always_comb begin
@@ -194,12 +214,10 @@ module fv_tag_pool_once
         assume (i_tag_alloc_kind != 2'd3);
         assume (32'(i_tag_alloc_cpl.func) < NUM_FUNC);
       end
-      // The parser holds one tag at a time, so tags are allocated in the order
-      // the free list hands them out, which the allocation mark relies on.
-      for (int t = 0; t < NUM_TAG; t++) begin
-        if (phase_r[t] == TS_TAKEN && !(alloc && i_tag_alloc_tag == tag_t'(t))) begin
-          assume (!i_free_tag_ready);
-        end
+      // The parser allocates tags in the order it took them, which the
+      // allocation mark relies on.
+      if (i_tag_alloc_valid) begin
+        assume (count_r != '0 && i_tag_alloc_tag == order_r[0]);
       end
       if (i_xfer_end_valid) begin
         assume (moving_r[i_xfer_end.tag]);

@@ -31,7 +31,7 @@ module tb_ocn_props_tag
 
   tag_phase_e phase_r[NUM_TAG];
   logic [NUM_TAG-1:0] moving_r;
-  logic held_r;
+  tag_t taken_q[$];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -39,13 +39,19 @@ module tb_ocn_props_tag
         phase_r[t] <= TS_FREE;
       end
       moving_r <= '0;
-      held_r   <= 1'b0;
+      taken_q.delete();
     end else begin
       if (take) begin
         phase_r[free_tag] <= TS_TAKEN;
       end
-      if (take || alloc) begin
-        held_r <= take;
+      // checked here, ahead of the queue update in the same edge
+      if (alloc) begin
+        assert (taken_q.size() != 0 && tag_alloc.tag == taken_q[0])
+        else $error("tb_ocn_props_tag: tag %0d allocated out of the order taken", tag_alloc.tag);
+        if (taken_q.size() != 0) void'(taken_q.pop_front());
+      end
+      if (take) begin
+        taken_q.push_back(free_tag);
       end
       if (alloc) begin
         phase_r[tag_alloc.tag] <= (tag_alloc.kind == TA_DROP) ? TS_DROPPED : TS_OPEN;
@@ -77,8 +83,6 @@ module tb_ocn_props_tag
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       release_take |-> phase_r[release_tag] == TS_CPL_OUT)
   else $error("tb_ocn_props_tag: release of tag %0d without its completion", release_tag);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> !held_r || alloc)
-  else $error("tb_ocn_props_tag: tag %0d taken while the parser holds another", free_tag);
 
   // one tag, one command, one completion request
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> phase_r[free_tag] == TS_FREE)

@@ -359,8 +359,9 @@ or measured, or a weakness found by a test or by reading the RTL.
   (doc/formal_fetch.rst). The fetch engine's delete marker order is proved
   unbounded. The tag pool's one-completion-per-allocation proof does not
   close unbounded within its time limit and passes only as bounded
-  (tag_pool_once fails as a timeout, tag_pool_once_bmc passes to its
-  depth). The parser's one tag per SQE, the completion engine's one CQE or
+  (tag_pool_once fails as a time-out, tag_pool_once_bmc passes to depth
+  12). fetch_arb_service and dma_service do not close either and fail as
+  time-outs, and their bounded versions pass to depth 30. The parser's one tag per SQE, the completion engine's one CQE or
   discard per completion request, and the arbiter's stop of grants at an SQ
   delete are assumed by the composition and not proved.
 - Bounded service is proved at two functions only, for the fetch arbiter
@@ -378,12 +379,13 @@ or measured, or a weakness found by a test or by reading the RTL.
   is right only while tags are allocated in the order the free list hands
   them out. The tag pool proof found a completion request for a tag that was
   handed out but not yet allocated when allocation order was free, and now
-  assumes that the parser holds one tag at a time. An earlier form of
+  assumes that the parser allocates tags in the order it took them. An
+  earlier form of
   tb_ocn_props_tag, which checked that every back-end message names a tag
   allocated since reset, failed top_fetch_drr at 8,253,000 ps on a message
   naming tag 97 when no allocation of tag 97 had been accepted on tag_alloc.
-  The cause has not been found, and the check was replaced by the one-tag
-  rule, because top_hw_reset sends such a message on purpose.
+  The cause has not been found. The check was replaced by one of the
+  allocation order, because top_hw_reset sends such a message on purpose.
 - Place and route has not been run.
 - By reading the RTL against rule 4 of the protocol models: the SQ delete
   marker does not wait for an SQ tail doorbell or arbiter notification of
