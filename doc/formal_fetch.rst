@@ -49,21 +49,20 @@ Clusters
 delete markers into the SQE stream. For one watched SQ, the delete marker
 leaves only after every SQE of the reads issued ahead of it, and no SQE of
 the SQ follows the marker. The watched SQ is slot 0, which loses nothing
-because the unit compares slots only for equality. Reads are entries of 1 to 8 SQEs that end at or
-before the wrap, and entries of other SQs and other markers interleave
-freely.
+because the unit compares slots only for equality. Reads are entries of 1 to
+8 SQEs that end at or before the wrap, and entries of other SQs and other
+markers interleave freely.
 
 ``tag_pool_once`` covers the tag pool. The parser takes a free tag and
 allocates it as dispatched, as an internal error completion, or as dropped.
 Firmware and the back end send any transfer request or completion for any
-tag, the data mover ends any transfer it was given, and the completion engine
-releases a completion request once. The tag state RAM is not cleared by
-reset, and the tag pool tells tags allocated since reset from the others by
-an allocation mark, which holds only while tags are allocated in the order
-the free list hands them out. With that order left free, the proof fails at
-step 10 with a completion request for a tag that the parser had taken but
-not allocated. The
-proof shows:
+tag, the data mover ends any transfer it was given, and the completion
+engine releases a completion request once. The tag state RAM is not cleared
+by reset, and the tag pool tells tags allocated since reset from the others
+by an allocation mark, which holds only while tags are allocated in the
+order the free list hands them out. With that order left free, the proof
+fails at step 10 with a completion request for a tag that the parser had
+taken but not allocated. The proof shows:
 
 * a tag is handed out only when it is free, so no tag is allocated twice;
 * a completion request is issued only for a tag allocated as dispatched or
