@@ -261,3 +261,12 @@ from the programmed settings with the formulas above, so a top-level run
 checks them at full size, beyond the two functions that are proved. The data
 mover's wait is counted there only while no function is in reset, as in the
 proof.
+
+The check of the tag pool's allocation order reads a queue, so it is an
+immediate assertion in the bind module's clocked block.
+
+With the bind modules compiled in, top_fetch_drr, top_sq_delete,
+top_hw_reset, top_dma_drr, top_flr, top_abort, top_arb_burst,
+top_reset_parked, top_drain_inflight, top_sgl, top_cpl_behind_xfer and
+top_abort_tags_exhausted pass at seed 1 (``scripts/run_test.sh``). The rest
+of ``make test`` was not run with them.
