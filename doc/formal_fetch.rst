@@ -204,19 +204,20 @@ Results
 
 Each proof is run by ``make formal`` under a time limit of 300 s. A bounded
 proof covers every trace of its depth from reset. Times are wall clock on a
-shared eight-core machine under a load of about 27, where
-``fetch_emit_order`` took 75 s of CPU time.
+shared eight-core machine under a load of 20 to 27, where
+``fetch_emit_order`` took 80 s of CPU time. Depth 50 did not finish in 180 s
+for either bounded service proof.
 
 =========================  ==========  ==================  ==========  =======
 Proof                      Engine      Kind                Result      Time
 =========================  ==========  ==================  ==========  =======
-``fetch_emit_order``       abc pdr     unbounded           pass        323 s
+``fetch_emit_order``       abc pdr     unbounded           pass        227 s
 ``tag_pool_once``          abc pdr     unbounded           open        900 s
 ``tag_pool_once_bmc``      abc bmc3    bounded, depth 12   pass        10 s
 ``fetch_arb_service``      abc pdr     unbounded           open        1,200 s
-``fetch_arb_service_bmc``  abc bmc3    bounded, depth 30   pass        60 s
+``fetch_arb_service_bmc``  abc bmc3    bounded, depth 30   pass        8 s
 ``dma_service``            abc pdr     unbounded           open        1,200 s
-``dma_service_bmc``        abc bmc3    bounded, depth 30   pass        109 s
+``dma_service_bmc``        abc bmc3    bounded, depth 30   pass        9 s
 =========================  ==========  ==================  ==========  =======
 
 An open proof is one that the engine had neither proved nor refuted when it
