@@ -24,7 +24,7 @@ module fv_dma_service
     input lid_t i_id_free_id,
 
     input logic  [FUNCS-1:0][1:0] i_quantum_seed,
-    input func_t       i_watch_seed,
+    input func_t                  i_watch_seed,
 
     input logic i_term_ready
 );
@@ -47,7 +47,7 @@ module fv_dma_service
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       quantum_r <= i_quantum_seed;
-      watch_r <= i_watch_seed;
+      watch_r   <= i_watch_seed;
     end
   end
 
@@ -155,8 +155,8 @@ module fv_dma_service
 
   always_ff @(posedge i_clk) begin
     if (cut_take) begin
-      id_tag_r[cut_id]  <= cut.tag;
-      id_end_r[cut_id]  <= cut.last;
+      id_tag_r[cut_id] <= cut.tag;
+      id_end_r[cut_id] <= cut.last;
     end
     for (int e = 0; e < 2; e++) begin
       if (i_xl_valid[e] && i_xl_err[e]) begin
@@ -173,7 +173,7 @@ module fv_dma_service
 
   assign waiting = dut.nonempty_r[watch_r];
   // scheduler states by value: issue 2, cut 6, terminate 7
-  assign served = dut.state_r == 3'd2 && !dut.drain_r && dut.pop_f_r == watch_r;
+  assign served  = dut.state_r == 3'd2 && !dut.drain_r && dut.pop_f_r == watch_r;
   assign stalled = (dut.state_r == 3'd6 && !dut.cut_fire) || (dut.state_r == 3'd7 && !term_take);
 
   always_ff @(posedge i_clk) begin

@@ -36,14 +36,14 @@ module fv_fetch_arb_service
     input logic  [FUNCS-1:0][1:0] i_quantum_seed,
     input logic  [FUNCS-1:0][1:0] i_ab_seed,
     input logic  [FUNCS-1:0][2:0] i_weight_seed,
-    input func_t       i_watch_seed
+    input func_t                  i_watch_seed
 );
 
   localparam int OWED_W = 8;
   localparam int FLIGHT_W = 4;
 
-  logic rst_n = 1'b0;
-  logic pick_valid;
+  logic  rst_n = 1'b0;
+  logic  pick_valid;
   pick_t pick;
 
   always_ff @(posedge i_clk) rst_n <= 1'b1;
@@ -152,7 +152,7 @@ module fv_fetch_arb_service
     end
   end
 
-  assign served = pick_valid && pick.func == watch_r;
+  assign served  = pick_valid && pick.func == watch_r;
   assign waiting = dut.elig_r[watch_r];
 
   always_ff @(posedge i_clk) begin

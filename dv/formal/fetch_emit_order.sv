@@ -103,10 +103,10 @@ module fv_fetch_emit_order
       end
     end
     entry_ready_r <= entry_ready;
-    entry_kind_r <= i_entry_kind;
-    entry_qidx_r <= i_entry_qidx;
+    entry_kind_r  <= i_entry_kind;
+    entry_qidx_r  <= i_entry_qidx;
     entry_count_r <= i_entry_count;
-    entry_wrap_r <= i_entry_wrap;
+    entry_wrap_r  <= i_entry_wrap;
   end
 
   // The watched SQ is slot 0. The unit compares slots only for equality, so

@@ -199,7 +199,7 @@ module fv_tag_pool_once
         end
       end
       if (take) begin
-        order_r[count_r - (TAG_W + 1)'(alloc)] <= free_tag;
+        order_r[count_r-(TAG_W+1)'(alloc)] <= free_tag;
       end
       count_r <= count_r + (TAG_W + 1)'(take) - (TAG_W + 1)'(alloc);
     end

@@ -39,7 +39,7 @@ module tb_ocn_props_dma
   logic stalled;
   lid_t cut_id;
 
-  assign cut_id = lid_t'(cut.id);
+  assign cut_id  = lid_t'(cut.id);
   assign stalled = (state == 3'd6 && !cut_fire) || (state == 3'd7 && !term_take);
 
   always_ff @(posedge i_clk) begin
@@ -74,8 +74,8 @@ module tb_ocn_props_dma
 
   always_ff @(posedge i_clk) begin
     if (cut_valid && cut_ready) begin
-      id_tag_r[cut_id]  <= cut.tag;
-      id_end_r[cut_id]  <= cut.last;
+      id_tag_r[cut_id] <= cut.tag;
+      id_end_r[cut_id] <= cut.last;
     end
     for (int e = 0; e < 2; e++) begin
       if (xl_valid[e] && xl_err[e]) begin
@@ -116,7 +116,8 @@ module tb_ocn_props_dma
     end
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r[f] <= bound[f])
-    else $error("tb_ocn_props_dma: function %0d waited %0d cycles, bound %0d", f, wait_r[f], bound[f]);
+    else
+      $error("tb_ocn_props_dma: function %0d waited %0d cycles, bound %0d", f, wait_r[f], bound[f]);
   end
 
   // assumptions of the service proof

@@ -97,7 +97,10 @@ module tb_ocn_props_fetch
 
     // bounded service
     assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r[f] <= bound[f])
-    else $error("tb_ocn_props_fetch: function %0d waited %0d cycles, bound %0d", f, wait_r[f], bound[f]);
+    else
+      $error(
+          "tb_ocn_props_fetch: function %0d waited %0d cycles, bound %0d", f, wait_r[f], bound[f]
+      );
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

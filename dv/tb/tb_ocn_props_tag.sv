@@ -77,7 +77,8 @@ module tb_ocn_props_tag
   // assumptions of the tag pool proof
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       alloc |-> phase_r[tag_alloc.tag] == TS_TAKEN)
-  else $error("tb_ocn_props_tag: allocation of tag %0d, which the parser did not take", tag_alloc.tag);
+  else
+    $error("tb_ocn_props_tag: allocation of tag %0d, which the parser did not take", tag_alloc.tag);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) end_take |-> moving_r[end_tag])
   else $error("tb_ocn_props_tag: transfer end of tag %0d without a transfer", end_tag);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
