@@ -49,16 +49,20 @@ Clusters
 delete markers into the SQE stream. For one watched SQ, the delete marker
 leaves only after every SQE of the reads issued ahead of it, and no SQE of
 the SQ follows the marker. The watched SQ is slot 0, which loses nothing
-because the unit compares slots only for equality. Reads are entries of 1 to 8 SQEs that end at or
-before the wrap, and entries of other SQs and other markers interleave
-freely.
+because the unit compares slots only for equality. Reads are entries of 1 to
+8 SQEs that end at or before the wrap, and entries of other SQs and other
+markers interleave freely.
 
 ``tag_pool_once`` covers the tag pool. The parser takes a free tag and
 allocates it as dispatched, as an internal error completion, or as dropped.
-Firmware and the back end send any transfer request or completion for any tag
-that has been allocated since reset, the data mover ends any transfer it was
-given, and the completion engine releases a completion request once. The
-proof shows:
+Firmware and the back end send any transfer request or completion for any
+tag, the data mover ends any transfer it was given, and the completion
+engine releases a completion request once. The tag state RAM is not cleared
+by reset, and the tag pool tells tags allocated since reset from the others
+by an allocation mark, which holds only while tags are allocated in the
+order the free list hands them out. With that order left free, the proof
+fails at step 10 with a completion request for a tag that the parser had
+taken but not allocated. The proof shows:
 
 * a tag is handed out only when it is free, so no tag is allocated twice;
 * a completion request is issued only for a tag allocated as dispatched or
@@ -167,8 +171,8 @@ Proof                  Assumption
 ``tag_pool_once``      The data mover ends only a transfer it was given.
 ``tag_pool_once``      The completion engine releases only a completion request
                        it took, and once.
-``tag_pool_once``      Firmware and the back end name only tags allocated since
-                       reset.
+``tag_pool_once``      The parser allocates tags in the order it took them from
+                       the free list.
 ``fetch_arb_service``  Settings are fixed after reset, and every quantum is at
                        least 1.
 ``fetch_arb_service``  A function is picked only while it has an SQ queued or a
@@ -200,26 +204,30 @@ Results
 
 Each proof is run by ``make formal`` under a time limit of 300 s. A bounded
 proof covers every trace of its depth from reset. Times are wall clock on a
-shared eight-core machine under a load of about 27.
+shared eight-core machine under a load of 20 to 27, where
+``fetch_emit_order`` took 80 s of CPU time. Depth 50 did not finish in 180 s
+for either bounded service proof.
 
 =========================  ==========  ==================  ==========  =======
 Proof                      Engine      Kind                Result      Time
 =========================  ==========  ==================  ==========  =======
-``fetch_emit_order``       abc pdr     unbounded           RESULT_EMIT
-``tag_pool_once``          abc pdr     unbounded           fail        TIME_TAG
-``tag_pool_once_bmc``      abc bmc3    bounded, depth 12   pass        48 s
-``fetch_arb_service``      abc pdr     unbounded           RESULT_ARB
-``fetch_arb_service_bmc``  abc bmc3    bounded, depth 30   pass        60 s
-``dma_service``            abc pdr     unbounded           RESULT_DMA
-``dma_service_bmc``        abc bmc3    bounded, depth 30   pass        109 s
+``fetch_emit_order``       abc pdr     unbounded           pass        227 s
+``tag_pool_once``          abc pdr     unbounded           open        900 s
+``tag_pool_once_bmc``      abc bmc3    bounded, depth 12   pass        10 s
+``fetch_arb_service``      abc pdr     unbounded           open        1,200 s
+``fetch_arb_service_bmc``  abc bmc3    bounded, depth 30   pass        8 s
+``dma_service``            abc pdr     unbounded           open        1,200 s
+``dma_service_bmc``        abc bmc3    bounded, depth 30   pass        9 s
 =========================  ==========  ==================  ==========  =======
 
-``tag_pool_once`` does not close. The PDR engine was still refining its
-frames after 900 s, so the tag pool is covered only to depth 12, which is
-enough for about four tags to pass through allocation, completion and
-release. A bounded service proof at depth 30 covers a wait that starts within
-the first 10 cycles after reset for the arbiter (bound 20) and within the
-first 8 cycles for the data mover (bound 22).
+An open proof is one that the engine had neither proved nor refuted when it
+was stopped at the time given. The three open proofs stay in ``dv/formal``
+and fail ``make formal`` as time-outs. Their bounded versions are what this
+document claims. Depth 12 lets about four tags pass through allocation,
+completion and release. Depth 30 covers a wait that starts within the first
+10 cycles after reset for the arbiter (bound 20) and within the first 8
+cycles for the data mover (bound 22). Whether the bounds are tight was not
+checked.
 
 Deliberate test bugs
 --------------------
@@ -230,10 +238,10 @@ the unit. These are deliberate test bugs and are not part of the design.
 =========================  ==================================================  ===============
 Proof                      Fault                                               Fails at
 =========================  ==================================================  ===============
-``fetch_emit_order``       ``o_entry_ready`` of ``ocn_sqe_fetch_emit`` taken   step 4
+``fetch_emit_order``       ``o_entry_ready`` of ``ocn_sqe_fetch_emit`` taken   step 5
                            at the first SQE of a read (``sqe_go``) instead of
                            its last (``read_end``)
-``tag_pool_once_bmc``      a completion of a tag with no active transfer in    step 10
+``tag_pool_once_bmc``      a completion of a tag with no active transfer in    step 9
                            ``ocn_tag_step`` leaves the phase dispatched
                            instead of done, so a second completion is taken
 ``fetch_arb_service_bmc``  the refill condition of ``ocn_fetch_arb_sel``       step 28
@@ -254,3 +262,12 @@ from the programmed settings with the formulas above, so a top-level run
 checks them at full size, beyond the two functions that are proved. The data
 mover's wait is counted there only while no function is in reset, as in the
 proof.
+
+The check of the tag pool's allocation order reads a queue, so it is an
+immediate assertion in the bind module's clocked block.
+
+With the bind modules compiled in, top_fetch_drr, top_sq_delete,
+top_hw_reset, top_dma_drr, top_flr, top_abort, top_arb_burst,
+top_reset_parked, top_drain_inflight, top_sgl, top_cpl_behind_xfer and
+top_abort_tags_exhausted pass at seed 1 (``scripts/run_test.sh``). The rest
+of ``make test`` was not run with them.

@@ -136,7 +136,6 @@ module fv_tag_pool_once
   // reference phase of every tag
   tag_phase_e phase_r[NUM_TAG];
   logic [NUM_TAG-1:0] moving_r;
-  logic [NUM_TAG-1:0] used_r;
   logic take;
   logic alloc;
   logic cpl_take;
@@ -161,14 +160,12 @@ module fv_tag_pool_once
         phase_r[t] <= TS_FREE;
       end
       moving_r <= '0;
-      used_r <= '0;
     end else begin
       if (take) begin
         phase_r[free_tag] <= TS_TAKEN;
       end
       if (alloc) begin
         phase_r[i_tag_alloc_tag] <= (i_tag_alloc_kind == TA_DROP) ? TS_DROPPED : TS_OPEN;
-        used_r[i_tag_alloc_tag] <= 1'b1;
       end
       if (cpl_take) begin
         phase_r[cpl_req.tag] <= TS_CPL_OUT;
@@ -188,6 +185,26 @@ module fv_tag_pool_once
     end
   end
 
+  // tags taken and not yet allocated, oldest first
+  tag_t order_r[NUM_TAG];
+  logic [TAG_W:0] count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      count_r <= '0;
+    end else begin
+      if (alloc) begin
+        for (int i = 0; i < NUM_TAG - 1; i++) begin
+          order_r[i] <= order_r[i+1];
+        end
+      end
+      if (take) begin
+        order_r[count_r-(TAG_W+1)'(alloc)] <= free_tag;
+      end
+      count_r <= count_r + (TAG_W + 1)'(take) - (TAG_W + 1)'(alloc);
+    end
+  end
+
   // the parser allocates the tag it took, the data mover ends only transfers
   // it was given, and the completion engine releases each completion once
   always_comb begin
@@ -197,13 +214,10 @@ module fv_tag_pool_once
         assume (i_tag_alloc_kind != 2'd3);
         assume (32'(i_tag_alloc_cpl.func) < NUM_FUNC);
       end
-      // The tag state RAM is not cleared by reset, so a message for a tag never
-      // allocated since reset meets a random phase.
-      if (i_fw_xfer_valid) begin
-        assume (used_r[i_fw_xfer.tag]);
-      end
-      if (i_be_xfer_valid) begin
-        assume (used_r[i_be_xfer.tag]);
+      // The parser allocates tags in the order it took them, which the
+      // allocation mark relies on.
+      if (i_tag_alloc_valid) begin
+        assume (count_r != '0 && i_tag_alloc_tag == order_r[0]);
       end
       if (i_xfer_end_valid) begin
         assume (moving_r[i_xfer_end.tag]);
