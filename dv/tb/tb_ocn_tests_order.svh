@@ -44,6 +44,8 @@ class tb_ocn_tests_order extends tb_ocn_tests_reset;
     bit del_done;
     tb_bar_op db;
     int offsets[int];
+    int retries[int];
+    int leads[$];
     int missing;
     env.fw.stall_pct = 0;
     up(0);
@@ -52,7 +54,9 @@ class tb_ocn_tests_order extends tb_ocn_tests_reset;
       stream(0, 1, 1, 400, 4);
     join_none
 
-    for (int lead = -16; lead <= 16 && !failed(); lead++) begin
+    for (int lead = -16; lead <= 16; lead++) leads.push_back(lead);
+    while (leads.size() > 0 && !failed()) begin
+      int lead = leads.pop_front();
       longint delete_cycle;
       int offset;
       create_sq(0, 2, 16, 2);
@@ -83,6 +87,9 @@ class tb_ocn_tests_order extends tb_ocn_tests_reset;
       offset = int'(write_cycle(db) - delete_cycle);
       offsets[offset] = 1;
       $display("sq_delete_race: doorbell %0d cycles from the delete request", offset);
+
+      // another BAR access can hold the doorbell back a cycle, so a missed offset is tried again
+      if (!offsets.exists(lead) && lead >= -8 && lead <= 8 && ++retries[lead] <= 4) leads.push_back(lead);
       env.sw.remove_sq(0, 2);
       env.cycles(400);
     end
