@@ -8,26 +8,26 @@ module ocn_formal_cpl
     input logic i_clk,
 
     // free stimulus
-    input logic      i_cpl_req_valid,
-    input cpl_req_t  i_cpl_req,
-    input logic      i_cq_db_valid,
-    input cq_db_t    i_cq_db,
-    input logic      i_sq_head_valid,
-    input sq_head_t  i_sq_head,
-    input logic      i_qbcast_valid,
-    input qbcast_t   i_qbcast,
-    input logic      i_cqe_aw_ready,
-    input logic      i_cqe_w_ready,
-    input logic      i_cqe_b_valid,
-    input logic      i_cqe_b,
-    input logic      i_cpl_release_ready,
-    input logic      i_intr_evt_ready,
-    input logic      i_evt_ready,
-    input logic      i_flush_valid,
-    input logic      i_rst_req,
-    input logic      i_rst_end,
-    input logic      i_vector_bit,
-    input qidx_t     i_watch
+    input logic     i_cpl_req_valid,
+    input cpl_req_t i_cpl_req,
+    input logic     i_cq_db_valid,
+    input cq_db_t   i_cq_db,
+    input logic     i_sq_head_valid,
+    input sq_head_t i_sq_head,
+    input logic     i_qbcast_valid,
+    input qbcast_t  i_qbcast,
+    input logic     i_cqe_aw_ready,
+    input logic     i_cqe_w_ready,
+    input logic     i_cqe_b_valid,
+    input logic     i_cqe_b,
+    input logic     i_cpl_release_ready,
+    input logic     i_intr_evt_ready,
+    input logic     i_evt_ready,
+    input logic     i_flush_valid,
+    input logic     i_rst_req,
+    input logic     i_rst_end,
+    input logic     i_vector_bit,
+    input qidx_t    i_watch
 );
 
   localparam int FUNCS = 1;
@@ -205,7 +205,7 @@ module ocn_formal_cpl
         busy_r[o_cpl_release.tag] <= 1'b0;
       end
       if (cpl_take) begin
-        busy_r[i_cpl_req.tag]  <= 1'b1;
+        busy_r[i_cpl_req.tag]   <= 1'b1;
         tag_cq_r[i_cpl_req.tag] <= i_cpl_req.ctx.cqidx;
       end
     end
@@ -232,7 +232,7 @@ module ocn_formal_cpl
         db_cq_r[0] <= db_cq_r[1];
       end
       if (db_take) begin
-        db_cq_r[db_count_r - 2'(o_cq_db_taken)] <= i_cq_db.qidx;
+        db_cq_r[db_count_r-2'(o_cq_db_taken)] <= i_cq_db.qidx;
       end
     end
   end
@@ -306,9 +306,9 @@ module ocn_formal_cpl
   qptr_t tail_next;
   qptr_t fill_next;
   qptr_t aw_slot;
-  logic watch_aw;
-  logic watch_db;
-  logic db_in_range;
+  logic  watch_aw;
+  logic  watch_db;
+  logic  db_in_range;
 
   // taken in the reset cycle and held, which makes it a free constant
   always_ff @(posedge i_clk) begin

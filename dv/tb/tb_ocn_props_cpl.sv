@@ -1,44 +1,46 @@
+`timescale 1ns / 1ps
+
 module tb_ocn_props_cpl
   import ocn_pkg::*;
   import ocn_cpl_pkg::*;
 #(
     parameter int FUNCS = NUM_FUNC
 ) (
-    input logic         i_clk,
-    input logic         i_rst_n,
-    input logic         i_cpl_req_valid,
-    input logic         o_cpl_req_ready,
-    input cpl_req_t     i_cpl_req,
-    input logic         i_cq_db_valid,
-    input logic         o_cq_db_ready,
-    input cq_db_t       i_cq_db,
-    input logic         o_cq_db_taken,
-    input logic         o_cq_ctx_rd_valid,
-    input qidx_t        o_cq_ctx_rd_qidx,
-    input cq_ctx_t      i_cq_ctx_rd_data,
-    input logic         i_qbcast_valid,
-    input qbcast_t      i_qbcast,
-    input logic         o_cqe_aw_valid,
-    input logic         i_cqe_aw_ready,
-    input host_req_t    o_cqe_aw,
-    input logic         o_cqe_w_valid,
-    input logic         i_cqe_w_ready,
-    input logic         i_cqe_b_valid,
-    input logic         o_cqe_b_ready,
-    input logic         i_cqe_b,
-    input logic         o_cpl_release_valid,
-    input logic         i_cpl_release_ready,
-    input cpl_release_t o_cpl_release,
-    input logic         o_intr_evt_valid,
-    input logic         i_intr_evt_ready,
-    input logic         i_cpl_flush_valid,
-    input logic         o_cpl_flush_ready,
-    input func_t        i_cpl_flush,
-    input logic         o_cpl_flush_done_valid,
-    input func_t        o_cpl_flush_done,
-    input logic         s3_cqe_r,
-    input qidx_t        s3_cq_r,
-    input logic [FUNCS-1:0] i_func_rst
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input logic                     i_cpl_req_valid,
+    input logic                     o_cpl_req_ready,
+    input cpl_req_t                 i_cpl_req,
+    input logic                     i_cq_db_valid,
+    input logic                     o_cq_db_ready,
+    input cq_db_t                   i_cq_db,
+    input logic                     o_cq_db_taken,
+    input logic                     o_cq_ctx_rd_valid,
+    input qidx_t                    o_cq_ctx_rd_qidx,
+    input cq_ctx_t                  i_cq_ctx_rd_data,
+    input logic                     i_qbcast_valid,
+    input qbcast_t                  i_qbcast,
+    input logic                     o_cqe_aw_valid,
+    input logic                     i_cqe_aw_ready,
+    input host_req_t                o_cqe_aw,
+    input logic                     o_cqe_w_valid,
+    input logic                     i_cqe_w_ready,
+    input logic                     i_cqe_b_valid,
+    input logic                     o_cqe_b_ready,
+    input logic                     i_cqe_b,
+    input logic                     o_cpl_release_valid,
+    input logic                     i_cpl_release_ready,
+    input cpl_release_t             o_cpl_release,
+    input logic                     o_intr_evt_valid,
+    input logic                     i_intr_evt_ready,
+    input logic                     i_cpl_flush_valid,
+    input logic                     o_cpl_flush_ready,
+    input func_t                    i_cpl_flush,
+    input logic                     o_cpl_flush_done_valid,
+    input func_t                    o_cpl_flush_done,
+    input logic                     s3_cqe_r,
+    input qidx_t                    s3_cq_r,
+    input logic         [FUNCS-1:0] i_func_rst
 );
 
   localparam int FIDX_W = (FUNCS > 1) ? $clog2(FUNCS) : 1;
@@ -73,32 +75,32 @@ module tb_ocn_props_cpl
   endfunction
 
   // CQs, from the create broadcast
-  logic  [NUM_QSLOT-1:0] live_r;
-  qptr_t                 size_r         [NUM_QSLOT];
-  func_t                 cq_func_r      [NUM_QSLOT];
-  haddr_t                base_r         [NUM_QSLOT];
-  logic  [NUM_QSLOT-1:0] base_known_r;
-  qptr_t                 head_r         [NUM_QSLOT];
-  qptr_t                 tail_r         [NUM_QSLOT];
-  qptr_t                 pushed_r       [NUM_QSLOT];
-  qidx_t                 ctx_qidx_r     [LOOKUP_LAT];
-  logic                  ctx_valid_r    [LOOKUP_LAT];
+  logic   [NUM_QSLOT-1:0] live_r;
+  qptr_t                  size_r       [ NUM_QSLOT];
+  func_t                  cq_func_r    [ NUM_QSLOT];
+  haddr_t                 base_r       [ NUM_QSLOT];
+  logic   [NUM_QSLOT-1:0] base_known_r;
+  qptr_t                  head_r       [ NUM_QSLOT];
+  qptr_t                  tail_r       [ NUM_QSLOT];
+  qptr_t                  pushed_r     [ NUM_QSLOT];
+  qidx_t                  ctx_qidx_r   [LOOKUP_LAT];
+  logic                   ctx_valid_r  [LOOKUP_LAT];
   localparam int RING_DEPTH = 64;
-  qidx_t                 ring_r         [RING_DEPTH];
-  int                    ring_wr_r;
-  int                    ring_rd_r;
-  qidx_t                 aw_cq;
+  qidx_t               ring_r        [RING_DEPTH];
+  int                  ring_wr_r;
+  int                  ring_rd_r;
+  qidx_t               aw_cq;
 
   // tags from the completion request to the release
-  logic  [  NUM_TAG-1:0] busy_r;
-  qidx_t                 tag_cq_r       [NUM_TAG];
-  int                    cq_tags        [NUM_QSLOT];
-  int                    func_tags      [FUNCS];
-  qidx_t                 db_cq_r        [$];
-  int                    b_owed_r;
-  int                    intr_credit_r;
-  logic  [    FUNCS-1:0] flush_done_r;
-  logic  [    FUNCS-1:0] may_leave_r;
+  logic  [NUM_TAG-1:0] busy_r;
+  qidx_t               tag_cq_r      [   NUM_TAG];
+  int                  cq_tags       [ NUM_QSLOT];
+  int                  func_tags     [     FUNCS];
+  qidx_t               db_cq_r       [         $];
+  int                  b_owed_r;
+  int                  intr_credit_r;
+  logic  [  FUNCS-1:0] flush_done_r;
+  logic  [  FUNCS-1:0] may_leave_r;
 
   function automatic logic db_waits(qidx_t qidx);
     foreach (db_cq_r[i]) if (db_cq_r[i] == qidx) return 1'b1;
@@ -180,7 +182,7 @@ module tb_ocn_props_cpl
         busy_r[o_cpl_release.tag] <= 1'b0;
       end
       if (cpl_take) begin
-        busy_r[i_cpl_req.tag] <= 1'b1;
+        busy_r[i_cpl_req.tag]   <= 1'b1;
         tag_cq_r[i_cpl_req.tag] <= i_cpl_req.ctx.cqidx;
       end
 
@@ -205,13 +207,16 @@ module tb_ocn_props_cpl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       db_take |-> live_r[i_cq_db.qidx] && i_cq_db.head <= size_r[i_cq_db.qidx])
   else $error("tb_ocn_props_cpl: head doorbell for a missing CQ or beyond its size");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      db_take |-> in_span(i_cq_db.head, head_r[i_cq_db.qidx], tail_r[i_cq_db.qidx]) ||
-      !in_span(i_cq_db.head, head_r[i_cq_db.qidx], pushed_r[i_cq_db.qidx]))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) db_take |-> in_span(
+      i_cq_db.head, head_r[i_cq_db.qidx], tail_r[i_cq_db.qidx]
+  ) || !in_span(
+      i_cq_db.head, head_r[i_cq_db.qidx], pushed_r[i_cq_db.qidx]
+  ))
   else $error("tb_ocn_props_cpl: head doorbell covers a CQE not yet written");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cq_create |-> !live_r[i_qbcast.qidx] && cq_tags[i_qbcast.qidx] == 0 && !db_waits(i_qbcast.qidx) &&
-      !i_func_rst[FIDX_W'(i_qbcast.func)] && i_qbcast.size_m1 != '0)
+      cq_create |-> !live_r[i_qbcast.qidx] && cq_tags[i_qbcast.qidx] == 0 && !db_waits(
+      i_qbcast.qidx
+  ) && !i_func_rst[FIDX_W'(i_qbcast.func)] && i_qbcast.size_m1 != '0)
   else $error("tb_ocn_props_cpl: CQ created while in use");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cq_invalidate |-> cq_tags[i_qbcast.qidx] == 0 &&
@@ -226,12 +231,12 @@ module tb_ocn_props_cpl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cpl_flush_valid && o_cpl_flush_ready |-> i_func_rst[FIDX_W'(i_cpl_flush)])
   else $error("tb_ocn_props_cpl: park list flush for a function not in reset");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cqe_b_valid |-> b_owed_r > 0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cqe_b_valid |-> b_owed_r > 0)
   else $error("tb_ocn_props_cpl: CQE write response without a write");
   for (genvar f = 0; f < FUNCS; f++) begin : g_func
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        $fell(i_func_rst[f]) |-> may_leave_r[f])
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
+        i_func_rst[f]
+    ) |-> may_leave_r[f])
     else $error("tb_ocn_props_cpl: function left reset with completions in the unit");
   end
 
@@ -241,8 +246,9 @@ module tb_ocn_props_cpl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       aw_take |-> o_cqe_aw.addr == base_r[aw_cq] + haddr_t'({tail_r[aw_cq], 4'b0000}))
   else $error("tb_ocn_props_cpl: CQE written out of slot order");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      aw_take |-> next_slot(tail_r[aw_cq], size_r[aw_cq]) != head_r[aw_cq])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_take |-> next_slot(
+      tail_r[aw_cq], size_r[aw_cq]
+  ) != head_r[aw_cq])
   else $error("tb_ocn_props_cpl: CQE written into a full CQ");
 
   // every interrupt notice follows a CQE write response
@@ -251,6 +257,4 @@ module tb_ocn_props_cpl
 
 endmodule
 
-bind ocn_cpl tb_ocn_props_cpl #(
-    .FUNCS(FUNCS)
-) u_props_cpl (.*);
+bind ocn_cpl tb_ocn_props_cpl #(.FUNCS(FUNCS)) u_props_cpl (.*);

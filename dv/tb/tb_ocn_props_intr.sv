@@ -1,32 +1,34 @@
+`timescale 1ns / 1ps
+
 module tb_ocn_props_intr
   import ocn_pkg::*;
   import ocn_intr_pkg::*;
 #(
     parameter int FUNCS = NUM_FUNC
 ) (
-    input logic      i_clk,
-    input logic      i_rst_n,
-    input logic      i_intr_evt_valid,
-    input logic      o_intr_evt_ready,
-    input intr_evt_t i_intr_evt,
-    input logic      i_intr_push_valid,
-    input func_t     i_intr_push_func,
-    input logic      o_msix_aw_valid,
-    input logic      i_msix_aw_ready,
-    input logic      o_msix_w_valid,
-    input logic      i_msix_w_ready,
-    input logic      i_msix_b_valid,
-    input logic      o_msix_b_ready,
-    input logic      pick_cqe,
-    input intr_evt_t cqe,
-    input logic      s1_valid_r,
-    input logic      s1_send,
-    input intr_op_t  s1_r,
-    input logic      s2_send_r,
-    input intr_late_t s2_r,
-    input vec_t      send_head_vector,
-    input func_t     send_head_func,
-    input func_res_t [FUNCS-1:0] i_func_res
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input logic                   i_intr_evt_valid,
+    input logic                   o_intr_evt_ready,
+    input intr_evt_t              i_intr_evt,
+    input logic                   i_intr_push_valid,
+    input func_t                  i_intr_push_func,
+    input logic                   o_msix_aw_valid,
+    input logic                   i_msix_aw_ready,
+    input logic                   o_msix_w_valid,
+    input logic                   i_msix_w_ready,
+    input logic                   i_msix_b_valid,
+    input logic                   o_msix_b_ready,
+    input logic                   pick_cqe,
+    input intr_evt_t              cqe,
+    input logic                   s1_valid_r,
+    input logic                   s1_send,
+    input intr_op_t               s1_r,
+    input logic                   s2_send_r,
+    input intr_late_t             s2_r,
+    input vec_t                   send_head_vector,
+    input func_t                  send_head_func,
+    input func_res_t  [FUNCS-1:0] i_func_res
 );
 
   localparam int FIDX_W = (FUNCS > 1) ? $clog2(FUNCS) : 1;
@@ -43,9 +45,9 @@ module tb_ocn_props_intr
   assign b_take = i_msix_b_valid && o_msix_b_ready;
   assign aw_vector = i_func_res[FIDX_W'(send_head_func)].vbase + send_head_vector;
 
-  int queued_r[FUNCS];
+  int queued_r [  FUNCS];
   int b_owed_r;
-  int credit_r[NUM_VEC];
+  int credit_r [NUM_VEC];
   int decided_r[NUM_VEC];
 
   always_ff @(posedge i_clk) begin

@@ -1,3 +1,5 @@
+`timescale 1ns / 1ps
+
 module tb_ocn_props_tag
   import ocn_pkg::*;
 (
@@ -42,7 +44,7 @@ module tb_ocn_props_tag
   logic [NUM_TAG-1:0] taken_r;
   logic [NUM_TAG-1:0] moving_r;
   logic [NUM_TAG-1:0] completing_r;
-  tag_t               order_r[NUM_TAG];
+  tag_t               order_r      [NUM_TAG];
   int                 order_wr_r;
   int                 order_rd_r;
 
