@@ -177,7 +177,8 @@ make synth runs the synthesis step of the stock OpenROAD flow for ASAP7 on
 the full-size default build (syn/config.mk, Yosys with the slang front end),
 then OpenSTA at the slow corner with syn/constraint.sdc: one 533 MHz clock,
 input and output delays of 30% of the period on every port as maximum, and
-10% for inputs and 0 for outputs as minimum. It prints the cell count, the area, the macro count, the worst
+10% for inputs and 0 for outputs as minimum. It prints the cell count, the
+area, the macro count, the worst
 setup slack of each path group (reg2reg, in2reg, reg2out, in2out) and the
 failing endpoints by unit, and fails when any of these is missing. The flow
 runs in `$(BUILD)/synth`, and the path details are written to
@@ -315,14 +316,14 @@ the targets below and closes with one line `N passed, N failed`.
 | make coverage | every test of make test rebuilt with Verilator line and branch coverage and run at its CI seed, the data merged with verilator_coverage, and the figures of rtl/ printed per unit; fails below 90% of lines or of branches, on a failed test or on missing data (outside CI) |
 | make synth | synthesis of the full-size default build for ASAP7 in the stock OpenROAD flow, then OpenSTA at 533 MHz at the slow corner (outside CI; needs the flow in FLOW_HOME) |
 | make pnr | the stock OpenROAD flow for ASAP7 from synthesis to the final report on the reduced build, then its routing, router DRC and slack figures at both corners (outside CI) |
-| make gate | the synthesized netlist of make pnr in one top-level test against the reference model (Verilator) and through reset from unknown state (Icarus), outside CI |
+| make gate | the synthesized netlist of the reduced build (make synth OCN_LIST=rtl/ocn_small.f) through reset from unknown state (Icarus) and in one top-level test against the reference model (Verilator), outside CI |
 
 make test runs its builds and tests in one queue of JOBS slots (JOBS is the
 number of cores unless set). The top-level build goes first, then the unit
 tests with the largest sources first, then the lean and reduced builds and
 the top-level tests, which wait for their build. A test named lean/TEST or
-small/TEST runs TEST on the lean or the reduced build. dv/tb/tests.list is kept in order of run
-time, longest first. The Verilator run-time library is compiled once per
+small/TEST runs TEST on the lean or the reduced build. dv/tb/tests.list is
+kept in order of run time, longest first. The Verilator run-time library is compiled once per
 build folder and linked into every testbench. Generated C++ is compiled at
 -O1, code that Verilator marks as run once at -O0, and a unit testbench as a
 single file. Tracing and coverage are off, and random initial state stays on.
@@ -360,8 +361,8 @@ and 1,330 s for the 24 unit testbenches) and about 1,050 s to running them. The 
 tests take about 500 s of that.
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, and rumur from
-Debian. Formal proofs and the layout flow are not set up yet, and make
-coverage is not part of .ci/run.
+Debian. Formal proofs are not set up yet, make coverage is not part of
+.ci/run, and make synth, make pnr and make gate run outside it.
 
 Coverage counts Verilator's line and branch points in rtl/ only. A line
 point is a block of statements, which includes every case item and every arm
@@ -377,7 +378,7 @@ run.
 | rtl/ | one folder per unit, the library in rtl/lib, the package in rtl/pkg, file lists rtl/ocn.f, rtl/ocn_lean.f and rtl/ocn_small.f |
 | dv/unit/ | unit testbenches |
 | dv/tb/, dv/model/ | top-level testbench and the C reference model |
-| dv/gate/ | reset check of the synthesized netlist from unknown state |
+| dv/gate/ | reset check of the synthesized netlist from unknown state, and the flop model of the gate-level runs |
 | dv/cases/ | hand-written cases for the reference model |
 | dv/coverage_exclusions.txt | coverage exclusions with their reasons |
 | dv/murphi/ | protocol models |
