@@ -211,7 +211,8 @@ make synth runs the synthesis step of the stock OpenROAD flow for ASAP7 on
 the full-size default build (syn/config.mk, Yosys with the slang front end),
 then OpenSTA at the slow corner with syn/constraint.sdc: one 533 MHz clock,
 input and output delays of 30% of the period on every port as maximum, and
-10% for inputs and 0 for outputs as minimum. It prints the cell count, the area, the macro count, the worst
+10% for inputs and 0 for outputs as minimum. It prints the cell count, the
+area, the macro count, the worst
 setup slack of each path group (reg2reg, in2reg, reg2out, in2out) and the
 failing endpoints by unit and source unit. It also prints one line per unit
 with its cells, area and macros, where a unit is an instance in the top
@@ -453,14 +454,14 @@ the targets below and closes with one line `N passed, N failed`.
 | make model | the two Murphi models in dv/murphi (outside CI; needs the rumur package) |
 | make synth | synthesis of the full-size default build for ASAP7 in the stock OpenROAD flow, then OpenSTA at 533 MHz at the slow corner (outside CI; needs the flow in FLOW_HOME) |
 | make pnr | the stock OpenROAD flow for ASAP7 from synthesis to the final report on the reduced build, then its routing, router DRC and slack figures at both corners (outside CI) |
-| make gate | the synthesized netlist of make pnr in one top-level test against the reference model (Verilator) and through reset from unknown state (Icarus), outside CI |
+| make gate | the synthesized netlist of the reduced build (make synth OCN_LIST=rtl/ocn_small.f) through reset from unknown state (Icarus) and in one top-level test against the reference model (Verilator), outside CI |
 
 make test runs its builds and tests in one queue of JOBS slots (JOBS is the
 number of cores unless set). The top-level build goes first, then the unit
 tests with the largest sources first, then the lean and reduced builds and
 the top-level tests, which wait for their build. A test named lean/TEST or
-small/TEST runs TEST on the lean or the reduced build. dv/tb/tests.list is kept in order of run
-time, longest first. The Verilator run-time library is compiled once per
+small/TEST runs TEST on the lean or the reduced build. dv/tb/tests.list is
+kept in order of run time, longest first. The Verilator run-time library is compiled once per
 build folder and linked into every testbench. Generated C++ is compiled at
 -O1 and code that Verilator marks as run once at -O0, in 8 groups for the
 top level and in 2 for a unit testbench. Tracing is off and random initial
@@ -507,6 +508,8 @@ Debian. The layout flow is not set up yet.
 Debian, and SymbiYosys with abc and yices for make formal. The layout flow
 is not set up yet, and make coverage and make formal are not part of
 .ci/run.
+Debian. Formal proofs are not set up yet, make coverage is not part of
+.ci/run, and make synth, make pnr and make gate run outside it.
 
 Coverage counts Verilator's line and branch points in rtl/ only. A line
 point is a block of statements, which includes every case item and every arm
@@ -540,7 +543,7 @@ now builds once with coverage, and make coverage only merges.
 | rtl/ | one folder per unit, the library in rtl/lib, the package in rtl/pkg, file lists rtl/ocn.f, rtl/ocn_lean.f and rtl/ocn_small.f |
 | dv/unit/ | unit testbenches |
 | dv/tb/, dv/model/ | top-level testbench and the C reference model |
-| dv/gate/ | reset check of the synthesized netlist from unknown state |
+| dv/gate/ | reset check of the synthesized netlist from unknown state, and the flop model of the gate-level runs |
 | dv/cases/ | hand-written cases for the reference model |
 | dv/coverage_exclusions.txt | coverage exclusions with their reasons |
 | dv/murphi/ | protocol models |
