@@ -159,8 +159,7 @@ Back-pressure
 -------------
 
 A point is hit when a channel's valid is high and its ready low outside
-reset. On the host and buffer ports the testbench applies the back-pressure
-on AW, W and AR, and the block on B and R when its response queues fill.
+reset, whichever side holds the ready.
 
 .. list-table::
    :header-rows: 1

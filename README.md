@@ -146,7 +146,8 @@ data byte and interrupt of them is checked against the reference model.
 | the same, another function saturating writes | at most 1,133 cycles | 841 cycles | make test (top_light_latency_writes) |
 | Host data bytes per function, eight functions at equal DMA weight, four with 4 KB and four with 128 KB reads, 200,000 cycles | 12.5% plus or minus 1.5% each | 12.3% to 12.7% | make test (top_fairness) |
 | Weighted round robin classes over 20,000 SQEs, weights 4, 2 and 1, share over weight share | 0.98 to 1.02 | high 1.000, medium 1.000, low 1.000 | make test (top_wrr) |
-| Line and branch coverage of rtl/ | at least 90% of each | not yet measured over the full suite (see known issues) | make coverage |
+| Line and branch coverage of rtl/, over the tests that passed in one partial run | at least 90% of each | 97.0% of lines (1,186 of 1,223), 97.0% of branches (1,862 of 1,920) | make coverage |
+| Cover points of doc/test_plan.rst hit, same run | all 118 | 75 | make coverage |
 
 The throughput window is 40,000 cycles after 10,000 of warm-up. The
 light-function figures come from 300 samples each, so their 99.9th
@@ -294,7 +295,17 @@ seconds and the order of the jobs.
 
 A full .ci/run on a fresh clone with JOBS left at the core count took 16
 minutes of wall time on an eight-core machine, with about 101 minutes of CPU
-time in all.
+time in all, before make test built with coverage and before coverage and
+formal joined .ci/run.
+
+.ci/run of this tree (commit 5e8b1ce) was started on a fresh clone with an
+empty HOME, pinned to two cores (taskset -c 0,1) with JOBS=2, at 02:01 UTC,
+on the eight-core machine while other jobs kept its load average at about
+25. Within the hour only make lint finished, in 70 s of wall time and 32
+CPU seconds, and make test had finished its first unit tests, so neither
+the two-core wall time nor the CPU seconds of test, elab, coverage, formal
+and mutants-ci were measured. The figures in the table above are from
+before coverage was added to make test.
 
 In make test, about 1,990 CPU seconds go to compiling the testbenches (30 s
 for the run-time library, 400 s for the top level, 230 s for the lean build
@@ -373,11 +384,21 @@ or measured, or a weakness found by a test or by reading the RTL.
   tail RAM write of ocn_sqe_fetch fail by 107 ps before it was registered.
   Before placement the flow builds no buffer tree, so the figures are
   without wire load and without buffering of nets into macro pins.
-- make coverage has not completed a run over the whole suite. A partial
-  report over three lean top-level tests and the cmd_parse, cpl and dma unit
-  tests gave 86.1% of lines and 85.5% of branches of rtl/, below the 90%
-  target. The test plan has no cover points yet, and coverage is not part of
-  .ci/run.
+- make coverage has not passed. The figures under Measured results come from
+  one make test run (JOBS=2, on a machine loaded by other jobs) while 25 of
+  its top-level tests had not yet run, with the fetch_arb and fw_if unit
+  tests and two top-level tests lost to an edit of scripts/run_test.sh made
+  while the run read it, four top-level tests stopped by the 600 s wall-time
+  limit under that load (top_wrr, top_light_latency_reads,
+  top_light_latency_writes, top_tag_partition), and the failures listed
+  below. ocn_intr.sv was still measured in that run. Of the 118 cover points, 43
+  were not hit by the tests that had run, among them every BAR0
+  back-pressure point, the B and R back-pressure points of the host and
+  buffer ports, the doorbell error and event points, the hardware reset
+  points, the largest queue wraps and the tag exhaustion points. No test was
+  written for the points still missing.
+- .ci/run lists make formal, which this tree does not have yet, so that
+  target fails until the proofs land.
 - Formal proofs (the three invariants at four queues and eight tags, and
   bounded service) are not set up. The queue sizes are package constants, so
   small-size proofs need a reduced package first. Place and route has not
@@ -405,18 +426,18 @@ or measured, or a weakness found by a test or by reading the RTL.
   either. The random traffic keeps the memory page size at 4 KB and runs no
   SGL, PI, deletes or resets. An FLR in the last two cycles of a controller
   reset is not covered.
-- The intr unit test fails at seed 1 when built with coverage, as make test
-  now builds it: the MSI-X write of vector 6 carries AWUSER 2 against the
-  owner the test expects (cycle 3345). The same test passes when built
-  without coverage (COVERAGE=0), and so did it on the tree before this
-  change. Coverage counters change only the order in which Verilator
-  evaluates processes, so the result depends on that order somewhere in
-  ocn_intr or its testbench. It is listed in dv/known_issues.txt.
-- top_tag_full_depth fails at seed 1 when built with coverage: at cycle
-  6393, during bring-up, an MSI-X write to vector 0 of function 0
-  (0xFD000000) comes that the model does not expect. This too is a write of
-  the interrupt unit that changes with the build, and the test is listed in
-  dv/known_issues.txt.
+- Line coverage changes what Verilator 5.052 simulates in ocn_intr. Built
+  with it, the intr unit test sends the MSI-X write of vector 6 with AWUSER 2
+  at cycle 3345, and top_tag_full_depth, top_throughput, top_fairness,
+  top_random_1 and top_random_2 fail on MSI-X writes the model does not
+  expect, while the same tests pass when built without coverage
+  (COVERAGE=0). Leaving lines 360 to 500 of ocn_intr.sv (the issue logic)
+  out of line coverage was enough in the unit test, where neither random
+  initial state nor the cover points mattered. The whole file is now left out
+  (dv/coverage.vlt), so its lines are not measured. This has not been rerun at
+  the top level, and those tests, with top_isolation and top_random_3, which
+  reached their watchdogs in the same run, are listed in dv/known_issues.txt.
+  The cause in ocn_intr, or in Verilator, is not found.
 - top_wrr (about 140 s of CPU time) runs longer than the two minutes aimed
   at for a top-level test. Its 20,000 SQEs take about 500,000 cycles, because
   the host write port lets at most 24 CQE writes be outstanding, so at the
