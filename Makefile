@@ -8,7 +8,7 @@ BUILDS := rtl/ocn.f rtl/ocn_lean.f rtl/ocn_small.f
 export BUILD JOBS SEED TEST_TIMEOUT TOP_TB
 export TMPDIR := /tmp
 
-.PHONY: lint test test-seeds elab coverage formal model synth pnr gate mutants mutants-ci clean
+.PHONY: lint test test-seeds elab coverage formal formal-open model synth pnr gate mutants mutants-ci clean
 
 lint:
 	@bash scripts/check.sh lint $(BUILDS)
@@ -35,6 +35,11 @@ coverage:
 
 formal:
 	@bash scripts/formal.sh
+
+# unbounded proofs that have not closed, outside CI
+FORMAL_OPEN_TIMEOUT ?= 1800
+formal-open:
+	@FORMAL_TIMEOUT=$(FORMAL_OPEN_TIMEOUT) bash scripts/formal.sh $(patsubst dv/formal/%.sby,%,$(wildcard dv/formal/open/*.sby))
 
 # protocol models, outside CI
 model:

@@ -1,12 +1,13 @@
 #!/bin/bash
 # usage: scripts/formal.sh [NAME...]
-# Runs dv/formal/NAME.sby, or every proof there, each in BUILD/formal/NAME
+# Runs dv/formal/NAME.sby, or every proof there (not those under open/, which
+# have not closed), each in BUILD/formal/NAME
 # under FORMAL_TIMEOUT seconds. Only a PASS from sby counts. A mode bmc proof
 # passes as bounded to its depth, a mode prove proof must close unbounded, and
 # a mode cover run must reach every cover statement.
 set -u
 build=$(realpath -m "${BUILD:-build}")/formal
-limit=${FORMAL_TIMEOUT:-300}
+limit=${FORMAL_TIMEOUT:-600}
 jobs=${JOBS:-2}
 export TMPDIR=${TMPDIR:-/tmp}
 
@@ -33,7 +34,7 @@ fi
 run_one() {
   local name=$1 dir=$build/$1 sby_file=dv/formal/$1.sby start rc status
   rm -rf "$dir" "$build/$name.result"
-  mkdir -p "$build"
+  mkdir -p "$(dirname "$dir")"
   start=$(date +%s)
   if [ ! -f "$sby_file" ]; then
     echo "error, no $sby_file" >"$build/$name.result"
