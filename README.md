@@ -439,8 +439,9 @@ or measured, or a weakness found by a test or by reading the RTL.
   out of line coverage was enough in the unit test, where neither random
   initial state nor the cover points mattered. The whole file is now left out
   (dv/coverage.vlt), so its lines are not measured. This has not been rerun at
-  the top level, and those tests, with top_isolation and top_random_3, which
-  reached their watchdogs in the same run, are listed in dv/known_issues.txt.
+  the top level, and those tests, with top_isolation, top_random_3 and
+  top_func_views, which reached their watchdogs in the same run, are listed
+  in dv/known_issues.txt.
   The cause in ocn_intr, or in Verilator, is not found.
 - top_wrr (about 140 s of CPU time) runs longer than the two minutes aimed
   at for a top-level test. Its 20,000 SQEs take about 500,000 cycles, because
