@@ -147,7 +147,7 @@ data byte and interrupt of them is checked against the reference model.
 | Host data bytes per function, eight functions at equal DMA weight, four with 4 KB and four with 128 KB reads, 200,000 cycles | 12.5% plus or minus 1.5% each | 12.3% to 12.7% | make test (top_fairness) |
 | Weighted round robin classes over 20,000 SQEs, weights 4, 2 and 1, share over weight share | 0.98 to 1.02 | high 1.000, medium 1.000, low 1.000 | make test (top_wrr) |
 | Line and branch coverage of rtl/, over the tests that passed in one partial run | at least 90% of each | 97.7% of lines (1,195 of 1,223), 98.1% of branches (1,883 of 1,920) | make coverage |
-| Cover points of doc/test_plan.rst hit, same run | all 118 | 99 | make coverage |
+| Cover points of doc/test_plan.rst hit, same run | all 118 | 101 | make coverage |
 
 The throughput window is 40,000 cycles after 10,000 of warm-up. The
 light-function figures come from 300 samples each, so their 99.9th
@@ -301,8 +301,8 @@ formal joined .ci/run.
 .ci/run of this tree (commit 5e8b1ce) was started on a fresh clone with an
 empty HOME, pinned to two cores (taskset -c 0,1) with JOBS=2, at 02:01 UTC,
 on the eight-core machine while other jobs kept its load average at about
-25. Within the hour only make lint finished, in 70 s of wall time and 32
-CPU seconds, and make test had finished its first unit tests, so neither
+25. By 02:46 only make lint had finished, in 70 s of wall time and 32 CPU
+seconds, and make test had finished 16 of its unit tests, so neither
 the two-core wall time nor the CPU seconds of test, elab, coverage, formal
 and mutants-ci were measured. The figures in the table above are from
 before coverage was added to make test.
@@ -385,22 +385,23 @@ or measured, or a weakness found by a test or by reading the RTL.
   Before placement the flow builds no buffer tree, so the figures are
   without wire load and without buffering of nets into macro pins.
 - make coverage has not passed. The figures under Measured results come from
-  one make test run (JOBS=2, on a machine loaded by other jobs), taken while
-  top_cq_wrap still ran, with the fetch_arb and fw_if unit tests rerun with
-  scripts/run_test.sh after an edit of that script broke them in the run.
-  Four top-level tests were stopped by the 600 s wall-time limit under that
-  load (top_wrr, top_light_latency_reads, top_light_latency_writes,
-  top_tag_partition), top_func_views reached its simulated-time watchdog, and
-  the tests listed below failed, so their data is not counted. ocn_intr.sv
-  was still measured in that run. These 19 cover points were not hit:
-  every BAR0 back-pressure point, the B and R back-pressure points of the
-  host and buffer ports, cov_bp_fw_done, cov_bp_fw_xfer,
-  cov_aqa_kept_after_reset, cov_reset_hw_access, cov_reset_flr_access,
-  cov_cq_wrap_max, cov_sq_wrap_max (top_cq_wrap had not ended),
-  cov_status_internal_error, cov_tags_all_in_flight and
-  cov_tags_overflow_exhausted. The BAR0 driver and the block's B and R
-  readies may never hold back, in which case those points cannot be hit by
-  this testbench. No test was written for the points still missing.
+  one make test run (JOBS=2, on a machine loaded by other jobs, 5,168 CPU
+  seconds and 128 minutes of wall time), with the fetch_arb, fw_if and intr
+  unit tests rerun with scripts/run_test.sh (fetch_arb and fw_if after an
+  edit of that script broke them in the run, intr after ocn_intr was left
+  out of line coverage). Four top-level tests were stopped by the 600 s
+  wall-time limit under that load (top_wrr, top_light_latency_reads,
+  top_light_latency_writes, top_tag_partition), and the tests listed below
+  failed, so their data is not counted. ocn_intr.sv was still measured in
+  the top-level tests of that run. These 17 cover points were not hit: every
+  BAR0 back-pressure point, the B and R back-pressure points of the host and
+  buffer ports, cov_bp_fw_done, cov_bp_fw_xfer, cov_aqa_kept_after_reset,
+  cov_reset_hw_access, cov_reset_flr_access, cov_status_internal_error,
+  cov_tags_all_in_flight and cov_tags_overflow_exhausted. The BAR0 driver
+  and the block's B and R readies may never hold back, in which case those
+  points cannot be hit by this testbench, and the two reset access points
+  may be defined one cycle earlier than the tests offer their access. No
+  test was written for the points still missing.
 - .ci/run lists make formal, which this tree does not have yet, so that
   target fails until the proofs land.
 - Formal proofs (the three invariants at four queues and eight tags, and
