@@ -439,8 +439,8 @@ or measured, or a weakness found by a test or by reading the RTL.
   (COVERAGE=0). Leaving lines 360 to 500 of ocn_intr.sv (the issue logic)
   out of line coverage was enough in the unit test, where neither random
   initial state nor the cover points mattered. The whole file is now left out
-  (dv/coverage.vlt), so its lines are not measured. This has not been rerun at
-  the top level, and those tests, with top_isolation, top_random_3 and
+  (dv/coverage.vlt), so its lines are not measured, and the intr unit test
+  passes again. This has not been rerun at the top level, and those tests, with top_isolation, top_random_3 and
   top_func_views, which reached their watchdogs in the same run, are listed
   in dv/known_issues.txt.
   The cause in ocn_intr, or in Verilator, is not found.
