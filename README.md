@@ -299,10 +299,10 @@ time in all, before make test built with coverage and before coverage and
 formal joined .ci/run.
 
 .ci/run of this tree (commit 5e8b1ce) was started on a fresh clone with an
-empty HOME, pinned to two cores (taskset -c 0,1) with JOBS=2, at 02:01 UTC,
-on the eight-core machine while other jobs kept its load average at about
-25. By 02:46 only make lint had finished, in 70 s of wall time and 32 CPU
-seconds, and make test had finished 16 of its unit tests, so neither
+empty HOME, pinned to two cores (taskset -c 0,1) with JOBS=2, on the
+eight-core machine while other jobs kept its load average at about 25.
+After 45 minutes only make lint had finished, in 70 s of wall time and 32
+CPU seconds, and make test had finished 16 of its unit tests, so neither
 the two-core wall time nor the CPU seconds of test, elab, coverage, formal
 and mutants-ci were measured. The figures in the table above are from
 before coverage was added to make test.
