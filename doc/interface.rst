@@ -2199,6 +2199,10 @@ These hold at every cycle and can be checked by a monitor.
 * W beats follow the order of the AW requests, and each burst has exactly
   AWLEN + 1 beats with WLAST on the last.
 * Write strobes are set for exactly the bytes the block writes.
+* ``o_host_rready``, ``o_host_bready``, ``o_buf_rready`` and
+  ``o_buf_bready`` are high in every cycle outside reset, because every read
+  and write has its slot and data space reserved when it is issued. The block
+  never back-pressures R or B.
 * ``o_host_aruser`` and ``o_host_awuser`` carry the function whose queue,
   command or vector the access serves.
 * At most 128 host reads are outstanding: at most 32 SQE fetch reads, 16 list

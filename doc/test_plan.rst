@@ -159,7 +159,9 @@ Back-pressure
 -------------
 
 A point is hit when a channel's valid is high and its ready low outside
-reset, whichever side holds the ready.
+reset, whichever side holds the ready. The R and B channels of the host and
+buffer ports have no point, because the block holds their readies high
+outside reset (Host and buffer AXI rules in the interface specification).
 
 .. list-table::
    :header-rows: 1
@@ -171,11 +173,9 @@ reset, whichever side holds the ready.
      - ``cov_bp_bar_aw``, ``cov_bp_bar_w``, ``cov_bp_bar_b``,
        ``cov_bp_bar_ar``, ``cov_bp_bar_r``
    * - Host
-     - ``cov_bp_host_aw``, ``cov_bp_host_w``, ``cov_bp_host_b``,
-       ``cov_bp_host_ar``, ``cov_bp_host_r``
+     - ``cov_bp_host_aw``, ``cov_bp_host_w``, ``cov_bp_host_ar``
    * - Buffer
-     - ``cov_bp_buf_aw``, ``cov_bp_buf_w``, ``cov_bp_buf_b``,
-       ``cov_bp_buf_ar``, ``cov_bp_buf_r``
+     - ``cov_bp_buf_aw``, ``cov_bp_buf_w``, ``cov_bp_buf_ar``
    * - Firmware
      - ``cov_bp_fw_adm``, ``cov_bp_fw_ctl``, ``cov_bp_fw_ctl_rsp``,
        ``cov_bp_fw_xfer``, ``cov_bp_fw_done``, ``cov_bp_fw_evt``

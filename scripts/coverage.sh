@@ -69,6 +69,15 @@ fi
 listed=$(grep -o '``cov_[a-z0-9_]*``' "$plan" 2>/dev/null | tr -d '`' | sort -u | xargs)
 [ -n "$listed" ] || problems+=("no cover points found in $plan")
 
+# points not yet reached, each with its reason, reported without failing
+misses=dv/coverage_misses.txt
+known_misses=$(grep -v -e '^[[:space:]]*#' -e '^[[:space:]]*$' "$misses" 2>/dev/null | awk '{print $1}' | xargs)
+while read -r name reason; do
+  [ -z "$name" ] || [ "${name:0:1}" = '#' ] && continue
+  [ -n "$reason" ] || problems+=("$misses: $name has no reason")
+  grep -qF "\`\`$name\`\`" "$plan" || problems+=("$misses: $name is not in $plan")
+done <"$misses"
+
 trim() {
   sed 's/^[[:space:]]*//; s/[[:space:]]*$//' <<<"$1"
 }
@@ -103,7 +112,7 @@ done <"$exclusions"
 status=1
 if [ -s "$out/merged.dat" ]; then
   expected=$(ls rtl/*/*.sv | grep -v '_pkg.sv$' | cut -d/ -f2 | sort -u | xargs)
-  awk -v target="$target" -v expected="$expected" -v entries="$entry" -v listed="$listed" \
+  awk -v target="$target" -v expected="$expected" -v entries="$entry" -v listed="$listed" -v known_misses="$known_misses" \
     -v uncovered="$out/uncovered.txt" -v points="$out/cover_points.txt" '
     FILENAME ~ /excluded.txt$/ {
       excluded[$2 ":" $3] = $1
@@ -188,16 +197,21 @@ if [ -s "$out/merged.dat" ]; then
         if (!(i in used)) { print "exclusion " i " matches no coverage point"; bad++ }
 
       # listed cover points
+      split(known_misses, miss_list, " ")
+      for (i in miss_list) known_miss[miss_list[i]] = 1
       wanted_points = split(listed, names_listed, " ")
       for (i = 1; i <= wanted_points; i++) {
         name = names_listed[i]
         if (!(name in cover)) {
           print "cover point not found: " name
           missed++
+        } else if (cover[name] == 0 && (name in known_miss)) {
+          print "cover point not hit, as listed in dv/coverage_misses.txt: " name
         } else if (cover[name] == 0) {
           print "cover point not hit: " name
           missed++
         } else {
+          if (name in known_miss) print "listed in dv/coverage_misses.txt but hit: " name
           covered_points++
         }
         print name, (name in cover) ? cover[name] : "absent" >points

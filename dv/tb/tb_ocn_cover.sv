@@ -419,14 +419,18 @@ module tb_ocn_cover
   cov_bp_bar_r: cover property (@(posedge i_clk) i_rst_n && o_bar_rvalid && !i_bar_rready);
   cov_bp_host_aw: cover property (@(posedge i_clk) i_rst_n && o_host_awvalid && !i_host_awready);
   cov_bp_host_w: cover property (@(posedge i_clk) i_rst_n && o_host_wvalid && !i_host_wready);
-  cov_bp_host_b: cover property (@(posedge i_clk) i_rst_n && i_host_bvalid && !o_host_bready);
+  assert property (@(posedge i_clk) i_rst_n && $past(i_rst_n) |-> o_host_bready)
+  else $error("o_host_bready low outside reset");
   cov_bp_host_ar: cover property (@(posedge i_clk) i_rst_n && o_host_arvalid && !i_host_arready);
-  cov_bp_host_r: cover property (@(posedge i_clk) i_rst_n && i_host_rvalid && !o_host_rready);
+  assert property (@(posedge i_clk) i_rst_n && $past(i_rst_n) |-> o_host_rready)
+  else $error("o_host_rready low outside reset");
   cov_bp_buf_aw: cover property (@(posedge i_clk) i_rst_n && o_buf_awvalid && !i_buf_awready);
   cov_bp_buf_w: cover property (@(posedge i_clk) i_rst_n && o_buf_wvalid && !i_buf_wready);
-  cov_bp_buf_b: cover property (@(posedge i_clk) i_rst_n && i_buf_bvalid && !o_buf_bready);
+  assert property (@(posedge i_clk) i_rst_n && $past(i_rst_n) |-> o_buf_bready)
+  else $error("o_buf_bready low outside reset");
   cov_bp_buf_ar: cover property (@(posedge i_clk) i_rst_n && o_buf_arvalid && !i_buf_arready);
-  cov_bp_buf_r: cover property (@(posedge i_clk) i_rst_n && i_buf_rvalid && !o_buf_rready);
+  assert property (@(posedge i_clk) i_rst_n && $past(i_rst_n) |-> o_buf_rready)
+  else $error("o_buf_rready low outside reset");
   cov_bp_fw_adm: cover property (@(posedge i_clk) i_rst_n && o_fw_adm_valid && !i_fw_adm_ready);
   cov_bp_fw_ctl: cover property (@(posedge i_clk) i_rst_n && i_fw_ctl_valid && !o_fw_ctl_ready);
   cov_bp_fw_ctl_rsp: cover property (@(posedge i_clk) i_rst_n && o_fw_ctl_rsp_valid && !i_fw_ctl_rsp_ready);
