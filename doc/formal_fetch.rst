@@ -202,7 +202,7 @@ weights at 0 or 1.
 Results
 -------
 
-Each proof is run by ``make formal`` under a time limit of 300 s. A bounded
+Each closed or bounded proof is run by ``make formal`` under a time limit of 600 s. A bounded
 proof covers every trace of its depth from reset. Times are wall clock on a
 shared eight-core machine under a load of 20 to 27, where
 ``fetch_emit_order`` took 80 s of CPU time. Depth 50 did not finish in 180 s
@@ -221,9 +221,11 @@ Proof                      Engine      Kind                Result      Time
 =========================  ==========  ==================  ==========  =======
 
 An open proof is one that the engine had neither proved nor refuted when it
-was stopped at the time given. The three open proofs stay in ``dv/formal``
-and fail ``make formal`` as time-outs. Their bounded versions are what this
-document claims. Depth 12 lets about four tags pass through allocation,
+was stopped at the time given. The three open proofs are kept in
+``dv/formal/open`` and run by ``make formal-open`` outside CI. k-induction
+with ``smtbmc yices`` at depth 30 was also tried on each and found an
+induction counterexample, so each needs further invariants. Their bounded
+versions are what ``make formal`` runs and what this document claims. Depth 12 lets about four tags pass through allocation,
 completion and release. Depth 30 covers a wait that starts within the first
 10 cycles after reset for the arbiter (bound 20) and within the first 8
 cycles for the data mover (bound 22). Whether the bounds are tight was not
@@ -256,7 +258,7 @@ Simulation
 ----------
 
 The bind modules ``tb_ocn_props_fetch``, ``tb_ocn_props_dma`` and
-``tb_ocn_props_tag`` carry every assumption and property above as concurrent
+``tb_ocn_props_tag_once`` (in ``dv/tb/tb_ocn_props_tag_once.sv``) carry every assumption and property above as concurrent
 SVA and are compiled into the top-level testbench. The bounds are computed
 from the programmed settings with the formulas above, so a top-level run
 checks them at full size, beyond the two functions that are proved. The data

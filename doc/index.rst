@@ -26,6 +26,8 @@ commands in flight, on a 256-bit data path at 533 MHz.
    * - :doc:`formal`
      - the SymbiYosys proofs of completion and interrupt ordering, their
        assumptions and results
+   * - :doc:`formal_fetch`
+     - the SymbiYosys proofs of command accounting and bounded service
 
 .. toctree::
    :hidden:
@@ -36,3 +38,4 @@ commands in flight, on a 256-bit data path at 533 MHz.
    protocol_models
    test_plan
    formal
+   formal_fetch
