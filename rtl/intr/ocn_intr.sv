@@ -430,11 +430,16 @@ module ocn_intr
     sweep_op = '0;
     sweep_op.kind = IOP_SWEEP;
     sweep_op.vector = sweep_vector_r;
-    cqe_op = '0;
-    cqe_op.kind = IOP_CQE;
-    cqe_op.vector = cqe.vector;
-    cqe_op.func = cqe.func;
-    cqe_op.admin = cqe.admin;
+    // Built in one assignment because, with line coverage, Verilator 5.052
+    // merged separate field writes from cqe into one shift and dropped the
+    // upper word of the operation (vector bits 9:6).
+    cqe_op = '{
+        kind: IOP_CQE,
+        vector: cqe.vector,
+        func: cqe.func,
+        admin: cqe.admin,
+        default: '0
+    };
     cfg_op = '0;
     cfg_op.kind = IOP_CFG;
     cfg_op.vector = ctl_vector_r;

@@ -627,18 +627,13 @@ or measured, or a weakness found by a test or by reading the RTL.
   starts up to 8 cycles after its handshake. top_reset_edges therefore
   checks only that each FLR either takes the reset over or runs after it,
   in that order as the offer moves later.
-- The intr unit test fails at seed 1 when built with coverage, as make test
-  now builds it: the MSI-X write of vector 6 carries AWUSER 2 against the
-  owner the test expects (cycle 3345). The same test passes when built
-  without coverage (COVERAGE=0), and so did it on the tree before this
-  change. Coverage counters change only the order in which Verilator
-  evaluates processes, so the result depends on that order somewhere in
-  ocn_intr or its testbench. It is listed in dv/known_issues.txt.
-- top_tag_full_depth fails at seed 1 when built with coverage: at cycle
-  6393, during bring-up, an MSI-X write to vector 0 of function 0
-  (0xFD000000) comes that the model does not expect. This too is a write of
-  the interrupt unit that changes with the build, and the test is listed in
-  dv/known_issues.txt.
+- Verilator 5.052, in the coverage build, compiled the field-by-field
+  assembly of ocn_intr's CQE operation into one shift that lost the upper
+  word of the 103-bit operation, so vector bits 9:6 of CQE events read as
+  zero. The operation is now built in one assignment. Other places where a
+  wide packed struct is filled field by field from a narrower one have not
+  been searched for the same fault, which shows only in the build with
+  coverage.
 - top_wrr (about 140 s of CPU time) runs longer than the two minutes aimed
   at for a top-level test. Its 20,000 SQEs take about 500,000 cycles, because
   the host write port lets at most 24 CQE writes be outstanding, so at the
