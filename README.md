@@ -839,6 +839,13 @@ or measured, or a weakness found by a test or by reading the RTL.
   top_func_views, which reached their watchdogs in the same run, are listed
   in dv/known_issues.txt.
   The cause in ocn_intr, or in Verilator, is not found.
+- Verilator 5.052, in the coverage build, compiled the field-by-field
+  assembly of ocn_intr's CQE operation into one shift that lost the upper
+  word of the 103-bit operation, so vector bits 9:6 of CQE events read as
+  zero. The operation is now built in one assignment. Other places where a
+  wide packed struct is filled field by field from a narrower one have not
+  been searched for the same fault, which shows only in the build with
+  coverage.
 - top_wrr (about 140 s of CPU time) runs longer than the two minutes aimed
   at for a top-level test. Its 20,000 SQEs take about 500,000 cycles, because
   the host write port lets at most 24 CQE writes be outstanding, so at the
