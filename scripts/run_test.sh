@@ -24,7 +24,7 @@ options=(--timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique
 library=(verilated verilated_dpi verilated_threads verilated_timing verilated_random verilated_probdist)
 coverage=()
 if [ $coverage_on = 1 ]; then
-  options+=(--coverage-line --coverage-user dv/coverage.vlt)
+  options+=(--coverage-line --coverage-user)
   library+=(verilated_cov verilated_covergroup)
 fi
 
