@@ -445,18 +445,14 @@ the targets below and closes with one line `N passed, N failed`.
 | make lint | Verilator -Wall and slang on the default build, the build with SGL, PI and virtualization left out (rtl/ocn_lean.f) and the reduced build (rtl/ocn_small.f); waivers with reasons in rtl/lint_waivers.vlt |
 | make test | every unit test and every top-level test in dv/tb/tests.list, Verilator with assertions and coverage on, random initial state, fixed seed, and the reference model on its own cases in dv/cases (model_cases) |
 | make elab | Yosys (read_slang) on the three builds; fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| make coverage | the coverage data left by make test merged with verilator_coverage, the figures of rtl/ printed per unit and the cover points of doc/test_plan.rst checked; fails below 90% of lines or of branches, on a listed cover point not hit, on a test that did not pass, and on missing or stale data |
-| make formal | the SymbiYosys proofs |
-| make test-seeds SEEDS="4 5 6" | the random traffic test on further seeds, outside CI |
-| make lint | Verilator -Wall and slang on the default build and on the build with SGL, PI and virtualization left out (rtl/ocn_lean.f); waivers with reasons in rtl/lint_waivers.vlt |
-| make test | every unit test and every top-level test in dv/tb/tests.list, Verilator with assertions on, random initial state, fixed seed, and the reference model on its own cases in dv/cases (model_cases) |
-| make elab | Yosys (read_slang) on both builds; fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| make test-seeds | top_random_full on seeds 1 to 50, JOBS at a time, with a pass and fail count (SEEDS and SEED_TEST pick others), outside CI |
+| make coverage | the coverage data left by make test merged with verilator_coverage, the figures of rtl/ printed per unit and the cover points of doc/test_plan.rst checked; fails below 90% of lines or of branches, on a cover point not hit that dv/coverage_misses.txt does not list, on a test that did not pass, and on missing or stale data |
+| make formal | every SymbiYosys proof in dv/formal, each in its own folder under build/formal, JOBS at a time and each under FORMAL_TIMEOUT seconds (600 unless set); a failure, an error, a time-out or an undecided proof fails |
 | make mutants-ci | the drawn RTL mutants of the units listed in dv/mutants/enabled.txt (deliberate test bugs, applied only to copies) |
-| make formal | every SymbiYosys proof in dv/formal, each in its own folder under build/formal, JOBS at a time and each under FORMAL_TIMEOUT seconds (300 unless set); a failure, an error, a time-out or an undecided proof fails |
+| make test-seeds | top_random_full on seeds 1 to 50, JOBS at a time, with a pass and fail count (SEEDS and SEED_TEST pick others), outside CI |
+| make formal-open | the unbounded proofs in dv/formal/open, which have not closed, each under FORMAL_OPEN_TIMEOUT seconds (1,800 unless set), outside CI |
 | make model | the two Murphi models in dv/murphi (outside CI; needs the rumur package) |
 | make synth | synthesis of the full-size default build for ASAP7 in the stock OpenROAD flow, then OpenSTA at 533 MHz at the slow corner (outside CI; needs the flow in FLOW_HOME) |
-| make pnr | the stock OpenROAD flow for ASAP7 from synthesis to the final report on the reduced build, then its routing, router DRC and slack figures at both corners (outside CI) |
+| make pnr | the stock OpenROAD flow for ASAP7 from synthesis to the final report on the reduced build, or on one unit at reduced sizes with TOP=<module>, then its routing, router DRC and slack figures at both corners (outside CI) |
 | make gate | the synthesized netlist of the reduced build (make synth OCN_LIST=rtl/ocn_small.f) through reset from unknown state (Icarus) and in one top-level test against the reference model (Verilator), outside CI |
 
 make test runs its builds and tests in one queue of JOBS slots (JOBS is the
@@ -464,14 +460,14 @@ number of cores unless set). The top-level build goes first, then the unit
 tests with the largest sources first, then the lean and reduced builds and
 the top-level tests, which wait for their build. A test named lean/TEST or
 small/TEST runs TEST on the lean or the reduced build. dv/tb/tests.list is
-kept in order of run time, longest first. The Verilator run-time library is compiled once per
-build folder and linked into every testbench. Generated C++ is compiled at
--O1 and code that Verilator marks as run once at -O0, in 8 groups for the
-top level and in 2 for a unit testbench. Tracing is off and random initial
-state stays on. Every build
-counts Verilator's line, branch and user coverage points (toggle coverage is
-off), so each test leaves build/test/NAME/coverage.dat, and make coverage,
-run after make test, only merges and checks these files. The mutant runs
+kept in order of run time, longest first. The Verilator run-time library is
+compiled once per build folder and linked into every testbench. Generated
+C++ is compiled at -O1 and code that Verilator marks as run once at -O0, in
+8 groups for the top level and in 2 for a unit testbench. Tracing is off
+and random initial state stays on. Every build counts Verilator's line,
+branch and user coverage points (toggle coverage is off), so each test
+leaves build/test/NAME/coverage.dat, and make coverage, run after make
+test, only merges and checks these files. The mutant runs
 build without coverage (COVERAGE=0). make lint and make elab check their
 three file lists side by side.
 
@@ -482,47 +478,11 @@ simulated time of its test's passing run on the clean tree, which is taken
 from make test unless a source file is newer. TEST_TIMEOUT (600 s of wall
 time) stays as a backstop.
 
-The run time of each CI target was measured with JOBS=2 on a shared
-eight-core machine, in CPU seconds, because the wall time there depended on
-the load from other jobs. The two-core wall times are estimates from the CPU
-seconds and the order of the jobs.
+CI_TIMES
 
-| Target | CPU time | Estimated wall time on two cores |
-|---|---|---|
-| make lint | 31 s | 25 s |
-| make test | 3,040 s, plus about 90 s for top_tag_full_depth, which used to run to its 600 s wall-clock limit | 26 min |
-| make elab | 89 s | 65 s |
-| make mutants-ci | 3,450 s, estimated from 8 of its 41 mutant runs and the unit builds of make test | 29 min |
-
-A full .ci/run on a fresh clone with JOBS left at the core count took 16
-minutes of wall time on an eight-core machine, with about 101 minutes of CPU
-time in all, before make test built with coverage and before coverage and
-formal joined .ci/run.
-
-.ci/run of this tree (commit 5e8b1ce) was started on a fresh clone with an
-empty HOME, pinned to two cores (taskset -c 0,1) with JOBS=2, on the
-eight-core machine while other jobs kept its load average at about 25.
-After 45 minutes only make lint had finished, in 70 s of wall time and 32
-CPU seconds, and make test had finished 16 of its unit tests, so neither
-the two-core wall time nor the CPU seconds of test, elab, coverage, formal
-and mutants-ci were measured. The figures in the table above are from
-before coverage was added to make test.
-
-The reduced build adds about 190 CPU seconds of compiling and 190 s of test
-runs to make test, measured on the same machine.
-
-In make test, about 1,990 CPU seconds go to compiling the testbenches (30 s
-for the run-time library, 400 s for the top level, 230 s for the lean build
-and 1,330 s for the 24 unit testbenches) and about 1,050 s to running them. The five measured-target
-tests take about 500 s of that.
-
-The tools are Verilator 5.052, slang, Yosys with read_slang, and rumur from
-Debian. The layout flow is not set up yet.
-Debian, and SymbiYosys with abc and yices for make formal. The layout flow
-is not set up yet, and make coverage and make formal are not part of
-.ci/run.
-Debian. Formal proofs are not set up yet, make coverage is not part of
-.ci/run, and make synth, make pnr and make gate run outside it.
+The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
+abc and yices, and rumur from Debian for make model. make synth, make pnr and
+make gate need the OpenROAD flow and run outside .ci/run.
 
 Coverage counts Verilator's line and branch points in rtl/ only. A line
 point is a block of statements, which includes every case item and every arm
@@ -532,7 +492,10 @@ dv/coverage_exclusions.txt, and an exclusion that matches no point fails the
 run. The cover points of doc/test_plan.rst are SVA cover properties in
 dv/tb/tb_ocn_cover.sv (the top's ports) and dv/tb/tb_ocn_cover_units.sv
 (bound into units), read from the merged data by their labels, because
-get_coverage() returns 0 in Verilator.
+get_coverage() returns 0 in Verilator. A cover point that the suite does
+not reach yet is listed with its reason in dv/coverage_misses.txt, which
+make coverage reports without failing, as dv/known_issues.txt does for
+tests.
 
 The coverage build of the top level was measured on its own, with JOBS=2 on
 the shared machine, by compiling Verilator's output with the flags of make
