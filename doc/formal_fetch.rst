@@ -177,9 +177,10 @@ Proof                  Assumption
                        least 1.
 ``fetch_arb_service``  A function is picked only while it has an SQ queued or a
                        read out.
-``fetch_arb_service``  Every grant fetches at least one SQE, so a refund is at
-                       most one less than the grant, and a pick always finds its
-                       SQ at the list head.
+``fetch_arb_service``  A refund is at most the SQEs granted and not yet
+                       refunded, and a pick always finds its SQ at the list
+                       head. A grant may fetch nothing and refund its whole
+                       charge.
 ``fetch_arb_service``  A function shows reading from two cycles after each pick
                        until two cycles after its grant done, and shows no slot
                        room from the cycle after it reaches its fetch-read limit

@@ -131,9 +131,9 @@ module fv_fetch_arb_service
     assign done = i_done_valid && i_done_func == func_t'(f);
     assign flight_nxt = flight_r[f] + FLIGHT_W'(picked) - FLIGHT_W'(done);
     assign sum = (OWED_W + 1)'(owed_r[f]) +
-        (picked ? (OWED_W + 1)'(pick.count) - 1'b1 : '0) -
+        (picked ? (OWED_W + 1)'(pick.count) : '0) -
         ((i_refund_valid && i_refund_func == func_t'(f)) ? (OWED_W + 1)'(i_refund_count) : '0);
-    assign cap = (OWED_W + 1)'(7 * flight_nxt);
+    assign cap = (OWED_W + 1)'(8 * flight_nxt);
 
     always_ff @(posedge i_clk) begin
       if (!rst_n) begin

@@ -31,19 +31,12 @@ module tb_ocn_props_fetch
 
   localparam int FLIGHT_W = 7;
 
-  fcnt_t granted_r[NUM_QSLOT];
   logic [FLIGHT_W-1:0] flight_r[FUNCS];
   logic [FLIGHT_W-1:0] flight_prev_r[FUNCS];
   logic [FUNCS-1:0] done_r;
   logic [FUNCS-1:0] done_late_r;
   logic [31:0] wait_r[FUNCS];
   logic [31:0] bound[FUNCS];
-
-  always_ff @(posedge i_clk) begin
-    if (grant_valid && grant_ready) begin
-      granted_r[grant.qidx] <= grant.count;
-    end
-  end
 
   // longest wait of a function that stays eligible: the others' quanta and
   // refunds, four cycles a pick
@@ -103,9 +96,6 @@ module tb_ocn_props_fetch
       );
   end
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      done_valid && done_ready |-> done.unused < granted_r[done.qidx])
-  else $error("tb_ocn_props_fetch: grant of queue %0d fetched nothing", done.qidx);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ret_valid |-> !ret.slot)
   else $error("tb_ocn_props_fetch: pick of function %0d found its list changed", ret.func);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
