@@ -306,8 +306,9 @@ module tb_ocn_cover
       !i_rst_n && rst_prev_r && hw_was_up_r && busy_total == 0);
   cov_reset_hw_traffic: cover property (@(posedge i_clk)
       !i_rst_n && rst_prev_r && hw_was_up_r && busy_total != 0);
+  // the first cycle after the edge that samples i_rst_n high
   cov_reset_hw_access: cover property (@(posedge i_clk)
-      i_rst_n && !rst_prev_r && (access || ctl_hs || be_xfer_hs || fw_xfer_hs));
+      i_rst_n && hw_end_r && (access || ctl_hs || be_xfer_hs || fw_xfer_hs));
   cov_reset_ctrl_idle: cover property (@(posedge i_clk) disable iff (!i_rst_n)
       crst_start && !busy(wr_func));
   cov_reset_ctrl_traffic: cover property (@(posedge i_clk) disable iff (!i_rst_n)
