@@ -143,10 +143,15 @@ With two or more functions:
 | Constrained-random traffic on fixed seeds: many functions and queues, queue sizes from 2 entries, lengths up to MDTS, PRP lists, random host latency, back-end completions out of order with transfers cut at random byte offsets, error statuses and back-pressure | top_random_1, top_random_2, top_random_3 |
 | Constrained-random traffic over every feature on fixed seeds: CC.MPS 0 to 4 per function with PRP lists chained at each page size, SGLs of every descriptor type, PI types 1 to 3 and metadata without PI at 512 and 4096 bytes with PRACT 0 and 1 and random PRCHK in both directions, SQ and CQ deletes with commands outstanding, aborts, controller resets and FLRs of random functions while the others run, and coalescing thresholds and timers on random vectors | top_random_full_1, top_random_full_2, top_random_full_3 |
 
-make test-seeds ran top_random_full on seeds 1 to 50 (JOBS=3): 44 seeds
-passed and 6 failed. Seeds 3, 13, 33, 36 and 39 fail on an abort that meets
-its function's controller reset, and seed 50 on an I/O command dispatched in
-the cycle its function's CTL_FLR was accepted (see Known issues). The 44
+make test-seeds ran top_random_full on seeds 1 to 50 (JOBS=3) on the tree
+before the abort fix: 44 seeds passed and 6 failed. Seeds 3, 13, 33, 36 and
+39 failed on an abort that met its function's controller reset, which the
+fix closed, and seed 50 on an I/O command dispatched in the cycle its
+function's CTL_FLR was accepted (see Known issues). The six seeds were run
+again on the integrated tree, where seed 3 passes (it runs in make test)
+and seeds 13, 33, 36 and 39 failed on the assumption of the arbiter's
+service proof that its bind module then checked, which has since been
+changed (see doc/formal_fetch.rst); they have not been run since. The 44
 passing seeds completed 17,503 I/O commands, among them 10,112 PRP commands
 spread over the five page sizes, 4,812 SGL commands and 4,899 commands on PI
 or metadata namespaces, and ran 132 controller resets, 132 FLRs, 216 SQ
@@ -162,16 +167,21 @@ errors of one transfer in data order, rst_err takes an FLR in each of the
 last two cycles of a controller reset, and regs absorbs into an FLR a
 controller reset request raised during it.
 
-make formal checks, at four I/O queues, four vectors and eight tags, that the
-completion engine writes CQEs in slot order and never into a full CQ, that
-it tells the interrupt unit only after a CQE's write response, that the
-interrupt unit writes no more MSI-X messages for a vector than it has taken
-CQEs for it, and that the tag pool holds a completion while its transfer is
-with the data mover. The interrupt property is proved unbounded, and the
-others hold as bounded proofs of 13 and 15 cycles from reset, because their
-unbounded proofs do not close yet (see Known issues and doc/formal.rst). The
-same properties and their assumptions are bound into the top-level
-testbench as concurrent assertions.
+make formal runs SymbiYosys on single units at four I/O queues and eight
+tags (doc/formal.rst and doc/formal_fetch.rst). Two properties are proved
+unbounded: the interrupt unit writes no more MSI-X messages for a vector
+than it has taken CQE events for it, and the fetch engine passes no SQE of
+an SQ behind its delete marker. The others hold as bounded proofs from
+reset: the completion engine writes CQEs in slot order and never into a
+full CQ, and tells the interrupt unit only after a CQE's write response (13
+cycles), the tag pool holds a completion while its transfer is with the
+data mover (15 cycles) and gives one completion per allocated tag (12
+cycles), and a backlogged function is served by the fetch arbiter and by
+the data mover's byte deficit round robin within a stated bound at two
+functions (30 cycles). Their unbounded versions do not close yet (see Known
+issues). Every property and assumption is also bound into the top-level
+testbench as a concurrent assertion, so an assumption that the rest of the
+design breaks fails a test.
 
 ## Measured results
 
@@ -192,10 +202,8 @@ data byte and interrupt of them is checked against the reference model.
 | the same, another function saturating writes | at most 1,133 cycles | 841 cycles | make test (top_light_latency_writes) |
 | Host data bytes per function, eight functions at equal DMA weight, four with 4 KB and four with 128 KB reads, 200,000 cycles | 12.5% plus or minus 1.5% each | 12.3% to 12.7% | make test (top_fairness) |
 | Weighted round robin classes over 20,000 SQEs, weights 4, 2 and 1, share over weight share | 0.98 to 1.02 | high 1.001, medium 0.999, low 1.000 | make test (top_wrr) |
-| Line and branch coverage of rtl/ | at least 90% of each | not yet measured over the full suite (see known issues) | make coverage |
-| Weighted round robin classes over 20,000 SQEs, weights 4, 2 and 1, share over weight share | 0.98 to 1.02 | high 1.000, medium 1.000, low 1.000 | make test (top_wrr) |
-| Line and branch coverage of rtl/, over the tests that passed in one partial run | at least 90% of each | 97.7% of lines (1,195 of 1,223), 98.1% of branches (1,883 of 1,920) | make coverage |
-| Cover points of doc/test_plan.rst hit, same run | all 118 | 101 | make coverage |
+| Line and branch coverage of rtl/, over every test that passed | at least 90% of each | 97.7% of lines (1,210 of 1,238), 98.3% of branches (1,904 of 1,936) | make coverage |
+| Cover points of doc/test_plan.rst hit, same run | all 114 | 107, the other 7 listed in dv/coverage_misses.txt | make coverage |
 
 The throughput window is 40,000 cycles after 10,000 of warm-up. The
 light-function figures come from 300 samples each, so their 99.9th
@@ -204,9 +212,13 @@ data bytes only. The weighted round robin run keeps every SQ backlogged with
 a tag cap of 128 and SQ sizes of 100, 124 and 128 entries, whose wraps cut
 reads short of 8 SQEs.
 
-Each of these tests takes between 70 and 140 seconds of CPU time on one core,
-and top_wrr and top_throughput take more than the two minutes aimed at for a
-top-level test (see Known issues). The specified windows are kept.
+top_throughput ends with a controller reset after its window, so the
+commands still in flight end with the drain, and every CQE and byte written
+before it is still compared with the model. top_wrr takes more than the two
+minutes of CPU time aimed at for a top-level test (see Known issues). The
+specified windows are kept. The coverage figures are from make test and
+make coverage on the integrated tree at eight jobs, before the definition of
+cov_reset_hw_access was moved to the cycle after the reset's sampling edge.
 
 ## Synthesis
 
@@ -235,106 +247,15 @@ repair (repair_design). Without placement that repair only resizes gates
 and builds no buffer tree, so a net of hundreds of loads must be split in
 the RTL.
 
-The full-size run below was made on the tree before the timing fixes of
-the units, on a shared machine (about two hours). Its failing paths were
-then fixed unit by unit and checked with `make synth TOP=<module>`.
+### Full-size runs
 
-| make synth, full-size default build | Figure |
-|---|---|
-| cells | 1,391,520 |
-| area | 420,051 um2 (of which 875 register-file macros) |
-| worst setup slack, reg2reg, as synthesized and resized | -26,088.6 ps, -10,380.0 ps |
-| worst setup slack, in2reg and reg2out | +745.4 ps, +882.1 ps |
-| failing endpoints after resizing | 19,581 in ocn_tag_pool, ocn_intr, ocn_fetch_arb, ocn_dma, ocn_cpl, ocn_host_rd, ocn_qctx, ocn_sqe_fetch, and from ocn_dma into ocn_tag_pool |
-
-The causes were nets into RAM macro pins (an address, write mask or lane
-select driving up to 492 macro pins), the interrupt unit's 1,024-way flag
-selects, and the data mover's context lookup request decided in the same
-cycle as it addressed every bank of the tag pool's context RAMs. The RAM
-wrappers now give every bank its own address and mask and every group of 8
-banks its own write data, the tag pool and completion engine address each
-RAM from its own register copy, the interrupt unit reads its flags through
-registered one-hot selects, and the lookup request is registered. After
-these changes every unit synthesized alone meets 533 MHz at the slow corner
-(worst slack of any group, resized):
-
-| Unit | Worst slack | Unit | Worst slack |
-|---|---|---|---|
-| ocn_tag_pool | +132.3 ps | ocn_dma_sched | +344.0 ps |
-| ocn_qctx | +104.8 ps | ocn_dma_h2b | +287.5 ps |
-| ocn_cpl | +56.6 ps | ocn_dma_b2h | +365.2 ps |
-| ocn_intr | +404.0 ps | ocn_pi | +688.6 ps |
-| ocn_sqe_fetch | +479.4 ps | ocn_prp | +740.4 ps |
-| ocn_cmd_parse | +100.3 ps | ocn_sgl | +551.3 ps |
-| ocn_be_if | +847.8 ps | ocn_host_rd | +400.0 ps |
-| ocn_fw_if | +755.9 ps | ocn_host_wr | +569.1 ps |
-| ocn_regs | +615.8 ps | ocn_buf_axi | +737.2 ps |
-| ocn_rst_err | +376.4 ps | ocn_fetch_arb | -185.4 ps (fails) |
-
-Each unit figure was taken when that unit's fixes were made. Those taken
-before the switch to hierarchical mapping with the area script used flat
-mapping and the speed script. The small changes merged afterwards (the
-reset drain's doorbell and credit tracking, the tag pool's release rule,
-the interrupt unit's event count, the registered lookup request, the delete
-marker's doorbell wait with the current deleting bit looked up by the
-doorbell check, the host port's drop of fetch reads in reset, and the error
-lane of the data mover's pipes) have not been synthesized. The top of ocn_dma has no unit figure, ocn_fetch_arb
-still fails, and the full-size build has not been synthesized again after
-the fixes (see Known issues).
-
-With OCN_RAM_MACROS defined, as syn/config.mk does, the RAM wrappers build
-every array over 4,096 bits from the platform's macros and keep smaller
-arrays as flops. ocn_ram_1r1w uses the register files (128x64, 64x64 and
-32x46) and ocn_ram_1rw the single-port SRAMs (256x32, 256x256, 2048x39 and
-128x64). The macro that needs the fewest instances is chosen, the array is
-banked by depth and sliced by width, and in the register files words
-narrower than half a row are packed into one row and written through the bit
-mask. Every bank gets its own copy of the row address and the write mask,
-gated by its select, and every group of 8 banks its own copy of the write
-data, because nets into macro pins are not buffered before placement.
-Simulation models of these macros are in syn/models. The lib_ram_macro unit
-test runs the mapped wrappers at ten shapes against a plain array and checks
-the macro, bank, slice and packing chosen for each.
-
-## Place and route
-
-make pnr runs the stock OpenROAD flow for ASAP7 from synthesis to its final
-report, with the config and SDC of make synth (syn/config.mk and
-syn/constraint.sdc), on the reduced build unless OCN_LIST names another. The
-SDC gives one 533 MHz clock and, on every port, a maximum input and output
-delay of 30% of the period and a minimum of 10% for inputs and 0 for
-outputs. The minimum input delay stands for a launching flop on the same
-clock tree. With 0 instead, the first layout of ocn_host_wr stopped in clock
-tree synthesis after 2,580 hold buffers with -177.4 ps of hold slack left at
-its input flops, about the tree's insertion delay. The reset is timed here,
-because placement builds its buffer tree, while make synth sets
-OCN_RESET_UNTIMED and leaves it out. Timing is checked at the WC and BC
-corners, and the RAM wrappers map their larger arrays to the platform's
-macros (OCN_RAM_MACROS). At the end of the final report syn/pnr_report.tcl
-writes the signal nets without a wire and the worst setup and hold slack of
-each corner. scripts/pnr.sh then prints these figures and the router's DRC
-count from the detailed-route log and 5_route_drc.rpt, and fails when a
-report or one of its lines is missing, when a net is unrouted, on any DRC
-violation, or on negative slack.
-
-The whole reduced build does not fit a layout on this machine. `make synth
-OCN_LIST=rtl/ocn_small.f` gives it 771,718 cells (130,494 um2, 91
-register-file macros), where about 60,000 cells already take 18 GB of the
-24 GB, because the 256-bit data path and the fixed-depth FIFOs and reorder
-buffers do not shrink with the sizes. That synthesis meets 533 MHz at the
-slow corner before placement, with a worst setup slack of +87.1 ps
-(reg2reg, as synthesized and resized) and no failing endpoint, with the
-reset untimed as in make synth. The layout is therefore run unit by unit at
-the reduced sizes (`make pnr TOP=<module>`), from the same config and SDC.
-
-PNR_TABLE
-### Full-size run
-
-The latest full-size make synth was run on commit 5b72e5e, before the
-arbiter fix described below, and took about an hour on a shared machine.
+The latest completed full-size make synth was run on commit 5b72e5e,
+before the arbiter fix described below and before the ordering changes of
+the delete and reset paths, and took about an hour on a shared machine.
 That tree printed totals only, so the unit lines were taken by running the
-current syn/sta.tcl on the same netlist. No full-size run has been made
-since the fix.
+current syn/sta.tcl on the same netlist. A second full-size run, on the
+integrated tree with the arbiter fix and the ordering changes, was started
+and had not finished when this tree was committed (see Known issues).
 
 | make synth, full-size default build, commit 5b72e5e | Figure |
 |---|---|
@@ -420,13 +341,68 @@ figure covers its top (dispatch and ocn_dma_done) together with its
 submodules. Before these runs ocn_fetch_arb failed by 185.4 ps (in2reg) and
 108.3 ps (reg2reg) into the same counts, and ocn_dma had no figure because
 flat mapping did not finish.
-| Unit at reduced sizes | Cells after synthesis | Result of make pnr |
-|---|---|---|
-| ocn_host_wr | 11,062 | not finished: the second attempt passed clock tree synthesis (43 hold buffers) and was in detailed routing when work stopped, so it has no routing, DRC or slack figure |
 
-Only ocn_host_wr was laid out in the time available. ocn_intr was started
-and stopped in global placement to keep to one layout at a time, and the
-other units have not been run.
+With OCN_RAM_MACROS defined, as syn/config.mk does, the RAM wrappers build
+every array over 4,096 bits from the platform's macros and keep smaller
+arrays as flops. ocn_ram_1r1w uses the register files (128x64, 64x64 and
+32x46) and ocn_ram_1rw the single-port SRAMs (256x32, 256x256, 2048x39 and
+128x64). The macro that needs the fewest instances is chosen, the array is
+banked by depth and sliced by width, and in the register files words
+narrower than half a row are packed into one row and written through the bit
+mask. Every bank gets its own copy of the row address and the write mask,
+gated by its select, and every group of 8 banks its own copy of the write
+data, because nets into macro pins are not buffered before placement.
+Simulation models of these macros are in syn/models. The lib_ram_macro unit
+test runs the mapped wrappers at ten shapes against a plain array and checks
+the macro, bank, slice and packing chosen for each.
+
+## Place and route
+
+make pnr runs the stock OpenROAD flow for ASAP7 from synthesis to its final
+report, with the config and SDC of make synth (syn/config.mk and
+syn/constraint.sdc), on the reduced build unless OCN_LIST names another. The
+SDC gives one 533 MHz clock and, on every port, a maximum input and output
+delay of 30% of the period and a minimum of 10% for inputs and 0 for
+outputs. The minimum input delay stands for a launching flop on the same
+clock tree. With 0 instead, the first layout of ocn_host_wr stopped in clock
+tree synthesis after 2,580 hold buffers with -177.4 ps of hold slack left at
+its input flops, about the tree's insertion delay. The reset is timed here,
+because placement builds its buffer tree, while make synth sets
+OCN_RESET_UNTIMED and leaves it out. Timing is checked at the WC and BC
+corners, and the RAM wrappers map their larger arrays to the platform's
+macros (OCN_RAM_MACROS). At the end of the final report syn/pnr_report.tcl
+writes the signal nets without a wire and the worst setup and hold slack of
+each corner. scripts/pnr.sh then prints these figures and the router's DRC
+count from the detailed-route log and 5_route_drc.rpt, and fails when a
+report or one of its lines is missing, when a net is unrouted, on any DRC
+violation, or on negative slack.
+
+The whole reduced build does not fit a layout on this machine. `make synth
+OCN_LIST=rtl/ocn_small.f` gives it 771,718 cells (130,494 um2, 91
+register-file macros), where about 60,000 cells already take 18 GB of the
+24 GB, because the 256-bit data path and the fixed-depth FIFOs and reorder
+buffers do not shrink with the sizes. That synthesis meets 533 MHz at the
+slow corner before placement, with a worst setup slack of +87.1 ps
+(reg2reg, as synthesized and resized) and no failing endpoint, with the
+reset untimed as in make synth. The layout is therefore run unit by unit at
+the reduced sizes (`make pnr TOP=<module>`), from the same config and SDC.
+
+| make pnr TOP=ocn_host_wr, reduced sizes | Figure |
+|---|---|
+| cells after synthesis | 11,062 |
+| signal nets, unrouted | 13,135, 0 |
+| router DRC violations | 0 |
+| worst setup and hold slack, WC | +298.7 ps, +47.7 ps |
+| worst setup and hold slack, BC | +509.5 ps, +40.1 ps |
+| result | pass |
+
+The first attempt on ocn_host_wr, with a minimum input delay of 0, stopped
+in clock tree synthesis as described above. The second, with the SDC of
+this tree, passed clock tree synthesis with 43 hold buffers and was stopped
+in detailed routing, and detailed routing was then resumed from its global
+route and finished in 22 minutes with the figures above. Only ocn_host_wr
+has been laid out. ocn_intr was started and stopped in global placement to
+keep to one layout at a time, and the other units have not been run.
 
 make gate has not completed. The Icarus run from unknown state did not
 finish compiling the 771,718-cell netlist of the reduced build (it held
@@ -478,7 +454,18 @@ simulated time of its test's passing run on the clean tree, which is taken
 from make test unless a source file is newer. TEST_TIMEOUT (600 s of wall
 time) stays as a backstop.
 
-CI_TIMES
+.ci/run prints the wall and CPU time of each target. The figures below were
+measured on the eight-core machine while a full-size synthesis and a layout
+ran beside them, so the CPU seconds are the better guide.
+
+| Target | Wall time | CPU time | Measured with |
+|---|---|---|---|
+| make test | 13.5 min | 59.2 min | JOBS=8, integrated tree |
+| make coverage | 12 s | 12 s | after that make test |
+| make formal | 2.3 min | 2.3 min | JOBS=3 |
+
+The two-core time of .ci/run has not been measured (see Known issues). From
+the CPU seconds, make test alone needs about 30 minutes on two cores.
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
 abc and yices, and rumur from Debian for make model. make synth, make pnr and
@@ -542,318 +529,141 @@ or measured, or a weakness found by a test or by reading the RTL.
   is fetched whole in only 6 of 615 turns while both SQs are backlogged. The
   8 fetch slots and 40 I/O tags of the build may cut the grants short, which
   is not confirmed.
-- Place and route has been run on one unit only (see Place and route). The
-  whole reduced build, at 771,718 cells, is far above what this machine can
-  lay out, and the other units at reduced sizes have not been laid out.
-- make gate has no result. Icarus did not finish compiling the netlist of
-  the reduced build in the time available, and the Verilator top-level test
-  on that netlist was not reached.
+- top_sq_delete_race, top_fetch_error and small/top_fetch_error fail on
+  assumptions of the fetch arbiter's service proof that the design breaks,
+  which their bind module checks in every top-level test. An SQ deleted
+  between pick and grant returns the pick's fetch slot, where the proof
+  assumes a pick always finds its SQ at the list head, and a function whose
+  SQE fetch read fails stops fetching with a grant out, where the proof
+  assumes it shows reading until its grant is done. The proof therefore
+  does not cover either case. Both tests passed before the bind module was
+  added, and their own checks still pass up to the assertion.
 - Top-level tests that need more than the reduced sizes do not run on the
   reduced build: top_ns_isolation (nsidx 10), top_abort_busy and
   top_coalescing_sweep (9 I/O queues of one function), top_fetch_drr,
   top_fetch_classes and top_wrr_charge (more than 2 queues per function),
   top_tag_partition, top_isolation, top_func_views and top_tag_full_depth
-  (functions above 3), and top_fairness, top_light_latency_reads (both
-  tried), top_light_latency_writes, top_wrr and top_throughput, whose
-  targets are stated for the default sizes.
-- By reading the RTL: the size checks in ocn_top require NUM_NS to be a power
-  of two, because the parser reads the namespace table at the low bits of
-  NSID - 1 before its range check, and the list and fetch read slots to sit
-  on boundaries of their own size, because the reorder RAM takes its bank
-  address from the low bits of the host read ID.
-
-- ocn_fetch_arb fails 533 MHz when synthesized alone (make synth
-  TOP=ocn_fetch_arb) after two attempts. The first moved the SQ state
-  select out of the list unit's write stage and left -300.4 ps reg2reg,
-  from that stage through the SQE refunds into the selector's deficit
-  update. The second registered the refunds and left -108.3 ps reg2reg,
-  from the list unit's SQ metadata RAM output through the credit return
-  into the per-queue I/O credit counts (io_used_r of ocn_fetch_arb_credit),
-  and -185.4 ps in2reg, from the function configuration input into the same
-  counts with the 30% input budget. The credit return would need to be
-  registered in the credit unit.
-- Timing at 533 MHz is not shown for the whole design after the fixes. The
-  only full-size make synth run was made before them and failed by
-  10,380.0 ps after resizing (see Synthesis). Every other unit synthesized
-  alone meets timing, but the top of ocn_dma (its dispatch logic and
-  ocn_dma_done) has no unit figure, because ocn_dma did not finish
-  technology mapping in the time available. Paths between units are timed
-  only in the full-size run, and the unit runs bound them only through the
-  30% port budgets. By reading the RTL, the arbiter's list unit also writes
-  its next and previous link RAMs at an address chosen late in its write
-  stage, which drives the macros' lane mask, the kind of net that made the
-  tail RAM write of ocn_sqe_fetch fail by 107 ps before it was registered.
-  Before placement the flow builds no buffer tree, so the figures are
-  without wire load and without buffering of nets into macro pins.
-- Timing at 533 MHz of the full-size design rests on the make synth run on
-  commit 5b72e5e and the unit runs after it. That run failed only in
-  ocn_fetch_arb, by 146.7 ps, and the fix was checked with make synth
-  TOP=ocn_fetch_arb alone (see Synthesis). No full-size run has been made
-  since the fix. Paths between units are timed only in full-size runs, and
-  the unit runs bound them only through the 30% port budgets. Before
-  placement the flow builds no buffer tree, so the figures are without wire
-  load and without buffering of nets into macro pins.
-- ocn_fetch_arb takes 275,182 cells, a fifth of the design's cells, for its
-  ready lists and credit checks. Its list unit keeps the ready state of the
-  1,088 SQs (4,352 bits) and the heads and tails of the 320 lists (7,040
-  bits) in flops, behind 1,088-way and 320-way selects, because the state
-  must be reset and a list end is chosen in the write stage from the
-  metadata RAM's output. A list-end RAM would need one more pipeline stage.
-  Its selector and credit unit work out a candidate and counts for all 64
-  functions every cycle. The RAM wrappers keep arrays of up to 4,096 bits
-  in flops, which costs ocn_dma between 8,667 and 17,790 cells for each of
-  twelve such arrays (the H2B PI setup RAM is the largest). None of this has
-  been reduced yet.
-- make coverage has not completed a run over the whole suite. A partial
-  report over three lean top-level tests and the cmd_parse, cpl and dma unit
-  tests gave 86.1% of lines and 85.5% of branches of rtl/, below the 90%
-  target. The test plan has no cover points yet, and coverage is not part of
-  .ci/run.
-- make coverage has not passed. The figures under Measured results come from
-  one make test run (JOBS=2, on a machine loaded by other jobs, 5,168 CPU
-  seconds and 128 minutes of wall time), with the fetch_arb, fw_if and intr
-  unit tests rerun with scripts/run_test.sh (fetch_arb and fw_if after an
-  edit of that script broke them in the run, intr after ocn_intr was left
-  out of line coverage). Four top-level tests were stopped by the 600 s
-  wall-time limit under that load (top_wrr, top_light_latency_reads,
-  top_light_latency_writes, top_tag_partition), and the tests listed below
-  failed, so their data is not counted. ocn_intr.sv was still measured in
-  the top-level tests of that run. These 17 cover points were not hit: every
-  BAR0 back-pressure point, the B and R back-pressure points of the host and
-  buffer ports, cov_bp_fw_done, cov_bp_fw_xfer, cov_aqa_kept_after_reset,
-  cov_reset_hw_access, cov_reset_flr_access, cov_status_internal_error,
-  cov_tags_all_in_flight and cov_tags_overflow_exhausted. The BAR0 driver
-  and the block's B and R readies may never hold back, in which case those
-  points cannot be hit by this testbench, and the two reset access points
-  may be defined one cycle earlier than the tests offer their access. No
-  test was written for the points still missing.
-- .ci/run lists make formal, which this tree does not have yet, so that
-  target fails until the proofs land.
-- Formal proofs (the three invariants at four queues and eight tags, and
-  bounded service) are not set up. The queue sizes are package constants, so
-  small-size proofs need a reduced package first. Place and route has not
-  been run.
-- Data and list reads of a function that are already queued in the data
-  mover, the PRP and SGL engines or the host read port when its reset starts
-  can still be issued, and the interface specification (Controller reset and
-  FLR) gives no number for them. By reading the RTL they are at most the
-  bursts of those queues, but no test measures the bound. Only SQE fetch
-  reads are limited, to the 2 in the AR register (assertion in ocn_host_rd).
-- When a write error response and another error of the same transfer lie
-  within 128 bytes of each other after the start of the burst, which status
-  is recorded is left free by the interface specification (Transfer errors),
-  because the data mover marks the errors of its pipe per 32-byte beat and
-  not per byte. No top-level test in this tree sends two errors to one
-  transfer, nor a host read error on SGL descriptors read ahead, so only the
-  pi and dma unit tests check the rule. The random traffic keeps the memory
-  page size at 4 KB and runs no SGL, PI, deletes or resets.
-- top_sgl_fairness as it stands in this tree does not catch a planted fault
-  that removes the data mover's per-burst minimum charge (deliberate test
-  bug t001 in dv/mutants/test_bugs.tsv, run on a copy with
-  `MUTANT_TABLE=dv/mutants/test_bugs.tsv bash scripts/mutant_run.sh --one
-  t001`). The PRP share moves only from 99.64% to 99.63%, because the SGL
-  function is held back by its limit of 4 list reads rather than by its
-  charge. A second phase written for it, 128-byte SGL data blocks against
-  64 KB PRP reads at a 4:1 DMA quantum, catches the fault on a copy (687,008
-  PRP bytes against 118,400, below its bound of 730,624, where the clean
-  tree gives 717,952 against 104,064). That phase is not in this tree yet.
-- An FLR in the last two cycles of a controller reset, and a controller
-  reset request that meets the end of an FLR, are covered by the rst_err and
-  regs unit tests only. The port-level boundary of the last two cycles in
-  the interface specification (Controller reset and FLR) is derived from the
-  RTL's pipeline depths and has not been measured by a top-level test.
-- The first invariant (one CQE per fetched SQE) is proved only in parts
-  (doc/formal_fetch.rst). The fetch engine's delete marker order is proved
-  unbounded. The tag pool's one-completion-per-allocation proof does not
-  close unbounded within its time limit and passes only as bounded
-  (tag_pool_once fails as a time-out, tag_pool_once_bmc passes to depth
-  12). fetch_arb_service and dma_service do not close either and fail as
-  time-outs, and their bounded versions pass to depth 30. The parser's one tag per SQE, the completion engine's one CQE or
-  discard per completion request, and the arbiter's stop of grants at an SQ
-  delete are assumed by the composition and not proved.
-- Bounded service is proved at two functions only, for the fetch arbiter
-  with quanta of at most 2 SQEs and bursts of at most 2, and for the data
-  mover with 1-byte transfers and no resets, charges, errors, PI or SGL cuts.
-  Beyond two functions the arbiter's bound is not proved. By reading the RTL,
-  a function that goes idle gets its full quantum back at once, and a grant
-  that fetches nothing (a pick whose SQ left the list head, or a rearmed SQ
-  whose doorbell added no entry) refunds its whole charge, so a function
-  that keeps doing either can hold off the refill that a function with no
-  deficit left waits for. The proof assumes every grant fetches at least one
-  SQE.
-- The tag state RAM is not cleared by reset, and its phase is the only
-  record of whether a tag is in use. A transfer request or completion from
-  firmware or the back end for a tag not allocated since reset meets the
-  phase that the RAM held before, and a completion that finds a dispatched
-  phase issues a completion request (a CQE for no command). The tag pool
-  proof fails this way at step 10 without its assumption that messages name
-  only tags allocated since reset. top_hw_reset sends such a completion for
-  tag 5, and its outcome depends on the phase that tag 5 held before the
-  reset.
-- The unbounded proofs cpl_tail and tag_order of make formal time out at
-  their 300 s limit, so make formal fails. Earlier runs of up to about ten
-  minutes each on the shared machine did not close either. Their properties
-  pass as bounded proofs of 13 and 15 cycles from reset, with every cover
-  statement reached within those depths (doc/formal.rst). The bounded
-  completion proof does not reach a CQ tail wrap, a park list replay or a
-  park list flush. The interrupt proof (intr_order) closes unbounded.
-- No proof covers the data mover. That a transfer end follows the write
-  responses of all its data, the first step of the third invariant, rests
-  on simulation only. The first invariant and bounded service are not
-  proved by the harnesses in doc/formal.rst.
+  (functions above 3), and top_fairness, top_light_latency_reads,
+  top_light_latency_writes, top_wrr and top_throughput, whose targets are
+  stated for the default sizes.
+- By reading the RTL, NUM_NS must be a power of two, because the parser
+  reads the namespace table at the low bits of NSID - 1 before its range
+  check, and the list and fetch read slot counts must sit on boundaries of
+  their own size, because the reorder RAM takes its bank address from the
+  low bits of the host read ID. ocn_top checks both at elaboration.
+- Place and route has not passed. The whole reduced build synthesizes to
+  771,718 cells, far above what this machine can lay out, so make pnr was
+  run unit by unit, and only on ocn_host_wr (see Place and route). The
+  other units at reduced sizes have not been laid out.
+- make gate has no result. Icarus did not finish compiling the 771,718-cell
+  netlist of the reduced build, and the Verilator top-level test on that
+  netlist was not reached.
+- Timing of the full-size design after the arbiter fix and the ordering
+  changes rests on unit runs. The latest completed full-size make synth
+  (commit 5b72e5e) failed only in ocn_fetch_arb, by 146.7 ps, and that path
+  was fixed and checked with make synth TOP=ocn_fetch_arb. A second
+  full-size run on the integrated tree had not finished when this tree was
+  committed. The ordering changes (the delete marker's doorbell wait with
+  the current deleting bit looked up by the doorbell check, the host port's
+  drop of fetch reads in reset and the error lane of the data mover's
+  pipes) have no synthesis figure of their own. Before placement the flow
+  builds no buffer tree, so the figures are without wire load and without
+  buffering of nets into macro pins.
+- ocn_fetch_arb takes 275,182 cells, a fifth of the design, for its ready
+  lists and credit checks. Its list unit keeps the ready state of the 1,088
+  SQs (4,352 bits) and the heads and tails of the 320 lists (7,040 bits) in
+  flops behind 1,088-way and 320-way selects, because the state must be
+  reset and a list end is chosen in the write stage from the metadata RAM's
+  output, so a list-end RAM needs one more pipeline stage. Its selector and
+  credit unit work out a candidate and counts for all 64 functions every
+  cycle. The RAM wrappers keep arrays of up to 4,096 bits in flops, which
+  costs ocn_dma 8,667 to 17,790 cells for each of twelve such arrays. None
+  of this has been reduced.
+- Seven cover points of the test plan are not reached and are listed with
+  their reasons in dv/coverage_misses.txt: the five BAR0 back-pressure
+  points, because the testbench's BAR0 driver makes one access at a time
+  and never holds BREADY or RREADY low, cov_aqa_kept_after_reset, whose
+  cause is not found, and cov_reset_hw_access, which was defined one cycle
+  early and has not been measured since its fix.
+- The two-core CI time has not been measured. One attempt, pinned to two
+  cores while other jobs kept the machine's load at about 25, had finished
+  only make lint and 16 unit tests after 45 minutes and was stopped. The
+  per-target CPU seconds under Build and test give an estimate.
+- Five unbounded proofs do not close and are kept out of make formal
+  (dv/formal/open, run by make formal-open): cpl_tail and tag_order ran to
+  about ten minutes, tag_pool_once to 900 s and fetch_arb_service and
+  dma_service to 1,200 s without a result, and k-induction at depth 30
+  found induction counterexamples for the last three. make formal runs
+  their bounded versions, of 13, 15, 12, 30 and 30 cycles from reset. The
+  bounded completion proof does not reach a CQ tail wrap, a park list
+  replay or a park list flush.
+- The first invariant (one CQE per fetched SQE) is proved in parts only
+  (doc/formal_fetch.rst). The parser's one tag per SQE, the completion
+  engine's one CQE or discard per completion request and the arbiter's stop
+  of grants at an SQ delete are assumed by the composition and not proved.
+  No proof covers the data mover, so that a transfer ends only after the
+  write responses of all its data rests on simulation.
+- Bounded service is proved at two functions only, for the arbiter with
+  quanta and bursts of at most 2 and for the data mover with 1-byte
+  transfers and no resets, charges, errors, PI or SGL cuts. By reading the
+  RTL, a function that goes idle gets its full quantum back at once, and a
+  grant that fetches nothing refunds its whole charge, which random traffic
+  shows happens, so with three or more functions either may hold off the
+  refill that a function with no deficit left waits for.
 - Head doorbells that name a slot between the written and the decided CQ
   tail are outside the completion proof, and the completion engine can take
   one, because it checks a head against its own tail. The bind module in
   the testbench reports such a doorbell as an error.
-- By reading the RTL, ocn_tag_pool holds o_tag_alloc_ready high while
-  i_rst_n is low (it is i_room_ok alone), although every ready is meant to
-  be low in reset. The parser sends nothing during reset, so no allocation
-  is taken then, and the tag pool proof assumes no input during reset.
-- The tag pool tells a tag allocated since reset from one that is not by
-  an allocation mark, and its state RAM is not cleared by reset, so the mark
+- The tag pool tells a tag allocated since reset from one that is not by an
+  allocation mark, and its state RAM is not cleared by reset, so the mark
   is right only while tags are allocated in the order the free list hands
-  them out. The tag pool proof found a completion request for a tag that was
-  handed out but not yet allocated when allocation order was free, and now
-  assumes that the parser allocates tags in the order it took them. An
-  earlier form of
-  tb_ocn_props_tag, which checked that every back-end message names a tag
-  allocated since reset, failed top_fetch_drr at 8,253,000 ps on a message
-  naming tag 97 when no allocation of tag 97 had been accepted on tag_alloc.
-  The cause has not been found. The check was replaced by one of the
-  allocation order, because top_hw_reset sends such a message on purpose.
-- Place and route has not been run.
-- By reading the RTL against rule 4 of the protocol models: the SQ delete
-  marker does not wait for an SQ tail doorbell or arbiter notification of
-  that SQ already past the register checks. The path is a few cycles long
-  against the steps of the delete that follow, so the order holds by margin
-  and is not enforced. The reset drain does wait for these doorbells and for
-  every SQE between grant and parser (rule 10). Rule 6 (no SQE behind its
-  delete marker) is checked by the sqe_fetch unit test but not asserted in
-  the RTL.
-- SQE fetch reads of a function queued in the block when its reset starts
-  are still issued, up to its fetch limit, while the interface
-  specification (Controller reset and FLR) lets only 2 have their AR after
-  the start. The host port monitor counts them in every test, and
-  top_reset_fetch_hold fails on reads held behind ARREADY. Data and list
-  reads are not counted. In top_reset_parked the data reads of a chunk go
-  on about 100 cycles after the CC write, and whether they were already
-  queued in the data mover at the start is not seen at the ports.
-- The per-burst charge is shown by a narrow margin. The first phase of
-  top_sgl_fairness cannot show it, because list reads hold the SGL function
-  back. Its second phase (128-byte SGL data blocks, four times the quantum
-  on the PRP function) catches the deliberate test bug that removes the
-  per-burst minimum (PRP function 687,008 bytes against a bound of 730,624,
-  seed 1), but the SGL function then gains only 14% more bytes, so the
-  failure is 6% below the bound, and the clean tree passes on seeds 1 to 3
-  by 8% to 23%. The SGL function seems held by the chunks it has ready in
-  each round rather than by its charge. An eight-fold quantum gave a wider
-  clean margin but missed the bound by only 2% under the bug.
-- top_double_errors fails: a B2H read with PRACT set ends with Data
-  Transfer Error from a host write error in block 3 although block 1 fails
-  its guard check, and the error first in host data order decides. The
-  model knows the place of a host error only between the start of its
-  512-byte burst piece and its failing beat, and of a buffer error only
-  that it lies before its failing beat, so tests place two errors apart.
-  A list read error and a data read error give the same status, so that
-  pair shows no order.
-- An FLR in the last two cycles of a controller reset cannot be placed from
-  the ports. The control port holds a CTL_FLR offered from about 7 cycles
-  before EVT_RESET_DONE until 2 cycles after it, and an FLR
-  starts up to 8 cycles after its handshake. top_reset_edges therefore
-  checks only that each FLR either takes the reset over or runs after it,
-  in that order as the offer moves later.
-- The intr unit test fails at seed 1 when built with coverage, as make test
-  now builds it: the MSI-X write of vector 6 carries AWUSER 2 against the
-  owner the test expects (cycle 3345). The same test passes when built
-  without coverage (COVERAGE=0), and so did it on the tree before this
-  change. Coverage counters change only the order in which Verilator
-  evaluates processes, so the result depends on that order somewhere in
-  ocn_intr or its testbench. It is listed in dv/known_issues.txt.
-- top_tag_full_depth fails at seed 1 when built with coverage: at cycle
-  6393, during bring-up, an MSI-X write to vector 0 of function 0
-  (0xFD000000) comes that the model does not expect. This too is a write of
-  the interrupt unit that changes with the build, and the test is listed in
-  dv/known_issues.txt.
-- SQE fetch reads of a function that are queued in the fetch engine or the
-  host read port when its reset starts are still issued, up to its fetch
-  limit, while the interface specification (Controller reset and FLR)
-  allows at most 2 reads queued at the host port. top_drain_inflight shows
-  one such read when the host holds ARREADY low. The reference model does
-  not check late reads.
-- top_sgl_fairness has not been run against a planted fault, so it is not
-  shown that it would catch a missing per-burst charge, because the SGL
-  function is also held back by its limit of 4 list reads.
-- The reference model cannot predict which status wins when one transfer
-  meets two errors of different kinds, and reports a host read error on SGL
-  descriptors read ahead but never used as a model limit. No test does
-  either. The random traffic keeps the memory page size at 4 KB and runs no
-  SGL, PI, deletes or resets. An FLR in the last two cycles of a controller
-  reset is not covered.
-- Line coverage changes what Verilator 5.052 simulates in ocn_intr. Built
-  with it, the intr unit test sends the MSI-X write of vector 6 with AWUSER 2
-  at cycle 3345, and top_tag_full_depth, top_throughput, top_fairness,
-  top_random_1 and top_random_2 fail on MSI-X writes the model does not
-  expect, while the same tests pass when built without coverage
-  (COVERAGE=0). Leaving lines 360 to 500 of ocn_intr.sv (the issue logic)
-  out of line coverage was enough in the unit test, where neither random
-  initial state nor the cover points mattered. The whole file is now left out
-  (dv/coverage.vlt), so its lines are not measured, and the intr unit test
-  passes again. This has not been rerun at the top level, and those tests, with top_isolation, top_random_3 and
-  top_func_views, which reached their watchdogs in the same run, are listed
-  in dv/known_issues.txt.
-  The cause in ocn_intr, or in Verilator, is not found.
-- Verilator 5.052, in the coverage build, compiled the field-by-field
-  assembly of ocn_intr's CQE operation into one shift that lost the upper
-  word of the 103-bit operation, so vector bits 9:6 of CQE events read as
-  zero. The operation is now built in one assignment. Other places where a
-  wide packed struct is filled field by field from a narrower one have not
-  been searched for the same fault, which shows only in the build with
-  coverage.
-- top_wrr (about 140 s of CPU time) runs longer than the two minutes aimed
-  at for a top-level test. Its 20,000 SQEs take about 500,000 cycles, because
-  the host write port lets at most 24 CQE writes be outstanding, so at the
-  specified host latency one Flush completes about every 22 cycles. More
-  CQs do not lift that limit, and the test has no setting that raises it.
-  top_throughput now ends with a controller reset after its window, and the
-  commands still in flight end with the drain.
-- SQE fetch reads of a function that are queued in the fetch engine or the
-  host read port when its reset starts are still issued, up to its fetch
-  limit, while the interface specification (Controller reset and FLR)
-  allows at most 2 reads queued at the host port. top_drain_inflight shows
-  one such read when the host holds ARREADY low. The reference model does
-  not check late reads.
-- top_sgl_fairness has not been run against a planted fault, so it is not
-  shown that it would catch a missing per-burst charge, because the SGL
-  function is also held back by its limit of 4 list reads.
-- The reference model cannot predict which status wins when one transfer
-  meets two errors of different kinds, and reports a host read error on SGL
-  descriptors read ahead but never used as a model limit. No test does
-  either, so top_random_full keeps PI commands away from erroring host pages
-  and buffer ranges, and injects no host error on SGL descriptors. An FLR in
-  the last two cycles of a controller reset is not covered.
-- top_random_full_3 (in make test) and seeds 13, 33, 36 and 39 of make
-  test-seeds fail: an abort accepted well before its function's controller
-  reset starts, and not yet answered, is answered CR_INVALID where the
-  interface specification (Controller reset and FLR) retires it with
-  CR_NOT_FOUND.
+  them out, which the tag pool proof assumes. A completion from firmware or
+  the back end for a tag not allocated since reset meets the phase the RAM
+  held before, and top_hw_reset sends one on purpose. An earlier form of the
+  tag pool's bind module, which checked that every back-end message names a
+  tag allocated since reset, failed top_fetch_drr on a message naming tag 97
+  before any allocation of tag 97. The cause has not been found.
+- By reading the RTL, ocn_tag_pool holds its allocation ready high while
+  i_rst_n is low. The parser sends nothing in reset, so nothing is taken.
+- Data and list reads of a function already queued in the data mover, the
+  PRP and SGL engines or the host read port when its reset starts can still
+  be issued, and the interface specification (Controller reset and FLR)
+  gives no number for them. Only SQE fetch reads are limited, to the 2 in
+  the AR register, which the host monitor checks in every test.
+- When a write error response and another error of the same transfer lie
+  in one write burst or the 128 bytes after it, the interface specification
+  (Transfer errors) leaves free which status is recorded, because the data
+  mover marks errors per 32-byte beat. The model reports such a pair as a
+  limit, so top_double_errors places its errors apart, and top_random_full
+  injects no host error on SGL descriptors or PI data.
+- The boundary of the last two cycles of a controller reset at the ports is
+  derived from the RTL's pipeline depths. top_reset_edges offers CTL_FLR
+  around the end of the reset and checks that each FLR either takes the
+  reset over or runs after it, in that order as the offer moves later, but
+  its BAR driver cannot read CSTS every cycle, so it does not place the FLR
+  in exactly those cycles. The rst_err unit test does.
+- The second phase of top_sgl_fairness, which catches deliberate test bug
+  t001 (the per-burst minimum charge removed), does so by a narrow margin:
+  the fault misses the bound by 6%, and the clean tree passes on seeds 1 to
+  3 by 8% to 23%.
+- Verilator 5.052, in the build with line coverage, compiled the
+  field-by-field assembly of ocn_intr's 103-bit CQE operation into one
+  shift that lost its upper word. The operation is now built in one
+  assignment. Other places where a wide packed struct is filled field by
+  field have not been searched for the same fault, which shows only in the
+  coverage build that make test uses.
 - Seed 50 of make test-seeds fails on a limit of the reference model, which
-  takes an FLR to start when CTL_FLR is accepted. The block dispatched an I/O
-  command of the function in that same cycle, which the specification
-  allows (Ordering and collisions), and the model reports it as sent after
-  the start.
+  takes an FLR to start when CTL_FLR is accepted. The block dispatched an
+  I/O command of the function in that cycle, which the specification allows
+  (Ordering and collisions).
 - top_random_full reached a PRP list chained over two list pages only 3
   times in 50 seeds, because the list offset is drawn evenly over the page.
-  It injects no host error on SGL descriptors or on PI data, holds no
-  command at the back end until the end, and writes no invalid doorbell,
-  which top_random_N still covers apart from SGL and PI.
-- top_wrr (about 140 s) and top_throughput (about 120 s of CPU time) run
-  longer than the two minutes aimed at for a top-level test. The 20,000 SQEs
-  of top_wrr take about 500,000 cycles because at most 24 CQE writes are
-  outstanding, and top_throughput drains the 2,048 commands of its queues
-  before its final checks, which takes about 270,000 cycles and 1 GB.
-- On a two-core machine, lint, test and elab are estimated at about 32
-  minutes, far above the ten minutes aimed at, and mutants-ci at about 29
-  minutes more (see Build and test).
+  It holds no command at the back end until the end and writes no invalid
+  doorbell, which top_random_N still covers.
+- top_wrr (about 140 s of CPU time) runs longer than the two minutes aimed
+  at for a top-level test. Its 20,000 SQEs take about 500,000 cycles,
+  because the host write port lets at most 24 CQE writes be outstanding,
+  and more CQs do not lift that limit.
 - Mutants m012 and m043 survive and are waived as equivalent, with their
   reasons in dv/mutants/waivers.txt. Mutant m037 survives its unit test and
   is proved equivalent by eqy (dv/mutants/m037.eqy), which the mutant run
