@@ -259,8 +259,9 @@ Simulation
 ----------
 
 The bind modules ``tb_ocn_props_fetch``, ``tb_ocn_props_dma`` and
-``tb_ocn_props_tag_once`` (in ``dv/tb/tb_ocn_props_tag_once.sv``) carry every assumption and property above as concurrent
-SVA and are compiled into the top-level testbench. The bounds are computed
+``tb_ocn_props_tag_once`` (in ``dv/tb/tb_ocn_props_tag_once.sv``) carry
+every assumption and property above as concurrent SVA and are compiled into
+the top-level testbench. The bounds are computed
 from the programmed settings with the formulas above, so a top-level run
 checks them at full size, beyond the two functions that are proved. The data
 mover's wait is counted there only while no function is in reset, as in the
@@ -269,8 +270,19 @@ proof.
 The check of the tag pool's allocation order reads a queue, so it is an
 immediate assertion in the bind module's clocked block.
 
-With the bind modules compiled in, top_fetch_drr, top_sq_delete,
-top_hw_reset, top_dma_drr, top_flr, top_abort, top_arb_burst,
-top_reset_parked, top_drain_inflight, top_sgl, top_cpl_behind_xfer and
-top_abort_tags_exhausted pass at seed 1 (``scripts/run_test.sh``). The rest
-of ``make test`` was not run with them.
+In a run of the whole of ``make test`` with the bind modules compiled in,
+two assumptions of ``fetch_arb_service`` failed, so the proof does not
+cover these cases:
+
+- A pick always finds its SQ at the list head. An SQ deleted between pick
+  and grant returns the pick's fetch slot instead (top_sq_delete_race, and
+  seed 33 of top_random_full).
+- A function shows reading from two cycles after each pick until two cycles
+  after its grant done. A function whose SQE fetch read fails stops
+  fetching with a grant out (top_fetch_error and small/top_fetch_error).
+
+These tests are listed as known issues. A third assumption, that every
+grant fetches at least one SQE, failed in top_random_full, where an SQ
+whose doorbell added no entry is granted and fetches nothing. It was
+removed: the proof now lets a refund return the whole charge, and it still
+holds to depth 30. Every other assumption and property held in that run.

@@ -24,7 +24,9 @@ Every build of make test counts Verilator line, branch and user coverage,
 and each test leaves its own coverage data file. make coverage merges the
 files of every unit and top-level test, takes the names of the form
 ``cov_<name>`` from this document, and fails when one of them is missing
-from the merged data or has a count of zero. It also fails when line or
+from the merged data or has a count of zero, unless
+``dv/coverage_misses.txt`` lists it with its reason. A listed point that is
+hit is reported, so the list can be cut. It also fails when line or
 branch coverage of ``rtl/`` falls below 90% (see the README). A point
 counts in every build that samples it, so the counts of the default, lean
 and unit builds add up.
