@@ -148,11 +148,12 @@ before the abort fix: 44 seeds passed and 6 failed. Seeds 3, 13, 33, 36 and
 39 failed on an abort that met its function's controller reset, which the
 fix closed, and seed 50 on an I/O command dispatched in the cycle its
 function's CTL_FLR was accepted (see Known issues). The six seeds were run
-again on the integrated tree, where seed 3 passes (it runs in make test)
-and seeds 13, 33, 36 and 39 failed on the assumption of the arbiter's
-service proof that its bind module then checked, which has since been
-changed (see doc/formal_fetch.rst); they have not been run since. The 44
-passing seeds completed 17,503 I/O commands, among them 10,112 PRP commands
+again with scripts/run_test.sh on the integrated tree. Seeds 3, 13, 36 and
+39 pass, seed 50 fails as before, and seed 33 fails on an assumption of the
+arbiter's service proof, an SQ deleted between pick and grant, which its
+bind module checks (see Known issues). The other 44 seeds have not been run
+on the integrated tree. The 44 seeds that passed in the first run completed
+17,503 I/O commands, among them 10,112 PRP commands
 spread over the five page sizes, 4,812 SGL commands and 4,899 commands on PI
 or metadata namespaces, and ran 132 controller resets, 132 FLRs, 216 SQ
 deletes, 83 CQ deletes and 506 aborts (369 answered CR_ABORTED). A seed
@@ -652,6 +653,8 @@ or measured, or a weakness found by a test or by reading the RTL.
   assignment. Other places where a wide packed struct is filled field by
   field have not been searched for the same fault, which shows only in the
   coverage build that make test uses.
+- Seed 33 of make test-seeds fails on the same assumption of the arbiter's
+  service proof as top_sq_delete_race.
 - Seed 50 of make test-seeds fails on a limit of the reference model, which
   takes an FLR to start when CTL_FLR is accepted. The block dispatched an
   I/O command of the function in that cycle, which the specification allows
