@@ -204,7 +204,7 @@ data byte and interrupt of them is checked against the reference model.
 | Host data bytes per function, eight functions at equal DMA weight, four with 4 KB and four with 128 KB reads, 200,000 cycles | 12.5% plus or minus 1.5% each | 12.3% to 12.7% | make test (top_fairness) |
 | Weighted round robin classes over 20,000 SQEs, weights 4, 2 and 1, share over weight share | 0.98 to 1.02 | high 1.001, medium 0.999, low 1.000 | make test (top_wrr) |
 | Line and branch coverage of rtl/, over every test that passed | at least 90% of each | 97.7% of lines (1,210 of 1,238), 98.3% of branches (1,904 of 1,936) | make coverage |
-| Cover points of doc/test_plan.rst hit, same run | all 114 | 107, the other 7 listed in dv/coverage_misses.txt | make coverage |
+| Cover points of doc/test_plan.rst hit, same run | all 114 | 108, the other 6 listed in dv/coverage_misses.txt | make coverage |
 
 The throughput window is 40,000 cycles after 10,000 of warm-up. The
 light-function figures come from 300 samples each, so their 99.9th
@@ -217,9 +217,8 @@ top_throughput ends with a controller reset after its window, so the
 commands still in flight end with the drain, and every CQE and byte written
 before it is still compared with the model. top_wrr takes more than the two
 minutes of CPU time aimed at for a top-level test (see Known issues). The
-specified windows are kept. The coverage figures are from make test and
-make coverage on the integrated tree at eight jobs, before the definition of
-cov_reset_hw_access was moved to the cycle after the reset's sampling edge.
+specified windows are kept. The coverage figures are from the .ci/run of
+this tree described under Build and test.
 
 ## Synthesis
 
@@ -455,18 +454,24 @@ simulated time of its test's passing run on the clean tree, which is taken
 from make test unless a source file is newer. TEST_TIMEOUT (600 s of wall
 time) stays as a backstop.
 
-.ci/run prints the wall and CPU time of each target. The figures below were
-measured on the eight-core machine while a full-size synthesis and a layout
-ran beside them, so the CPU seconds are the better guide.
+.ci/run prints the wall and CPU time of each target. The figures below are
+from one .ci/run of this tree on a fresh clone with an empty HOME, on the
+eight-core machine with JOBS left at the core count, while a full-size
+synthesis ran beside it on one core.
 
-| Target | Wall time | CPU time | Measured with |
-|---|---|---|---|
-| make test | 13.5 min | 59.2 min | JOBS=8, integrated tree |
-| make coverage | 12 s | 12 s | after that make test |
-| make formal | 2.3 min | 2.3 min | JOBS=3 |
+| Target | Wall time | CPU time (user and system) |
+|---|---|---|
+| make lint | 19 s | 34 s |
+| make test | 901 s | 5,161 s |
+| make elab | 47 s | 101 s |
+| make coverage | 11 s | 10 s |
+| make formal | 44 s | 117 s |
+| make mutants-ci | 349 s | 2,486 s |
+| whole .ci/run, closing with 199 passed, 0 failed | 22.9 min | 131.9 min |
 
-The two-core time of .ci/run has not been measured (see Known issues). From
-the CPU seconds, make test alone needs about 30 minutes on two cores.
+The two-core time of .ci/run has not been measured (see Known issues). The
+131.9 CPU minutes of the run above would take at least 66 minutes on two
+cores, inside the 120-minute limit but far above the half hour aimed at.
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
 abc and yices, and rumur from Debian for make model. make synth, make pnr and
@@ -580,16 +585,17 @@ or measured, or a weakness found by a test or by reading the RTL.
   cycle. The RAM wrappers keep arrays of up to 4,096 bits in flops, which
   costs ocn_dma 8,667 to 17,790 cells for each of twelve such arrays. None
   of this has been reduced.
-- Seven cover points of the test plan are not reached and are listed with
+- Six cover points of the test plan are not reached and are listed with
   their reasons in dv/coverage_misses.txt: the five BAR0 back-pressure
   points, because the testbench's BAR0 driver makes one access at a time
-  and never holds BREADY or RREADY low, cov_aqa_kept_after_reset, whose
-  cause is not found, and cov_reset_hw_access, which was defined one cycle
-  early and has not been measured since its fix.
+  and never holds BREADY or RREADY low, and cov_aqa_kept_after_reset, whose
+  cause is not found.
 - The two-core CI time has not been measured. One attempt, pinned to two
   cores while other jobs kept the machine's load at about 25, had finished
-  only make lint and 16 unit tests after 45 minutes and was stopped. The
-  per-target CPU seconds under Build and test give an estimate.
+  only make lint and 16 unit tests after 45 minutes and was stopped. From
+  its 131.9 CPU minutes, .ci/run needs at least 66 minutes on two cores,
+  against the half hour aimed at, and its 22.9 minutes on eight cores are
+  also above it.
 - Five unbounded proofs do not close and are kept out of make formal
   (dv/formal/open, run by make formal-open): cpl_tail and tag_order ran to
   about ten minutes, tag_pool_once to 900 s and fetch_arb_service and
