@@ -1,7 +1,7 @@
 BUILD ?= build
 JOBS ?= $(shell nproc)
 SEED ?= 1
-TEST_TIMEOUT ?= 600
+TEST_TIMEOUT ?= 1800
 TOP_TB ?= tb_ocn
 BUILDS := rtl/ocn.f rtl/ocn_lean.f rtl/ocn_small.f
 

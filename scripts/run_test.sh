@@ -108,7 +108,7 @@ fi
 limit=${SIM_LIMIT:-$(awk -v name="$name" '$1 == name {print $2}' dv/tb/tests.list)}
 [ -n "$limit" ] && plusargs+=("+SIM_LIMIT=$limit")
 
-timeout "${TEST_TIMEOUT:-600}" "$binary" +verilator+rand+reset+2 "+verilator+seed+$seed" \
+timeout "${TEST_TIMEOUT:-1800}" "$binary" +verilator+rand+reset+2 "+verilator+seed+$seed" \
   "${plusargs[@]}" "${coverage[@]}" >"$out/run.log" 2>&1
 status=$?
 
@@ -119,7 +119,7 @@ elif grep -q '^TEST FAILED' "$out/run.log"; then
 elif grep -q 'Assertion failed' "$out/run.log"; then
   finish "assertion $(grep -m1 'Assertion failed' "$out/run.log")"
 elif [ $status -eq 124 ]; then
-  finish "timeout after ${TEST_TIMEOUT:-600} s"
+  finish "timeout after ${TEST_TIMEOUT:-1800} s"
 else
   finish "crash, exit $status without TEST PASSED, see $out/run.log"
 fi

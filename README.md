@@ -451,8 +451,9 @@ A top-level test with a second column in dv/tb/tests.list fails as a watchdog
 once its run passes that simulated time, which is three times that of its
 passing run at seed 1. A mutant run fails the same way at twice the
 simulated time of its test's passing run on the clean tree, which is taken
-from make test unless a source file is newer. TEST_TIMEOUT (600 s of wall
-time) stays as a backstop.
+from make test unless a source file is newer. TEST_TIMEOUT (1,800 s of wall
+time) stays as a backstop. It was 600 s until top_cq_wrap reached it in a
+two-core run.
 
 .ci/run prints the wall and CPU time of each target. The figures below are
 from one .ci/run of this tree on a fresh clone with an empty HOME, on the
