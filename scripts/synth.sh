@@ -44,7 +44,7 @@ for line in '^cells ' '^area ' '^macros ' '^resized worst setup slack' '^worst s
   grep -q "$line" "$work/sta.log" || status=1
 done
 for unit in $units; do
-  grep -q "^unit $unit " "$work/sta.log" || status=1
+  awk -v line="unit $unit " 'index($0, line) == 1 {found = 1} END {exit !found}' "$work/sta.log" || status=1
 done
 [ "$status" -eq 0 ] || echo "FAIL synth: timing report incomplete, see $work/sta.log"
 exit "$status"
