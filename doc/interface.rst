@@ -2260,15 +2260,18 @@ throughout, unaffected.
        return zero and writes are discarded, from the start until the
        response to ``CTL_FLR``.
    * - Host master
-     - No SQE fetch read for f is issued after the start, and SQEs of f that
-       arrive are dropped without CQE. No CQE write for f is issued after the
-       start. A CQE write issued before it completes and may be followed by
-       its MSI-X write. SQE fetch reads of f still queued at the start are
-       dropped, except reads already in the host port's AR register, so at
-       most 2 SQE fetch reads of f have their AR handshake after the start.
-       Data and list bursts of f already issued complete, and those already
-       queued in the data mover, the PRP and SGL engines or the host port at
-       the start can still be issued. The transfers of f then stop.
+     - No SQE fetch read for f is requested after the start, and SQEs of f
+       that arrive are dropped without CQE. No CQE write for f is issued
+       after the start. A CQE write issued before it completes and may be
+       followed by its MSI-X write. Host reads of f of every client (SQE
+       fetch, list and data) still queued at the start are dropped, except
+       reads already in the host port's AR register, so at most 2 host reads
+       of f have their AR handshake after the start. A dropped list or data
+       read fails its walk or transfer, which ends with ``XD_ABORT`` like
+       every transfer of f. Host reads and writes of f already issued
+       complete, and data writes of f already queued in the data mover or
+       the host port at the start can still be issued. The transfers of f
+       then stop.
    * - Admin command out
      - Exactly one ``CM_FLUSH`` marker for f, after every admin command of
        f sent before the start. It is sent even when no command of f was.

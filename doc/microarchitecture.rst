@@ -620,6 +620,16 @@ The reorder RAM of ``ocn_host_rd`` is split into three banks by client. Data
 reads use IDs 0 to 79, list reads 80 to 95 and SQE fetch reads 96 to 127. A
 burst is delivered to its client only once all of its beats have arrived.
 
+A read whose function is in reset when it reaches the head of its client
+queue is dropped there. Only the 2 reads in the AR register can therefore
+go out after a reset starts. A dropped fetch read is reported on
+``fetch_sent``. A dropped list or data read takes its slot and reorder entry
+as if issued, but goes to no AR. Its slot is marked done and failed at once,
+and the client receives its beats in their place in the client order, with
+zero data and the error flag set. The pick gives such a drop priority over
+any AR issue and does not need AR room, so a host that holds ARREADY low
+does not hold the drain.
+
 ``ocn_host_wr`` shares its 64 write slots among its clients, with at most 56
 held by data, 24 by CQEs and 16 by MSI-X writes. CQE and MSI-X bursts are
 served first, but at most 4 of them go ahead of a data AW that is waiting.

@@ -170,8 +170,16 @@ module ocn_host_rd
   logic                            data_fits;
   logic                            prp_ok;
   logic                            sgl_ok;
-  logic                            list_ok;
   logic                            data_ok;
+  logic                            prp_in_rst;
+  logic                            sgl_in_rst;
+  logic                            data_in_rst;
+  logic                            drop;
+  logic                            go;
+  logic                            cand_prp;
+  logic                            cand_sgl;
+  logic                            cand_data;
+  logic                            pick_any;
   logic                            pick_fetch;
   logic                            pick_prp;
   logic                            pick_sgl;
@@ -320,10 +328,12 @@ module ocn_host_rd
     end
   end
 
-  // A fetch read of a function in reset is dropped here rather than issued,
-  // so after the start only reads already in the AR register go out. The fetch
-  // engine learns of each read leaving the queue, in order, and makes up the
-  // SQEs of a dropped one.
+  // Reads of a function in reset are dropped here rather than issued, so
+  // after the start only reads already in the AR register go out. The fetch
+  // engine learns of each fetch read leaving the queue, in order, and makes
+  // up the SQEs of a dropped one. A dropped list or data read takes its slot
+  // as usual and is answered from the reorder side with zero data marked as
+  // failed, in its place in the client order.
   assign fetch_drop = fetch_q_valid && i_func_rst[func_index(fetch_q.req.func)];
   assign fetch_ok = fetch_q_valid && !fetch_drop && fetch_count_r != FETCH_CNT_W'(FETCH_RD_SLOTS);
   assign o_fetch_sent_valid = pick_fetch || fetch_drop;
@@ -332,18 +342,29 @@ module ocn_host_rd
   assign sgl_func_full = list_cnt_r[func_index(sgl_q.req.func)] == LIST_CNT_W'(LIST_PER_FUNC);
   assign prp_ok = prp_q_valid && list_free_r != '0 && !prp_func_full;
   assign sgl_ok = sgl_q_valid && list_free_r != '0 && !sgl_func_full;
-  assign list_ok = prp_ok || sgl_ok;
 
   // A data read that does not fit the byte limit still goes when no data read
   // is outstanding, so a limit below one burst cannot stall the client.
   assign data_fits = room_r > $signed(ROOM_W'(data_q.len)) || data_count_r == '0;
   assign data_ok = data_q_valid && data_count_r < slot_limit_r && data_fits;
 
-  assign pick_fetch = ar_in_ready && fetch_ok;
-  assign pick_list = ar_in_ready && !fetch_ok && list_ok;
-  assign pick_sgl = pick_list && sgl_ok && (!prp_ok || list_turn_r);
+  assign prp_in_rst = i_func_rst[func_index(prp_q.req.func)];
+  assign sgl_in_rst = i_func_rst[func_index(sgl_q.req.func)];
+  assign data_in_rst = i_func_rst[func_index(data_q.req.func)];
+
+  // a drop needs no AR room and takes the slot pick ahead of any issue
+  assign drop = (prp_ok && prp_in_rst) || (sgl_ok && sgl_in_rst) || (data_ok && data_in_rst);
+  assign go = ar_in_ready || drop;
+  assign cand_prp = prp_ok && (prp_in_rst == drop);
+  assign cand_sgl = sgl_ok && (sgl_in_rst == drop);
+  assign cand_data = data_ok && (data_in_rst == drop);
+
+  assign pick_fetch = go && !drop && fetch_ok;
+  assign pick_list = go && !pick_fetch && (cand_prp || cand_sgl);
+  assign pick_sgl = pick_list && cand_sgl && (!cand_prp || list_turn_r);
   assign pick_prp = pick_list && !pick_sgl;
-  assign pick_data = ar_in_ready && !fetch_ok && !list_ok && data_ok;
+  assign pick_data = go && !pick_fetch && !(cand_prp || cand_sgl) && cand_data;
+  assign pick_any = pick_fetch || pick_list || pick_data;
 
   always_comb begin
     pick_req = data_q;
@@ -360,7 +381,7 @@ module ocn_host_rd
     end
   end
 
-  assign ar_in_valid = pick_fetch || pick_list || pick_data;
+  assign ar_in_valid = pick_any && !drop;
   assign ar_in.id = pick_id;
   assign ar_in.addr = pick_req.req.addr;
   assign ar_in.len = pick_req.len;
@@ -475,7 +496,8 @@ module ocn_host_rd
   ) u_reorder (
       .i_clk                 (i_clk),
       .i_rst_n               (i_rst_n),
-      .i_alloc_valid         (ar_in_valid),
+      .i_alloc_valid         (pick_any),
+      .i_alloc_drop          (drop),
       .i_alloc_id            (pick_id),
       .i_alloc_len           (pick_req.len),
       .i_alloc_func          (pick_req.req.func),
@@ -587,34 +609,39 @@ module ocn_host_rd
       {1'b0, o_host_araddr[OFFSET_W-1:BEAT_SHIFT]} + o_host_arlen[BEAT_W:0] < (BEAT_W + 1)'(BURST_BEATS))
   else $error("ocn_host_rd: AR burst crosses 512 bytes");
 
-  // SQE fetch reads of a function issued on AR while it is in reset, which
-  // can only be reads already in the AR register at the start
+  // reads of a function issued on AR while it is in reset, which can only be
+  // reads already in the AR register at the start
   localparam int AR_DEPTH = 2;
-  logic ar_fetch;
-  logic [1:0] late_fetch_r[FUNCS];
+  logic ar_fire;
+  logic [1:0] late_read_r[FUNCS];
 
-  assign ar_fetch = o_host_arvalid && i_host_arready && o_host_arid >= id_t'(FETCH_BASE);
+  assign ar_fire = o_host_arvalid && i_host_arready;
 
   always_ff @(posedge i_clk) begin
     for (int func = 0; func < FUNCS; func++) begin
       if (!i_rst_n || !i_func_rst[func]) begin
-        late_fetch_r[func] <= '0;
-      end else if (ar_fetch && func_index(o_host_aruser) == FUNC_IDX_W'(func)) begin
-        late_fetch_r[func] <= late_fetch_r[func] + 1'b1;
+        late_read_r[func] <= '0;
+      end else if (ar_fire && func_index(o_host_aruser) == FUNC_IDX_W'(func)) begin
+        late_read_r[func] <= late_read_r[func] + 1'b1;
       end
     end
   end
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_fetch && i_func_rst[func_index(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_fire && i_func_rst[func_index(
       o_host_aruser
-  )] |-> late_fetch_r[func_index(
+  )] |-> late_read_r[func_index(
       o_host_aruser
   )] < 2'(AR_DEPTH))
-  else $error("ocn_host_rd: SQE fetch read issued after its function's reset started");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_fetch |-> !i_func_rst[func_index(
-      fetch_q.req.func
+  else $error("ocn_host_rd: read issued after its function's reset started");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_in_valid |-> !i_func_rst[func_index(
+      pick_req.req.func
   )])
-  else $error("ocn_host_rd: SQE fetch read of a function in reset picked");
+  else $error("ocn_host_rd: read of a function in reset picked for AR");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop |-> pick_any && (pick_list ||
+      pick_data) && i_func_rst[func_index(
+      pick_req.req.func
+  )])
+  else $error("ocn_host_rd: drop of a read outside a reset");
 
   // slots
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -8,6 +8,7 @@ module ocn_host_rd_reorder
 
     // slot taken at AR issue
     input logic                  i_alloc_valid,
+    input logic                  i_alloc_drop,
     input logic  [HOST_ID_W-1:0] i_alloc_id,
     input logic  [   BEAT_W-1:0] i_alloc_len,
     input func_t                 i_alloc_func,
@@ -65,6 +66,7 @@ module ocn_host_rd_reorder
   // per-slot state
   logic      [      SLOTS-1:0] done_r;
   logic      [      SLOTS-1:0] err_r;
+  logic      [      SLOTS-1:0] drop_r;
   logic      [      SLOTS-1:0] done_set;
   logic      [      SLOTS-1:0] done_clear;
   beat_t                       rcv_beat_r      [SLOTS];
@@ -122,6 +124,7 @@ module ocn_host_rd_reorder
     if (i_alloc_valid) begin
       slot_len_r[i_alloc_id]  <= i_alloc_len;
       slot_func_r[i_alloc_id] <= i_alloc_func;
+      drop_r[i_alloc_id]      <= i_alloc_drop;
     end
   end
 
@@ -152,17 +155,26 @@ module ocn_host_rd_reorder
         rcv_beat_r[slot] <= '0;
       end
       err_r <= '0;
-    end else if (r_valid_r) begin
-      rcv_beat_r[r_id_r] <= r_last_r ? '0 : r_beat + 1'b1;
-      err_r[r_id_r] <= (r_beat != '0 && err_r[r_id_r]) || r_err_r;
+    end else begin
+      if (r_valid_r) begin
+        rcv_beat_r[r_id_r] <= r_last_r ? '0 : r_beat + 1'b1;
+        err_r[r_id_r] <= (r_beat != '0 && err_r[r_id_r]) || r_err_r;
+      end
+      if (i_alloc_valid && i_alloc_drop) begin
+        err_r[i_alloc_id] <= 1'b1;
+      end
     end
   end
 
-  // a slot is done from its last R beat until its last beat is read out
+  // a slot is done from its last R beat, or from the drop of its read, until
+  // its last beat is read out
   always_comb begin
     done_set = '0;
     if (r_valid_r && r_last_r) begin
       done_set[r_id_r] = 1'b1;
+    end
+    if (i_alloc_valid && i_alloc_drop) begin
+      done_set[i_alloc_id] = 1'b1;
     end
     done_clear = '0;
     if (o_fetch_pop) begin
@@ -304,6 +316,7 @@ module ocn_host_rd_reorder
       .i_head_ready (done_r[fetch_head_id]),
       .i_head_len   (slot_len_r[fetch_head_id]),
       .i_head_err   (err_r[fetch_head_id]),
+      .i_head_zero  (drop_r[fetch_head_id]),
       .i_head_func  (slot_func_r[fetch_head_id]),
       .o_rd_req     (fetch_rd_req),
       .i_rd_grant   (fetch_rd_req),
@@ -325,6 +338,7 @@ module ocn_host_rd_reorder
       .i_head_ready (prp_order_valid && done_r[prp_head_id]),
       .i_head_len   (slot_len_r[prp_head_id]),
       .i_head_err   (err_r[prp_head_id]),
+      .i_head_zero  (drop_r[prp_head_id]),
       .i_head_func  (slot_func_r[prp_head_id]),
       .o_rd_req     (prp_rd_req),
       .i_rd_grant   (prp_rd_grant),
@@ -346,6 +360,7 @@ module ocn_host_rd_reorder
       .i_head_ready (sgl_order_valid && done_r[sgl_head_id]),
       .i_head_len   (slot_len_r[sgl_head_id]),
       .i_head_err   (err_r[sgl_head_id]),
+      .i_head_zero  (drop_r[sgl_head_id]),
       .i_head_func  (slot_func_r[sgl_head_id]),
       .o_rd_req     (sgl_rd_req),
       .i_rd_grant   (sgl_rd_grant),
@@ -367,6 +382,7 @@ module ocn_host_rd_reorder
       .i_head_ready (done_r[data_head_id]),
       .i_head_len   (slot_len_r[data_head_id]),
       .i_head_err   (err_r[data_head_id]),
+      .i_head_zero  (drop_r[data_head_id]),
       .i_head_func  (slot_func_r[data_head_id]),
       .o_rd_req     (data_rd_req),
       .i_rd_grant   (data_rd_req),
@@ -387,6 +403,11 @@ module ocn_host_rd_reorder
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_valid_r |-> !done_r[r_id_r])
   else $error("ocn_host_rd_reorder: R beat for a slot not outstanding");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_valid_r |-> !drop_r[r_id_r])
+  else $error("ocn_host_rd_reorder: R beat for a dropped read");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alloc_drop |-> i_alloc_valid && i_alloc_id < id_t'(FETCH_BASE))
+  else $error("ocn_host_rd_reorder: drop of a fetch read");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       r_valid_r |-> (r_last_r ? r_beat == slot_len_r[r_id_r] : r_beat < slot_len_r[r_id_r]))
   else $error("ocn_host_rd_reorder: RLAST does not match ARLEN");

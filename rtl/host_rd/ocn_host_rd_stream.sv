@@ -10,6 +10,7 @@ module ocn_host_rd_stream
     input logic               i_head_ready,
     input logic  [BEAT_W-1:0] i_head_len,
     input logic               i_head_err,
+    input logic               i_head_zero,
     input func_t              i_head_func,
 
     // reorder ram read port
@@ -37,6 +38,7 @@ module ocn_host_rd_stream
   typedef struct packed {
     logic  last;
     logic  err;
+    logic  zero;
     func_t func;
   } meta_t;
 
@@ -81,12 +83,13 @@ module ocn_host_rd_stream
     if (fire) begin
       pending_meta_r.last <= beat_r == i_head_len;
       pending_meta_r.err  <= i_head_err;
+      pending_meta_r.zero <= i_head_zero;
       pending_meta_r.func <= i_head_func;
     end
   end
 
   // output queue
-  assign out_in.beat.data = i_rd_data;
+  assign out_in.beat.data = pending_meta_r.zero ? '0 : i_rd_data;
   assign out_in.beat.last = pending_meta_r.last;
   assign out_in.beat.err = pending_meta_r.err;
   assign out_in.func = pending_meta_r.func;

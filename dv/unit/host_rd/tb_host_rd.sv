@@ -170,6 +170,12 @@ module tb_host_rd;
   int late_fetch = 0;
   int dropped = 0;
 
+  // list and data reads: issued ones by address, and those of a function in
+  // reset that were answered without an AR
+  bit issued[logic [63:0]];
+  int late_reads = 0;
+  int dropped_reads = 0;
+
   bit failed = 1'b0;
 
   // report only the first failure of the cycle
@@ -234,6 +240,7 @@ module tb_host_rd;
     end
     for (int id = 0; id < IDS; id++) sb[id].active = 1'b0;
     fetch_unsent.delete();
+    issued.delete();
     for (int f = 0; f < FUNCS; f++) begin
       idle_cnt[f]  = 0;
       list_func[f] = 0;
@@ -260,7 +267,13 @@ module tb_host_rd;
     cls = class_of(araddr);
     if (cls < 0 || cls >= CLIENTS) fail("AR address with no client tag");
     if (ar_q[cls].size() == 0) fail("AR with no request pending");
+    // list and data reads of a function in reset ahead of this one were dropped
+    while (cls != CL_FETCH && ar_q[cls].size() > 1 && ar_q[cls][0].addr != araddr &&
+           func_rst[ar_q[cls][0].func])
+      void'(ar_q[cls].pop_front());
     exp_r = ar_q[cls].pop_front();
+    if (func_rst[exp_r.func]) late_reads++;
+    if (cls != CL_FETCH) issued[araddr] = 1'b1;
     if (araddr != exp_r.addr) fail($sformatf("AR address %h, expected %h", araddr, exp_r.addr));
     if (int'(arlen) != exp_r.beats - 1)
       fail($sformatf("ARLEN %0d, expected %0d", arlen, exp_r.beats - 1));
@@ -374,12 +387,30 @@ module tb_host_rd;
     if (dq[client].size() == 0) fail($sformatf("client %0d got a beat it did not ask for", client));
     head = dq[client][0];
     beat_addr = {head.addr[63:5], 5'd0} + 64'(beat_pos[client]) * 32;
-    if (rdata[client].data != mem_beat(beat_addr))
-      fail($sformatf("client %0d data wrong at %h", client, beat_addr));
+    if (client != CL_FETCH && !issued.exists(head.addr)) begin
+      // a dropped read: zero data marked as failed, and never on AR
+      if (!func_rst[head.func])
+        fail($sformatf("client %0d read at %h answered without an AR outside a reset", client,
+                       head.addr));
+      if (rdata[client].data != '0 || !rdata[client].err)
+        fail($sformatf("client %0d dropped read at %h not answered as failed", client, head.addr));
+      if (beat_pos[client] == 0) begin
+        foreach (ar_q[client][i]) begin
+          if (ar_q[client][i].addr == head.addr) begin
+            ar_q[client].delete(i);
+            break;
+          end
+        end
+        dropped_reads++;
+      end
+    end else begin
+      if (rdata[client].data != mem_beat(beat_addr))
+        fail($sformatf("client %0d data wrong at %h", client, beat_addr));
+      if (rdata[client].err != head.err)
+        fail($sformatf("client %0d err wrong at %h", client, beat_addr));
+    end
     if (rdata[client].last != (beat_pos[client] == head.beats - 1))
       fail($sformatf("client %0d last wrong", client));
-    if (rdata[client].err != head.err)
-      fail($sformatf("client %0d err wrong at %h", client, beat_addr));
     delivered[client]++;
     if (rdata[client].err) err_beats++;
     if (measure && client == CL_DATA) begin
@@ -389,6 +420,7 @@ module tb_host_rd;
     end
     if (beat_pos[client] == head.beats - 1) begin
       void'(dq[client].pop_front());
+      if (issued.exists(head.addr)) issued.delete(head.addr);
       beat_pos[client] = 0;
       idle_cnt[head.func]--;
     end else begin
@@ -728,6 +760,48 @@ module tb_host_rd;
     if (late_fetch != AR_BUFFER || dropped != 8 - AR_BUFFER)
       fail($sformatf("%0d fetch reads issued and %0d dropped after the reset started", late_fetch,
                      dropped));
+
+    // list and data reads queued when their function's reset starts, and
+    // those requested after it: two go out from the AR register, the others
+    // come back failed in their place in each client's order
+    arready_pct = 0;
+    func_mode[CL_PRP] = 5;
+    func_mode[CL_SGL] = 5;
+    func_mode[CL_DATA] = 5;
+    start_all(0, 6, 6, 10);
+    wait_cycles(30);
+    late_reads = 0;
+    dropped_reads = 0;
+    func_rst[5] <= 1'b1;
+    arready_pct = 100;
+    wait_drain("list and data reads in reset");
+    func_rst[5] <= 1'b0;
+    if (late_reads != AR_BUFFER || dropped_reads != 22 - AR_BUFFER)
+      fail($sformatf("%0d list and data reads issued and %0d dropped after the reset started",
+                     late_reads, dropped_reads));
+
+    // the same in mid-traffic of every function, one of them reset
+    func_mode = '{-1, -1, -1, -1};
+    arready_pct = 85;
+    lat_min = 50;
+    lat_max = 400;
+    err_pct = 10;
+    start_all(200, 150, 150, 300);
+    wait_cycles(400);
+    @(posedge clk);
+    late_reads = 0;
+    dropped_reads = 0;
+    func_rst[3] <= 1'b1;
+    wait_drain("reads in reset under traffic");
+    func_rst[3] <= 1'b0;
+    $display("reads of the function in reset: %0d issued, %0d dropped", late_reads,
+             dropped_reads);
+    if (late_reads > AR_BUFFER)
+      fail($sformatf("%0d reads issued after the reset started", late_reads));
+    if (dropped_reads == 0) fail("no read of the function in reset was dropped under traffic");
+    err_pct = 0;
+    gap_pct = '{0, 0, 0, 0};
+    arready_pct = 100;
 
     // 4 KB data reads at the host latency: one beat per cycle
     lat_min = 533;
