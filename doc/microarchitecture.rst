@@ -432,9 +432,20 @@ A scheduler keeps a descriptor (offset, bytes left, buffer address, PI flags)
 for every tag in RAM, links the transfers of each function into a list, and
 runs the byte DRR over the lists. It pops the head transfer of the function
 in turn, cuts one chunk from it, charges the chunk's bytes and gives the
-chunk one of its 16 chunk ids. The transfer goes back to the tail of its
+chunk one of its chunk ids. The transfer goes back to the tail of its
 list only when the chunk's translation has ended, so a transfer has at most
 one chunk in translation and its chunks reach the pipe in order.
+
+A direction owns 16 chunk ids, and uses a number in proportion to the slots
+that bound its pipe: 16 at the default 64 host write slots (B2H) and 80 data
+read slots (H2B), and never fewer than 4. The reduced build therefore uses 4
+in each direction. An id is held from the cut until the pipe front has split
+the chunk into bursts, so ids beyond what the slots drain only queue chunks
+ahead of the front. A chunk that waits for a list read is overtaken there by
+later chunks, and with 16 ids in front of 16 write slots the bytes that each
+function got at the host over 20,000 cycles were off its weight by two
+chunks (one function at half the weight of another got 0.3005 instead of
+1/3). With 4 ids the same run gives 0.3276.
 
 Chunks of both directions share one command context lookup. The request
 is registered after the pick and leaves the data mover a cycle later,

@@ -261,7 +261,8 @@ module ocn_dma
   for (genvar d = 0; d < 2; d++) begin : g_sched
     ocn_dma_sched #(
         .FUNCS(FUNCS),
-        .DIR  (dir_e'(d))
+        .DIR  (dir_e'(d)),
+        .IDS  ((d == 1) ? B2H_IDS : H2B_IDS)
     ) u_sched (
         .i_clk           (i_clk),
         .i_rst_n         (i_rst_n),

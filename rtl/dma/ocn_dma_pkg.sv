@@ -4,6 +4,26 @@ package ocn_dma_pkg;
 
   // chunk ids: bit 4 is the direction, so each direction owns sixteen
   localparam int DIR_IDS = 16;
+
+  // Chunk ids in use per direction, in proportion to the slots that bound the
+  // pipe (16 at the default 64 write and 80 data read slots). More ids only
+  // queue more chunks ahead of the slots, and chunks that wait for a list read
+  // are overtaken there, so the byte shares seen at the host drift from the
+  // weights over a window.
+  localparam int MIN_IDS = 4;
+  localparam int FULL_WR_SLOTS = 64;
+  localparam int FULL_DATA_RD_SLOTS = 80;
+
+  function automatic int scaled_ids(int slots, int full_slots);
+    int ids;
+    ids = DIR_IDS * slots / full_slots;
+    if (ids < MIN_IDS) return MIN_IDS;
+    if (ids > DIR_IDS) return DIR_IDS;
+    return ids;
+  endfunction
+
+  localparam int H2B_IDS = scaled_ids(DATA_RD_SLOTS, FULL_DATA_RD_SLOTS);
+  localparam int B2H_IDS = scaled_ids(HOST_WR_SLOTS, FULL_WR_SLOTS);
   localparam int LID_W = CHUNK_ID_W - 1;
   localparam int BYTES_W = 10;
   localparam int CHARGE_W = 14;

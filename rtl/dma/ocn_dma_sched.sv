@@ -3,7 +3,8 @@ module ocn_dma_sched
   import ocn_dma_pkg::*;
 #(
     parameter int   FUNCS = NUM_FUNC,
-    parameter dir_e DIR   = DIR_H2B
+    parameter dir_e DIR   = DIR_H2B,
+    parameter int   IDS   = DIR_IDS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -253,11 +254,11 @@ module ocn_dma_sched
   end
   assign more = desc_r.remain != xlen_t'(clen_r);
 
-  // lowest free chunk id
+  // lowest free chunk id, among the first IDS
   always_comb begin
     id_any  = 1'b0;
     id_free = '0;
-    for (int i = DIR_IDS - 1; i >= 0; i--) begin
+    for (int i = IDS - 1; i >= 0; i--) begin
       if (!id_busy_r[i]) begin
         id_any  = 1'b1;
         id_free = lid_t'(i);
@@ -731,6 +732,8 @@ module ocn_dma_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_id_free_valid |-> id_busy_r[i_id_free_id])
   else $error("ocn_dma_sched: free of an idle chunk id");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cut_fire |-> 32'(id_free) < IDS)
+  else $error("ocn_dma_sched: chunk id beyond the ids in use");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_xl_valid[0] |-> id_busy_r[i_xl_id[0]])
   else $error("ocn_dma_sched: translation of an idle chunk id");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_xl_valid[1] |-> id_busy_r[i_xl_id[1]])
