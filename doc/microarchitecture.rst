@@ -648,6 +648,164 @@ served first, but at most 4 of them go ahead of a data AW that is waiting.
 ``ocn_buf_axi`` issues bursts of at most 16 beats that end on 512-byte
 boundaries, and holds read data in a 64-beat ring.
 
+Queue depths of the data path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each depth below covers one loop, given in cycles at the host latency L of
+up to 667 cycles (533 plus 25%) and the buffer model's latency of up to 12
+cycles. A chunk is at most 4 KB of host data and a burst at most 16 beats.
+The last column says whether the depth follows the slot counts of the
+build. The figures come from reading the RTL and from the runs named in
+the text, not from a search over depths.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 8 44 12
+
+   * - Unit
+     - Queue
+     - Depth
+     - Loop it covers
+     - Follows slots
+   * - ``ocn_dma_sched``
+     - chunk ids in use
+     - 16
+     - cut to the pipe front, which is a list read (L plus about 40 cycles,
+       so 710) when the chunk misses the cursor cache. At 32 bytes per
+       cycle the front needs 5.5 more chunks meanwhile, plus the chunk it
+       splits and the one being cut, so 8 ids cover one miss and 16 cover
+       two at once.
+     - yes, 4 in the reduced build
+   * - ``ocn_dma_sched``, ``ocn_dma``
+     - chunk table, cut snapshots, PI table, append queues, SGL lengths
+     - 16
+     - one entry per chunk id of the id space
+     - no, 4 used in the reduced build
+   * - ``ocn_dma``
+     - PRP and SGL chunk queues
+     - 4
+     - context lookup of 3 cycles plus the entry taken, so a lookup can
+       issue every cycle. The two schedulers cut at most 2 chunks in 6
+       cycles.
+     - not slot bound
+   * - ``ocn_dma``
+     - segment queues, per engine and direction
+     - 64
+     - segments of translated chunks waiting for the front, at most 3 per
+       PRP chunk and 16 per SGL chunk for each id in use
+     - no
+   * - ``ocn_dma_b2h``
+     - buffer jobs and PI setups
+     - 4
+     - a chunk from its job to its first beat at the PI stage: buffer read
+       issue, up to 12 cycles of buffer latency, repacking and 2 setup
+       stages, about 20 cycles, against 128 cycles for a 4 KB chunk
+     - not slot bound
+   * - ``ocn_dma_b2h``
+     - buffer read info
+     - 16
+     - buffer read bursts issued and waiting for data, at most the 64 beats
+       of the buffer port's ring, or 16 bursts of one beat
+     - not slot bound
+   * - ``ocn_dma_b2h``
+     - host write descriptors, write addresses
+     - 16, 8
+     - a burst from the front to its beats at the aligner, about 25 cycles
+       through the buffer read, repacking and the PI unit, so 2 full
+       bursts or up to 25 short ones, and the write port's AW acceptance
+     - not slot bound
+   * - ``ocn_dma_b2h``
+     - write tracking
+     - 64
+     - host write bursts waiting for their B response, at most the data
+       client's write slots (56 at 64 slots, 16 in the reduced build), plus
+       chunk ends and discards without one
+     - no
+   * - ``ocn_dma_h2b``
+     - host read info
+     - 64
+     - host data reads from the front to their data at the pack stage, at
+       most the data read slots (80) and 24 KB (48 full bursts) in flight,
+       plus 9 queued in the read queue, the client queue, the AR register
+       and the stream
+     - no, about 25 needed in the reduced build
+   * - ``ocn_dma_h2b``
+     - buffer jobs and PI setups
+     - 32
+     - chunks whose host reads are in flight, over L: 6 chunks of 4 KB at
+       24 KB, up to 32 short chunks
+     - no, at most 16 reads in the reduced build
+   * - ``ocn_dma_h2b``
+     - buffer write descriptors, write addresses
+     - 16, 8
+     - a burst from the split to its beats at the aligner, and the buffer
+       port's AW acceptance
+     - not slot bound
+   * - ``ocn_dma_h2b``
+     - write tracking
+     - 64
+     - buffer write bursts waiting for their B response over 12 cycles, at
+       most 12 short bursts, and the 64 write IDs of the buffer port
+     - no
+   * - ``ocn_dma_done``
+     - transfer ends
+     - 4
+     - one registered stage ahead of the queue, so a track entry is taken
+       every cycle
+     - not slot bound
+   * - ``ocn_host_rd``
+     - client queues, AR register
+     - 2 each
+     - registered ready, one beat per cycle
+     - not slot bound
+   * - ``ocn_host_rd``
+     - reorder RAM banks, list order queues
+     - 16 beats per slot, list slots
+     - one entry per read slot
+     - yes
+   * - ``ocn_host_rd_stream``
+     - output queue
+     - 3
+     - RAM read of 1 cycle and a queue of 2, one beat per cycle without
+       looking at the client's ready
+     - not slot bound
+   * - ``ocn_host_wr``
+     - B order queues and client caps
+     - 56, 24, 16
+     - write slots a client may hold over the write response loop of L
+       cycles
+     - no, each exceeds or equals the 16 slots of the reduced build
+   * - ``ocn_host_wr``
+     - W order queue
+     - 16
+     - AWs issued ahead of their beats
+     - not slot bound
+   * - ``ocn_buf_axi``
+     - read ring, write IDs
+     - 64 beats, 64
+     - buffer reads and writes in flight over up to 12 cycles, at one beat
+       per cycle
+     - not slot bound
+   * - ``ocn_buf_axi``
+     - output queue, W order queue
+     - 3, 8
+     - as for the host read stream, and AWs ahead of their beats
+     - not slot bound
+
+Depths that their loops do not need, by the figures above: the segment
+queues hold 4 full SGL chunks but 64 entries of PRP chunks, where 48 cover
+16 ids, the H2B write tracking holds 64 entries against about 12, and the
+buffer port's 64-beat ring covers a 12-cycle loop. The chunk ids
+themselves were 16 in front of the 16 write slots of the reduced build,
+where 4 are used now. Depths that do not follow the slot counts, so that
+the reduced build does not shrink them: the chunk id tables (16), the
+segment queues (64), both pipes' write tracking (64), the H2B read info
+(64) and job queue (32), and the host write port's client caps and B order
+queues (56, 24 and 16 against 16 slots). Only the chunk ids in use were
+changed, because a change of the others needs the tests of the pipes to
+be run at the new depths. Their cell cost from ``make synth TOP=ocn_dma``
+on the reduced build has not been measured.
+
 Timing of the data path units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
