@@ -803,8 +803,41 @@ segment queues (64), both pipes' write tracking (64), the H2B read info
 (64) and job queue (32), and the host write port's client caps and B order
 queues (56, 24 and 16 against 16 slots). Only the chunk ids in use were
 changed, because a change of the others needs the tests of the pipes to
-be run at the new depths. Their cell cost from ``make synth TOP=ocn_dma``
-on the reduced build has not been measured.
+be run at the new depths.
+
+``make synth TOP=ocn_dma`` with ``OCN_LIST=rtl/ocn_small.f`` printed 328,656
+cells for the reduced data mover, with a worst setup slack of +130.1 ps, and
+then failed its check of the unit lines, because the check reads a unit
+name such as ``g_sched[0].u_sched`` as a pattern and finds no line for it.
+The cells of the queues that the reduced build does not shrink were counted
+per module of its netlist. Arrays of up to 4,096 bits stay in flops, so
+these cells are mostly flops and read multiplexers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Queue (reduced build)
+     - Depth
+     - Cells
+   * - chunk tables, cut snapshots and PI tables, two directions
+     - 16 (4 used)
+     - 57,704
+   * - H2B buffer jobs and their PI setups
+     - 32
+     - 30,362
+   * - H2B host read info
+     - 64
+     - 12,128
+   * - write tracking, B2H and H2B
+     - 64 each
+     - 20,192
+   * - segment queues, two engines and two directions
+     - 64 each
+     - 6,276 and 8 macros
+
+The run was on the tree with 4 chunk ids in use. The host write port was
+not synthesized, so the cost of its client caps is not given.
 
 Timing of the data path units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
