@@ -432,9 +432,20 @@ A scheduler keeps a descriptor (offset, bytes left, buffer address, PI flags)
 for every tag in RAM, links the transfers of each function into a list, and
 runs the byte DRR over the lists. It pops the head transfer of the function
 in turn, cuts one chunk from it, charges the chunk's bytes and gives the
-chunk one of its 16 chunk ids. The transfer goes back to the tail of its
+chunk one of its chunk ids. The transfer goes back to the tail of its
 list only when the chunk's translation has ended, so a transfer has at most
 one chunk in translation and its chunks reach the pipe in order.
+
+A direction owns 16 chunk ids, and uses a number in proportion to the slots
+that bound its pipe: 16 at the default 64 host write slots (B2H) and 80 data
+read slots (H2B), and never fewer than 4. The reduced build therefore uses 4
+in each direction. An id is held from the cut until the pipe front has split
+the chunk into bursts, so ids beyond what the slots drain only queue chunks
+ahead of the front. A chunk that waits for a list read is overtaken there by
+later chunks, and with 16 ids in front of 16 write slots the bytes that each
+function got at the host over 20,000 cycles were off its weight by two
+chunks (one function at half the weight of another got 0.3005 instead of
+1/3). With 4 ids the same run gives 0.3276.
 
 Chunks of both directions share one command context lookup. The request
 is registered after the pick and leaves the data mover a cycle later,
@@ -620,12 +631,213 @@ The reorder RAM of ``ocn_host_rd`` is split into three banks by client. Data
 reads use IDs 0 to 79, list reads 80 to 95 and SQE fetch reads 96 to 127. A
 burst is delivered to its client only once all of its beats have arrived.
 
+A read whose function is in reset when it reaches the head of its client
+queue is dropped there. Only the 2 reads in the AR register can therefore
+go out after a reset starts. A dropped fetch read is reported on
+``fetch_sent``. A dropped list or data read takes its slot and reorder entry
+as if issued, but goes to no AR. Its slot is marked done and failed at once,
+and the client receives its beats in their place in the client order, with
+zero data and the error flag set. The pick gives such a drop priority over
+any AR issue and does not need AR room, so a host that holds ARREADY low
+does not hold the drain.
+
 ``ocn_host_wr`` shares its 64 write slots among its clients, with at most 56
 held by data, 24 by CQEs and 16 by MSI-X writes. CQE and MSI-X bursts are
 served first, but at most 4 of them go ahead of a data AW that is waiting.
 
 ``ocn_buf_axi`` issues bursts of at most 16 beats that end on 512-byte
 boundaries, and holds read data in a 64-beat ring.
+
+Queue depths of the data path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each depth below covers one loop, given in cycles at the host latency L of
+up to 667 cycles (533 plus 25%) and the buffer model's latency of up to 12
+cycles. A chunk is at most 4 KB of host data and a burst at most 16 beats.
+The last column says whether the depth follows the slot counts of the
+build. The figures come from reading the RTL and from the runs named in
+the text, not from a search over depths.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 8 44 12
+
+   * - Unit
+     - Queue
+     - Depth
+     - Loop it covers
+     - Follows slots
+   * - ``ocn_dma_sched``
+     - chunk ids in use
+     - 16
+     - cut to the pipe front, which is a list read (L plus about 40 cycles,
+       so 710) when the chunk misses the cursor cache. At 32 bytes per
+       cycle the front needs 5.5 more chunks meanwhile, plus the chunk it
+       splits and the one being cut, so 8 ids cover one miss and 16 cover
+       two at once.
+     - yes, 4 in the reduced build
+   * - ``ocn_dma_sched``, ``ocn_dma``
+     - chunk table, cut snapshots, PI table, append queues, SGL lengths
+     - 16
+     - one entry per chunk id of the id space
+     - no, 4 used in the reduced build
+   * - ``ocn_dma``
+     - PRP and SGL chunk queues
+     - 4
+     - context lookup of 3 cycles plus the entry taken, so a lookup can
+       issue every cycle. The two schedulers cut at most 2 chunks in 6
+       cycles.
+     - not slot bound
+   * - ``ocn_dma``
+     - segment queues, per engine and direction
+     - 64
+     - segments of translated chunks waiting for the front, at most 3 per
+       PRP chunk and 16 per SGL chunk for each id in use
+     - no
+   * - ``ocn_dma_b2h``
+     - buffer jobs and PI setups
+     - 4
+     - a chunk from its job to its first beat at the PI stage: buffer read
+       issue, up to 12 cycles of buffer latency, repacking and 2 setup
+       stages, about 20 cycles, against 128 cycles for a 4 KB chunk
+     - not slot bound
+   * - ``ocn_dma_b2h``
+     - buffer read info
+     - 16
+     - buffer read bursts issued and waiting for data, at most the 64 beats
+       of the buffer port's ring, or 16 bursts of one beat
+     - not slot bound
+   * - ``ocn_dma_b2h``
+     - host write descriptors, write addresses
+     - 16, 8
+     - a burst from the front to its beats at the aligner, about 25 cycles
+       through the buffer read, repacking and the PI unit, so 2 full
+       bursts or up to 25 short ones, and the write port's AW acceptance
+     - not slot bound
+   * - ``ocn_dma_b2h``
+     - write tracking
+     - 64
+     - host write bursts waiting for their B response, at most the data
+       client's write slots (56 at 64 slots, 16 in the reduced build), plus
+       chunk ends and discards without one
+     - no
+   * - ``ocn_dma_h2b``
+     - host read info
+     - 64
+     - host data reads from the front to their data at the pack stage, at
+       most the data read slots (80) and 24 KB (48 full bursts) in flight,
+       plus 9 queued in the read queue, the client queue, the AR register
+       and the stream
+     - no, about 25 needed in the reduced build
+   * - ``ocn_dma_h2b``
+     - buffer jobs and PI setups
+     - 32
+     - chunks whose host reads are in flight, over L: 6 chunks of 4 KB at
+       24 KB, up to 32 short chunks
+     - no, at most 16 reads in the reduced build
+   * - ``ocn_dma_h2b``
+     - buffer write descriptors, write addresses
+     - 16, 8
+     - a burst from the split to its beats at the aligner, and the buffer
+       port's AW acceptance
+     - not slot bound
+   * - ``ocn_dma_h2b``
+     - write tracking
+     - 64
+     - buffer write bursts waiting for their B response over 12 cycles, at
+       most 12 short bursts, and the 64 write IDs of the buffer port
+     - no
+   * - ``ocn_dma_done``
+     - transfer ends
+     - 4
+     - one registered stage ahead of the queue, so a track entry is taken
+       every cycle
+     - not slot bound
+   * - ``ocn_host_rd``
+     - client queues, AR register
+     - 2 each
+     - registered ready, one beat per cycle
+     - not slot bound
+   * - ``ocn_host_rd``
+     - reorder RAM banks, list order queues
+     - 16 beats per slot, list slots
+     - one entry per read slot
+     - yes
+   * - ``ocn_host_rd_stream``
+     - output queue
+     - 3
+     - RAM read of 1 cycle and a queue of 2, one beat per cycle without
+       looking at the client's ready
+     - not slot bound
+   * - ``ocn_host_wr``
+     - B order queues and client caps
+     - 56, 24, 16
+     - write slots a client may hold over the write response loop of L
+       cycles
+     - no, each exceeds or equals the 16 slots of the reduced build
+   * - ``ocn_host_wr``
+     - W order queue
+     - 16
+     - AWs issued ahead of their beats
+     - not slot bound
+   * - ``ocn_buf_axi``
+     - read ring, write IDs
+     - 64 beats, 64
+     - buffer reads and writes in flight over up to 12 cycles, at one beat
+       per cycle
+     - not slot bound
+   * - ``ocn_buf_axi``
+     - output queue, W order queue
+     - 3, 8
+     - as for the host read stream, and AWs ahead of their beats
+     - not slot bound
+
+Depths that their loops do not need, by the figures above: the segment
+queues hold 4 full SGL chunks but 64 entries of PRP chunks, where 48 cover
+16 ids, the H2B write tracking holds 64 entries against about 12, and the
+buffer port's 64-beat ring covers a 12-cycle loop. The chunk ids
+themselves were 16 in front of the 16 write slots of the reduced build,
+where 4 are used now. Depths that do not follow the slot counts, so that
+the reduced build does not shrink them: the chunk id tables (16), the
+segment queues (64), both pipes' write tracking (64), the H2B read info
+(64) and job queue (32), and the host write port's client caps and B order
+queues (56, 24 and 16 against 16 slots). Only the chunk ids in use were
+changed, because a change of the others needs the tests of the pipes to
+be run at the new depths.
+
+``make synth TOP=ocn_dma`` with ``OCN_LIST=rtl/ocn_small.f`` printed 328,656
+cells for the reduced data mover, with a worst setup slack of +130.1 ps, and
+then failed its check of the unit lines, because the check reads a unit
+name such as ``g_sched[0].u_sched`` as a pattern and finds no line for it.
+The cells of the queues that the reduced build does not shrink were counted
+per module of its netlist. Arrays of up to 4,096 bits stay in flops, so
+these cells are mostly flops and read multiplexers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Queue (reduced build)
+     - Depth
+     - Cells
+   * - chunk tables, cut snapshots and PI tables, two directions
+     - 16 (4 used)
+     - 57,704
+   * - H2B buffer jobs and their PI setups
+     - 32
+     - 30,362
+   * - H2B host read info
+     - 64
+     - 12,128
+   * - write tracking, B2H and H2B
+     - 64 each
+     - 20,192
+   * - segment queues, two engines and two directions
+     - 64 each
+     - 6,276 and 8 macros
+
+The run was on the tree with 4 chunk ids in use. The host write port was
+not synthesized, so the cost of its client caps is not given.
 
 Timing of the data path units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
