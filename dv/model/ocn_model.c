@@ -968,11 +968,8 @@ static void func_drain_start(long long cycle, int f) {
     else
       for (j = 0; j < d->length; j++) img_dont_care(&buf_img, (uint64_t)d->buf_addr + j);
   }
-  for (i = 0; i < NQ; i++)
-    if (sqs[i].exists && sqs[i].func == f) {
-      int id;
-      while ((id = sq_pop_disp(i)) >= 0) (void)id;
-    }
+  /* the reset starts up to DRAIN_START_CYCLES after its handshake, and a command parsed before that still
+     leaves ahead of the flush marker, so the entries waiting for dispatch stay listed */
   /* an abort taken close to the start, or queued behind other aborts, may also meet the reset unanswered */
   for (i = 0; i < nctlxs; i++)
     if (ctlxs[i].used && ctlxs[i].op == OP_ABORT && ctlxs[i].func == f) {
@@ -1080,10 +1077,9 @@ static void sqe_read(long long cycle, int q, uint64_t addr, int beats) {
   s->fetched += count;
 }
 
-/* at most this many SQE fetch reads of a function queued at the host port
-   when its reset starts may still be issued after it. Data and list bursts
-   queued in the data mover and the walks may still issue as well, so they are
-   not counted. */
+/* at most this many host reads of a function, of any client, queued at the
+   host port when its reset starts may still be issued after it: those already
+   in the AR register */
 #define DRAIN_QUEUED_READS 2
 
 void ocn_model_host_ar(long long cycle, long long addr, int beats, int func) {
@@ -1093,11 +1089,11 @@ void ocn_model_host_ar(long long cycle, long long addr, int beats, int func) {
   fn = &fns[func];
   q = sqe_read_of(func, (uint64_t)addr);
   note(cycle, "host read 0x%llx beats %d func %d%s", (unsigned long long)addr, beats, func, q >= 0 ? " sqe" : "");
-  if (q >= 0 && (fn->crst || fn->flr) && cycle > fn->drain_start + DRAIN_START_CYCLES &&
+  if ((fn->crst || fn->flr) && cycle > fn->drain_start + DRAIN_START_CYCLES &&
       ++fn->late_reads > DRAIN_QUEUED_READS)
-    fail(cycle, "SQE fetch read at 0x%llx for func %d issued at cycle %lld, read %d after its %s started at %lld",
-         (unsigned long long)addr, func, cycle, fn->late_reads, fn->flr ? "FLR" : "controller reset",
-         fn->drain_start);
+    fail(cycle, "%s read at 0x%llx for func %d issued at cycle %lld, read %d after its %s started at %lld",
+         q >= 0 ? "SQE fetch" : "list or data", (unsigned long long)addr, func, cycle, fn->late_reads,
+         fn->flr ? "FLR" : "controller reset", fn->drain_start);
   if (q >= 0) sqe_read(cycle, q, (uint64_t)addr, beats);
 }
 
@@ -1206,6 +1202,8 @@ static void doorbell_write(long long cycle, int f, unsigned offset, uint32_t val
       raise_event(cycle, EVT_CQ_DB, f, info | (1u << 12));
       return;
     }
+    /* the tail moves at each CQE's W handshake, so a head naming a slot whose CQE is decided but not yet
+       written is outside the range */
     span = (c->tail + c->size - c->head) % c->size;
     step = (v + c->size - c->head) % c->size;
     if (step > span) {
@@ -1793,6 +1791,14 @@ static int check_dispatch(long long cycle, const char *queue, int f, int q, unsi
   return id;
 }
 
+/* A command of a function whose reset or FLR handshake has been seen may still
+   leave up to the latest start of the drain, ahead of its flush marker. */
+static int dispatch_in_reset_ok(long long cycle, int f, int flush_owed) {
+  fn_t *fn = &fns[f];
+  if (!(fn->crst || fn->flr)) return flush_owed <= 0;
+  return flush_owed > 0 && cycle <= fn->drain_start + DRAIN_START_CYCLES;
+}
+
 /* commands dispatched and not yet released hold tags within the function's limits */
 static void check_tag_limits(long long cycle, int f, int admin) {
   int t, held = 0;
@@ -1821,7 +1827,8 @@ void ocn_model_adm_cmd(long long cycle, const uint32_t *msg) {
     return;
   }
   if (!fns[f].rdy && !fns[f].rdy_pending) fail(cycle, "admin command for func %d, which is not enabled", f);
-  if (fns[f].flush_adm > 0) fail(cycle, "admin command for func %d after its reset started", f);
+  if (!dispatch_in_reset_ok(cycle, f, fns[f].flush_adm))
+    fail(cycle, "admin command for func %d after its reset started at %lld", f, fns[f].drain_start);
   sqe_bytes(msg, sqe);
   id = check_dispatch(cycle, "admin", f, NIOQ + f, tag, sqe);
   if (id < 0) return;
@@ -1848,7 +1855,8 @@ void ocn_model_be_cmd(long long cycle, const uint32_t *msg) {
       fns[f].flush_be--;
     return;
   }
-  if (fns[f].flush_be > 0) fail(cycle, "I/O command for func %d after its reset started", f);
+  if (!dispatch_in_reset_ok(cycle, f, fns[f].flush_be))
+    fail(cycle, "I/O command for func %d after its reset started at %lld", f, fns[f].drain_start);
   sqe_bytes(msg, sqe);
   q = sqid ? local_qidx(f, sqid) : -1;
   if (q < 0) {

@@ -320,6 +320,9 @@ static int run_line(char **tok, int ntok) {
     if (ntok > 5 && !strcmp(tok[5], "corrupt")) bytes[n / 2] ^= 0x5A;
     block_write(op[0] == 'h', seq, a, n, bytes, 0);
     free(bytes);
+  } else if (!strcmp(op, "ar")) {
+    /* ar ADDR BEATS FUNC: one host read burst at its AR handshake */
+    ocn_model_host_ar(cycle, (long long)num(tok[1]), (int)num(tok[2]), (int)num(tok[3]));
   } else if (!strcmp(op, "hb")) {
     ocn_model_host_b(cycle, (int)num(tok[1]), (int)num(tok[2]));
   } else if (!strcmp(op, "bb")) {
