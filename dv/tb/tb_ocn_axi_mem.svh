@@ -13,8 +13,10 @@ class tb_axi_mem;
   int gap_pct;
   // print every burst
   bit trace;
-  // ARREADY held low by a test
+  // ARREADY, AWREADY or WREADY held low by a test
   bit ar_hold;
+  bit aw_hold;
+  bit w_hold;
 
   longint unsigned err_addr[$];
   longint unsigned err_len[$];
@@ -56,6 +58,9 @@ class tb_axi_mem;
   } b_t;
 
   rd_t rd_wait[$];
+  // every AR handshake while a test asks for it
+  bit log_ar;
+  rd_t ar_log[$];
   rd_t rd_cur;
   bit rd_active;
   int rd_beat;
@@ -99,6 +104,9 @@ class tb_axi_mem;
     this.stall_pct = 0;
     this.gap_pct = 0;
     this.ar_hold = 1'b0;
+    this.aw_hold = 1'b0;
+    this.w_hold = 1'b0;
+    this.log_ar = 1'b0;
     this.seq_next = 0;
     this.rd_beat = 0;
     this.reads = 0;
@@ -214,6 +222,7 @@ class tb_axi_mem;
       r.ready = cycle + longint'(draw_latency());
       r.err = in_error(r.addr, longint'(r.beats) * 32, 1'b0);
       rd_wait.push_back(r);
+      if (log_ar) ar_log.push_back(r);
       reads++;
       if (host) ocn_model_host_ar(cycle, longint'(vif.araddr), r.beats, r.func);
       if (r.addr >= list_lo && r.addr < list_hi) begin
@@ -357,8 +366,8 @@ class tb_axi_mem;
 
     // random back-pressure
     vif.arready <= !ar_hold && !chance(stall_pct);
-    vif.awready <= !chance(stall_pct);
-    vif.wready <= !chance(stall_pct);
+    vif.awready <= !aw_hold && !chance(stall_pct);
+    vif.wready <= !w_hold && !chance(stall_pct);
   endfunction
 
 endclass
