@@ -295,6 +295,10 @@ typedef struct {
   int evt_has_kept[8];
   uint32_t evt_kept[8];
   int evt_seen[8];
+  /* the last event dropped while disarmed, and whether a rearm came close behind it */
+  int evt_dropped[8], evt_late[8];
+  long long evt_drop_cycle[8];
+  uint32_t evt_drop_info[8];
 } fn_t;
 
 typedef struct {
@@ -636,6 +640,10 @@ static void expect_event(int etype, int func, uint32_t info, int required) {
 
 static int kept_type(int etype) { return etype == EVT_CC_CHANGE || etype == EVT_RESET_DONE; }
 
+/* an event is raised inside the block up to this many cycles after the port
+   handshake that the model sees for it */
+#define EVENT_RAISE_CYCLES 8
+
 static void raise_event(long long cycle, int etype, int func, uint32_t info) {
   fn_t *fn = &fns[func];
   note(cycle, "event type %d func %d info 0x%x", etype, func, info);
@@ -648,6 +656,10 @@ static void raise_event(long long cycle, int etype, int func, uint32_t info) {
       if (kept_type(etype)) {
         fn->evt_has_kept[etype] = 1;
         fn->evt_kept[etype] = info;
+      } else {
+        fn->evt_dropped[etype] = 1;
+        fn->evt_drop_cycle[etype] = cycle;
+        fn->evt_drop_info[etype] = info;
       }
       break;
     default:
@@ -1653,8 +1665,17 @@ void ocn_model_ctl_req(long long cycle, const uint32_t *req) {
     case OP_EVT_REARM:
       if ((index & 7) == 7)
         rc = RC(CR_INVALID);
-      else if (fn->evt_state[index & 7] != ARM_ON)
-        fn->evt_state[index & 7] = ARM_REARMING;
+      else {
+        int t = (int)(index & 7);
+        if (fn->evt_state[t] != ARM_ON) fn->evt_state[t] = ARM_REARMING;
+        /* an event dropped just before may be raised in the block after this request, or after its
+           response, so it may be sent */
+        if (fn->evt_dropped[t] && cycle - fn->evt_drop_cycle[t] <= EVENT_RAISE_CYCLES) {
+          expect_event(t, f, fn->evt_drop_info[t], 0);
+          fn->evt_late[t] = 1;
+        }
+        fn->evt_dropped[t] = 0;
+      }
       break;
     case OP_HOST_LIMITS:
       if ((arg0 & 0x7F) == 0 || (int)(arg0 & 0x7F) > data_rd_slots) rc = RC(CR_INVALID);
@@ -1732,8 +1753,9 @@ void ocn_model_ctl_rsp(long long cycle, const uint32_t *rsp) {
         expect_event(t, f, fn->evt_kept[t], 1);
         fn->evt_state[t] = ARM_OFF;
       } else if (fn->evt_state[t] == ARM_REARMING) {
-        fn->evt_state[t] = ARM_ON;
+        fn->evt_state[t] = fn->evt_late[t] ? ARM_UNKNOWN : ARM_ON;
       }
+      fn->evt_late[t] = 0;
       break;
     }
     default:
