@@ -29,6 +29,8 @@ class tb_ocn_tests_random extends tb_ocn_tests_traffic;
   int unsigned cc_of[int];
   longint lost;
   int count[string];
+  // commands kept at the back end until every command is posted
+  longint late_keys[$];
 
   function new(tb_ocn_tests base);
     super.new(base);
@@ -118,6 +120,16 @@ class tb_ocn_tests_random extends tb_ocn_tests_traffic;
     return n;
   endfunction
 
+  // A fifth of the commands with a list enter it in the last 8 entries of a
+  // page, few enough that the list always chains to a second list page.
+  function int draw_list_offset(int mps, int length, int offset);
+    int page = 4096 << mps;
+    int entries = length <= page - offset ? 0 : (length - (page - offset) + page - 1) / page;
+    int room = entries - 1 < 8 ? entries - 1 : 8;
+    if (entries >= 2 && rng.percent(20)) return page - 8 * rng.range(1, room);
+    return rng.percent(50) ? 8 * rng.range(0, page / 8 - 1) : 0;
+  endfunction
+
   // PRP entries for pages of 4 KB << mps; bad 1 puts an erroring page in the data and
   // bad 2 an erroring first list page
   function bit prp_layout(tb_io io, int mps, int length, int offset, int list_offset, int bad,
@@ -169,6 +181,8 @@ class tb_ocn_tests_random extends tb_ocn_tests_traffic;
         end
       end
       tally($sformatf("PRP lists of %0d pages", nlists > 3 ? 3 : nlists));
+      tally("commands with PRP lists");
+      if (nlists >= 2 && list_offset >= page - 64) tally("PRP lists entered in the last 8 entries and chained");
     end
 
     if (write)
@@ -344,7 +358,7 @@ class tb_ocn_tests_random extends tb_ocn_tests_traffic;
       tally(write ? "SGL writes" : "SGL reads");
     end else begin
       if (rng.percent(50)) offset = 4 * rng.range(0, page / 4 - 1);
-      if (rng.percent(50)) list_offset = 8 * rng.range(0, page / 8 - 1);
+      list_offset = draw_list_offset(c.mps, length, offset);
       if (!meta) bad = rng.percent(1) ? 1 : rng.percent(1) ? 2 : 0;
       if (!prp_layout(io, c.mps, length, offset, list_offset, bad, write, stream, prp1, prp2)) begin
         release_io(io);
@@ -378,8 +392,8 @@ class tb_ocn_tests_random extends tb_ocn_tests_traffic;
     longint unsigned prp1;
     longint unsigned prp2;
     if (!to_host) host_stream(length, io.cid, 0, 0, 0, 0, stream);
-    if (!prp_layout(io, c.mps, length, offset, 8 * rng.range(0, page / 8 - 1), 0, !to_host, stream,
-                    prp1, prp2)) begin
+    if (!prp_layout(io, c.mps, length, offset, draw_list_offset(c.mps, length, offset), 0, !to_host,
+                    stream, prp1, prp2)) begin
       release_io(io);
       sq_cid[key(c.func, sqid)]--;
       return null;
@@ -558,6 +572,43 @@ class tb_ocn_tests_random extends tb_ocn_tests_traffic;
     tasks_running--;
   endtask
 
+  // a delete waits for every command of its SQs, so the function's late holds end first
+  function void release_late(int func);
+    longint keep[$];
+    foreach (late_keys[i])
+    if (int'(late_keys[i] >> 32) == func) env.be.hold_key.delete(late_keys[i]);
+    else keep.push_back(late_keys[i]);
+    late_keys = keep;
+    if (!env.be.hold_func.exists(func)) env.be.release_func(func);
+  endfunction
+
+  // invalid doorbells of a function that no reset or delete owns: a queue that
+  // does not exist, or an SQ tail or CQ head not below the size
+  function void bad_doorbell(int func);
+    tb_func_cfg c = cfgs[func];
+    int kind = rng.range(0, 3);
+    int qid;
+    int value;
+    int unsigned offset;
+    case (kind)
+      0, 1: begin
+        qid = c.qcount + rng.range(1, 8);
+        value = rng.range(0, 15);
+      end
+      2: begin
+        qid = c.sq_ids[rng.range(0, c.sq_ids.size() - 1)];
+        value = c.sq_size[qid] + rng.range(0, 64);
+      end
+      default: begin
+        qid = c.cq_ids[rng.range(0, c.cq_ids.size() - 1)];
+        value = c.cq_size[qid] + rng.range(0, 64);
+      end
+    endcase
+    offset = 32'h1000 + 8 * qid + (kind == 1 || kind == 3 ? 4 : 0);
+    void'(env.bar.write32(func, offset, value));
+    tally(kind < 2 ? "doorbells of missing queues" : "doorbells not below the queue size");
+  endfunction
+
   // SQs deleted with commands outstanding, the CQ too at random, and all made again
   task automatic delete_queues(int func);
     tb_func_cfg c = cfgs[func];
@@ -572,6 +623,7 @@ class tb_ocn_tests_random extends tb_ocn_tests_traffic;
       sqs.delete();
       sqs.push_back(keep);
     end
+    release_late(func);
     // half the time the delete waits for commands held at the back end
     if (rng.percent(50)) begin
       env.be.hold_func[func] = 1'b1;
@@ -776,6 +828,16 @@ class tb_ocn_tests_random extends tb_ocn_tests_traffic;
         end
       end
 
+      if (posted >= total && late_keys.size() > 0) begin
+        longint keys[$] = late_keys;
+        foreach (keys[i]) release_late(int'(keys[i] >> 32));
+      end
+
+      if (posted < total && rng.percent(2)) begin
+        int f = funcs[rng.range(0, funcs.size() - 1)];
+        if (!owned[f] && !busy[f]) bad_doorbell(f);
+      end
+
       if (posted < total && inflight.size() < depth && rng.percent(50)) begin
         tb_func_cfg c = cfgs[funcs[rng.range(0, funcs.size() - 1)]];
         int q = c.sq_ids[rng.range(0, c.sq_ids.size() - 1)];
@@ -789,6 +851,14 @@ class tb_ocn_tests_random extends tb_ocn_tests_traffic;
           if (io == null) break;
           made++;
           last_io = io;
+        end
+        // now and then the last command stays at the back end until every command is posted
+        if (made > 0 && posted < total / 2 && late_keys.size() < 6 && c.sq_size[q] >= 8 &&
+            rng.percent(3)) begin
+          longint k = tb_be::cmd_key(c.func, q, last_io.cid);
+          env.be.hold_key[k] = 1'b1;
+          late_keys.push_back(k);
+          tally("commands held at the back end until late");
         end
         // an abort right behind the doorbell, often ahead of the fetch
         if (made > 0) begin
@@ -818,7 +888,13 @@ class tb_ocn_tests_random extends tb_ocn_tests_traffic;
           lost));
     foreach (funcs[i])
     for (int v = 0; v < 4; v++) tally("MSI-X writes", ocn_model_msix_sent(funcs[i], v));
+    tally("PRP lists entered in the last 8 entries and chained", 0);
+    tally("commands with PRP lists", 0);
     foreach (count[what]) $display("tb: count %s: %0d", what, count[what]);
+    check(20 * count["PRP lists entered in the last 8 entries and chained"] >= count["commands with PRP lists"],
+          $sformatf("%0d of %0d commands with PRP lists entered the list in the last 8 entries and chained",
+                    count["PRP lists entered in the last 8 entries and chained"],
+                    count["commands with PRP lists"]));
     $display("tb: random traffic done at cycle %0d: %0d commands, %0d transfers, %0d flushes",
              env.cycle, completed, env.be.xfer_count, env.be.flush_count);
   endtask
