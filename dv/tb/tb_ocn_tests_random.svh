@@ -31,10 +31,12 @@ class tb_ocn_tests_random extends tb_ocn_tests_traffic;
   int count[string];
   // commands kept at the back end until every command is posted
   longint late_keys[$];
+  int bad_doorbells;
 
   function new(tb_ocn_tests base);
     super.new(base);
     bad_slots = 0;
+    bad_doorbells = 0;
     tasks_running = 0;
     lost = 0;
   endfunction
@@ -833,9 +835,12 @@ class tb_ocn_tests_random extends tb_ocn_tests_traffic;
         foreach (keys[i]) release_late(int'(keys[i] >> 32));
       end
 
-      if (posted < total && rng.percent(2)) begin
+      if (posted < total && bad_doorbells < 32 && rng.range(0, 999) < 3) begin
         int f = funcs[rng.range(0, funcs.size() - 1)];
-        if (!owned[f] && !busy[f]) bad_doorbell(f);
+        if (!owned[f] && !busy[f]) begin
+          bad_doorbell(f);
+          bad_doorbells++;
+        end
       end
 
       if (posted < total && inflight.size() < depth && rng.percent(50)) begin
@@ -854,7 +859,7 @@ class tb_ocn_tests_random extends tb_ocn_tests_traffic;
         end
         // now and then the last command stays at the back end until every command is posted
         if (made > 0 && posted < total / 2 && late_keys.size() < 6 && c.sq_size[q] >= 8 &&
-            rng.percent(3)) begin
+            rng.percent(10)) begin
           longint k = tb_be::cmd_key(c.func, q, last_io.cid);
           env.be.hold_key[k] = 1'b1;
           late_keys.push_back(k);
