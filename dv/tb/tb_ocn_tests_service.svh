@@ -13,6 +13,13 @@ class tb_ocn_tests_service extends tb_ocn_tests_order;
   int empty_rings;
   longint ring_wait;
   longint read_wait;
+  // every function: SQEs of the others since it last waited or was granted
+  bit waiting[int];
+  longint wait_from[int];
+  longint wait_sum[int];
+  longint worst_wait[int];
+  int bound_of[int];
+  string over;
 
   function new(tb_ocn_env env);
     super.new(env);
@@ -154,6 +161,17 @@ class tb_ocn_tests_service extends tb_ocn_tests_order;
       if (r.addr < lo || r.addr >= lo + 64'h100_0000) continue;
       sqes = r.beats / 2;
       fetched[r.func] += sqes;
+      foreach (waiting[g])
+      if (waiting[g] && g != r.func) begin
+        wait_sum[g] += sqes;
+        if (wait_sum[g] > bound_of[g] && over == "")
+          over = $sformatf("function %0d waited with SQEs posted while the others got %0d SQEs, bound %0d",
+                           g, wait_sum[g], bound_of[g]);
+      end
+      if (waiting.exists(r.func) && waiting[r.func]) begin
+        if (wait_sum[r.func] > worst_wait[r.func]) worst_wait[r.func] = wait_sum[r.func];
+        wait_sum[r.func] = 0;
+      end
       if (!watching) continue;
       if (r.func == victim) begin
         if (gap_valid) begin
@@ -236,7 +254,8 @@ class tb_ocn_tests_service extends tb_ocn_tests_order;
   // function 2 goes idle and comes back with its quantum of 8, function 3
   // rings tails with nothing left to fetch, and function 0 stays backlogged
   // at weight 2. Between two grants of function 1 the others together may get
-  // at most (2 + 7) + (8 + 7) + (4 + 7) SQEs.
+  // at most (2 + 7) + (8 + 7) + (4 + 7) SQEs, and the same bound over the
+  // others holds for each function while it waits with SQEs posted.
   task automatic t_fetch_service();
     int weight[4] = '{2, 1, 8, 4};
     int burst[4] = '{1, 0, 3, 2};
@@ -255,6 +274,7 @@ class tb_ocn_tests_service extends tb_ocn_tests_order;
     worst_gap = 0;
     victim_grants = 0;
     split_funcs(4);
+    over = "";
     for (int f = 0; f < 4; f++) begin
       enable(f);
       namespace(f);
@@ -267,7 +287,15 @@ class tb_ocn_tests_service extends tb_ocn_tests_order;
       ctl_ok(CTL_FETCH_LIMIT, f, 0, 32);
       fetched[f] = 0;
       posted[f] = 0;
+      waiting[f] = 1'b0;
+      wait_from[f] = -1;
+      wait_sum[f] = 0;
+      worst_wait[f] = 0;
       if (f != victim) bound += weight[f] + 7;
+    end
+    foreach (weight[f]) begin
+      bound_of[f] = 0;
+      foreach (weight[g]) if (g != f) bound_of[f] += weight[g] + 7;
     end
     env.host.ar_log.delete();
     env.host.log_ar = 1'b1;
@@ -289,7 +317,23 @@ class tb_ocn_tests_service extends tb_ocn_tests_order;
         gap_valid = 1'b1;
         others_since.delete();
       end
+      // a function waits from 16 cycles after the doorbell that gave it entries, when the arbiter has it
+      foreach (waiting[g]) begin
+        if (posted[g] == fetched[g]) begin
+          waiting[g] = 1'b0;
+          wait_from[g] = -1;
+        end else if (!waiting[g] && wait_from[g] < 0) begin
+          wait_from[g] = env.cycle + 16;
+        end else if (!waiting[g] && env.cycle >= wait_from[g]) begin
+          waiting[g] = 1'b1;
+          wait_sum[g] = 0;
+        end
+      end
       count_fetches();
+      if (over != "") begin
+        tb_fail(over);
+        break;
+      end
       if (posted[victim] == fetched[victim]) gap_valid = 1'b0;
       foreach (others_since[g]) sum += others_since[g];
       if (gap_valid && sum > bound) begin
@@ -311,7 +355,9 @@ class tb_ocn_tests_service extends tb_ocn_tests_order;
     if (comebacks > 1)
       $display("tb: fetch service: function 2 waited %0d cycles for its doorbell and %0d for its read and CQEs on average",
                ring_wait / comebacks, read_wait / (comebacks - 1));
-    foreach (fetched[f]) $display("tb: fetch service: function %0d fetched %0d SQEs", f, fetched[f]);
+    foreach (fetched[f])
+    $display("tb: fetch service: function %0d fetched %0d SQEs, the others got at most %0d while it waited, bound %0d",
+             f, fetched[f], worst_wait[f], bound_of[f]);
     check(comebacks > 20, $sformatf("function 2 came back only %0d times", comebacks));
     check(empty_rings > 20, $sformatf("function 3 rang only %0d tails with nothing left to fetch", empty_rings));
     finish();
