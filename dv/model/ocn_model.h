@@ -41,6 +41,7 @@ void ocn_model_buf_final_byte(long long addr, int value);
 /* bar0 and configuration levels */
 void ocn_model_bar_write(long long cycle, int addr, long long data, int strb);
 void ocn_model_bar_read(long long cycle, int addr, long long data);
+void ocn_model_bar_peek(long long cycle, int addr, long long *data, long long *dont_care);
 void ocn_model_levels(long long cycle, long long msix_en, long long func_mask);
 
 /* firmware and back-end queues */
