@@ -450,8 +450,7 @@ class tb_ocn_tests_random extends tb_ocn_tests_traffic;
   task automatic wait_bar_clear(int func);
     bit pending;
     do begin
-      pending = env.bar.cur != null && int'(env.bar.cur.addr >> 16) == func;
-      foreach (env.bar.q[i]) if (int'(env.bar.q[i].addr >> 16) == func) pending = 1'b1;
+      pending = env.bar.busy_with(func);
       if (pending) @(posedge env.sys.clk);
     end while (pending && !tb_ocn_check_pkg::failed);
   endtask
@@ -709,6 +708,7 @@ class tb_ocn_tests_random extends tb_ocn_tests_traffic;
              nfunc, total);
     env.watchdog = 1_000_000;
     env.sw.default_poll = 16;
+    env.bar.set_stress(1'b1);
 
     foreach (order[i]) order[i] = i;
     for (int i = 63; i > 0; i--) begin

@@ -676,6 +676,7 @@ class tb_ocn_tests_traffic;
     $display("tb: random traffic seed %0d, %0d functions, %0d commands", seed, nfunc, total);
     env.watchdog = 3_000_000;
     env.sw.default_poll = 16;
+    env.bar.set_stress(1'b1);
 
     // functions in random order, each with its own queues and settings
     foreach (order[i]) order[i] = i;
