@@ -132,8 +132,8 @@ also be reached at the top level.
      - top_flr_coalescing, intr
    * - 15
      - ``cov_aqa_kept_after_reset`` (AQA reads nonzero after a controller
-       reset, before the next enable)
-     - top_reset_parked, top_reset_alone
+       reset, with no AQA write to the function since the reset began)
+     - top_reset_parked
    * - 16
      - ``cov_fetch_delete_behind_read`` (a delete marker taken while a
        fetch read is in flight)

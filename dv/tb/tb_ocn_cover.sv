@@ -16,10 +16,13 @@ module tb_ocn_cover
     input logic                  i_bar_bready,
     input logic                  i_bar_arvalid,
     input logic                  o_bar_arready,
+    input logic [  BAR_ID_W-1:0] i_bar_arid,
     input logic [BAR_ADDR_W-1:0] i_bar_araddr,
     input logic                  o_bar_rvalid,
     input logic                  i_bar_rready,
+    input logic [  BAR_ID_W-1:0] o_bar_rid,
     input logic [BAR_DATA_W-1:0] o_bar_rdata,
+    input logic                  o_bar_rlast,
 
     input logic                 o_host_awvalid,
     input logic                 i_host_awready,
@@ -205,48 +208,73 @@ module tb_ocn_cover
     return busy_total != host_out[func] + held[func];
   endfunction
 
-  // BAR writes are paired from their AW and W handshakes
-  logic                  aw_held_r;
-  logic [BAR_ADDR_W-1:0] aw_addr_r;
-  logic                  w_held_r;
-  logic [BAR_DATA_W-1:0] w_data_r;
-  logic [           7:0] w_strb_r;
+  // BAR writes are paired from their AW and W handshakes in order, since
+  // either can run ahead of the other by several writes
+  localparam int BAR_PEND = 64;
+  localparam int BAR_PEND_W = $clog2(BAR_PEND);
+
+  logic [BAR_ADDR_W-1:0] aw_addr_r [BAR_PEND];
+  logic [BAR_DATA_W-1:0] w_data_r  [BAR_PEND];
+  logic [           7:0] w_strb_r  [BAR_PEND];
+  logic [BAR_PEND_W-1:0] aw_head_r;
+  logic [BAR_PEND_W-1:0] aw_tail_r;
+  logic [  BAR_PEND_W:0] aw_count_r;
+  logic [BAR_PEND_W-1:0] w_head_r;
+  logic [BAR_PEND_W-1:0] w_tail_r;
+  logic [  BAR_PEND_W:0] w_count_r;
   logic                  wr_done;
   logic [BAR_ADDR_W-1:0] wr_addr;
   logic [BAR_DATA_W-1:0] wr_data;
   logic [           7:0] wr_strb;
-  logic [BAR_ADDR_W-1:0] ar_addr_r;
+  logic                  aw_push;
+  logic                  w_push;
 
-  assign wr_done = (bar_aw || aw_held_r) && (bar_w || w_held_r);
-  assign wr_addr = aw_held_r ? aw_addr_r : i_bar_awaddr;
-  assign wr_data = w_held_r ? w_data_r : i_bar_wdata;
-  assign wr_strb = w_held_r ? w_strb_r : i_bar_wstrb;
+  assign wr_done = (bar_aw || aw_count_r != 0) && (bar_w || w_count_r != 0);
+  assign wr_addr = aw_count_r != 0 ? aw_addr_r[aw_head_r] : i_bar_awaddr;
+  assign wr_data = w_count_r != 0 ? w_data_r[w_head_r] : i_bar_wdata;
+  assign wr_strb = w_count_r != 0 ? w_strb_r[w_head_r] : i_bar_wstrb;
+  assign aw_push = bar_aw && !(wr_done && aw_count_r == 0);
+  assign w_push = bar_w && !(wr_done && w_count_r == 0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      aw_held_r <= 1'b0;
-      w_held_r  <= 1'b0;
-    end else if (wr_done) begin
-      aw_held_r <= 1'b0;
-      w_held_r  <= 1'b0;
+      aw_head_r  <= '0;
+      aw_tail_r  <= '0;
+      aw_count_r <= '0;
+      w_head_r   <= '0;
+      w_tail_r   <= '0;
+      w_count_r  <= '0;
     end else begin
-      if (bar_aw) aw_held_r <= 1'b1;
-      if (bar_w) w_held_r <= 1'b1;
+      if (aw_push) begin
+        aw_addr_r[aw_tail_r] <= i_bar_awaddr;
+        aw_tail_r <= aw_tail_r + 1'b1;
+      end
+      if (wr_done && aw_count_r != 0) aw_head_r <= aw_head_r + 1'b1;
+      aw_count_r <= aw_count_r + (BAR_PEND_W + 1)'(aw_push)
+          - (BAR_PEND_W + 1)'(wr_done && aw_count_r != 0);
+      if (w_push) begin
+        w_data_r[w_tail_r] <= i_bar_wdata;
+        w_strb_r[w_tail_r] <= i_bar_wstrb;
+        w_tail_r <= w_tail_r + 1'b1;
+      end
+      if (wr_done && w_count_r != 0) w_head_r <= w_head_r + 1'b1;
+      w_count_r <= w_count_r + (BAR_PEND_W + 1)'(w_push)
+          - (BAR_PEND_W + 1)'(wr_done && w_count_r != 0);
     end
-    if (bar_aw) aw_addr_r <= i_bar_awaddr;
-    if (bar_w) begin
-      w_data_r <= i_bar_wdata;
-      w_strb_r <= i_bar_wstrb;
-    end
-    if (bar_ar) ar_addr_r <= i_bar_araddr;
   end
+
+  a_bar_pend: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      aw_count_r < (BAR_PEND_W + 1)'(BAR_PEND) && w_count_r < (BAR_PEND_W + 1)'(BAR_PEND))
+  else $error("more than %0d BAR AW or W handshakes ahead of their pair", BAR_PEND - 1);
 
   func_t wr_func;
   logic  cc_write;
   logic  cc_en_value;
+  logic  aqa_write;
   assign wr_func = func_t'(wr_addr[BAR_ADDR_W-1:16]);
   assign cc_write = wr_done && {wr_addr[15:3], 3'b000} == REG_CC_WORD && wr_strb[4];
   assign cc_en_value = wr_data[32];
+  assign aqa_write = wr_done && {wr_addr[15:3], 3'b000} == REG_AQA_WORD && wr_strb[7:4] != '0;
 
   // controller reset, FLR and hardware reset
   logic [NUM_FUNC-1:0] cc_en_r;
@@ -282,11 +310,11 @@ module tb_ocn_cover
       flr_end_r  <= '0;
       if (cc_write) cc_en_r[wr_func] <= cc_en_value;
       if (crst_start) crst_r[wr_func] <= 1'b1;
-      if (cc_write && cc_en_value) crst_kept_r[wr_func] <= 1'b0;
+      if (aqa_write) crst_kept_r[wr_func] <= 1'b0;
       if (crst_end) begin
         crst_r[o_fw_evt.func] <= 1'b0;
         crst_end_r[o_fw_evt.func] <= 1'b1;
-        crst_kept_r[o_fw_evt.func] <= 1'b1;
+        crst_kept_r[o_fw_evt.func] <= !aqa_written_r[o_fw_evt.func];
       end
       if (flr_start) begin
         cc_en_r[i_fw_ctl.func] <= 1'b0;
@@ -332,14 +360,59 @@ module tb_ocn_cover
       be_done_hs && o_be_done.code == XD_ERROR && xfer_dir[o_be_done.tag] == DIR_H2B
       && o_be_done.status.sct == SCT_GENERIC && o_be_done.status.sc == SC_DATA_XFER_ERROR);
 
-  // AQA read back after a controller reset and before the next enable
-  logic aqa_read_r;
-  always_ff @(posedge i_clk) begin
-    if (bar_ar) aqa_read_r <= {i_bar_araddr[15:3], 3'b000} == REG_AQA_WORD
-        && crst_kept_r[func_t'(i_bar_araddr[BAR_ADDR_W-1:16])];
+  // AQA read back after a controller reset, with no AQA write since the
+  // reset began, so a nonzero value can only be the one kept
+  localparam int BAR_READS = 64;
+
+  logic [NUM_FUNC-1:0] aqa_written_r;
+  logic [BAR_READS-1:0] rd_valid_r;
+  logic [BAR_ID_W-1:0] rd_id_r [BAR_READS];
+  logic [BAR_READS-1:0] rd_aqa_r;
+  int unsigned rd_age_r [BAR_READS];
+  int unsigned rd_stamp_r;
+  logic aqa_read;
+  int rd_free;
+  int rd_match;
+
+  assign aqa_read = {i_bar_araddr[15:3], 3'b000} == REG_AQA_WORD
+      && crst_kept_r[func_t'(i_bar_araddr[BAR_ADDR_W-1:16])];
+
+  // outstanding reads, matched to R beats by ID, oldest first
+  always_comb begin
+    rd_free  = -1;
+    rd_match = -1;
+    for (int i = BAR_READS - 1; i >= 0; i--) if (!rd_valid_r[i]) rd_free = i;
+    for (int i = 0; i < BAR_READS; i++)
+    if (rd_valid_r[i] && rd_id_r[i] == o_bar_rid
+        && (rd_match < 0 || rd_age_r[i] < rd_age_r[rd_match]))
+      rd_match = i;
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aqa_written_r <= '0;
+      rd_valid_r <= '0;
+      rd_stamp_r <= 0;
+    end else begin
+      if (aqa_write) aqa_written_r[wr_func] <= 1'b1;
+      if (crst_start) aqa_written_r[wr_func] <= 1'b0;
+      if (bar_r && o_bar_rlast && rd_match >= 0) rd_valid_r[rd_match] <= 1'b0;
+      if (bar_ar && rd_free >= 0) begin
+        rd_valid_r[rd_free] <= 1'b1;
+        rd_id_r[rd_free] <= i_bar_arid;
+        rd_aqa_r[rd_free] <= aqa_read;
+        rd_age_r[rd_free] <= rd_stamp_r;
+        rd_stamp_r <= rd_stamp_r + 1;
+      end
+    end
+  end
+
+  a_bar_reads: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!bar_ar || rd_free >= 0) && (!bar_r || rd_match >= 0))
+  else $error("BAR read tracking of the cover points lost a read");
+
   cov_aqa_kept_after_reset: cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      bar_r && aqa_read_r && o_bar_rdata[63:32] != '0);
+      bar_r && rd_match >= 0 && rd_aqa_r[rd_match] && o_bar_rdata[63:32] != '0);
 
   // completion right behind its own transfer request
   cov_cpl_behind_xfer: cover property (@(posedge i_clk) disable iff (!i_rst_n)
