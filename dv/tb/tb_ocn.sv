@@ -185,12 +185,14 @@ module tb_ocn;
   `include "tb_ocn_tests_perf.svh"
   `include "tb_ocn_tests_reset.svh"
   `include "tb_ocn_tests_order.svh"
+  `include "tb_ocn_tests_bar.svh"
 
   tb_ocn_env env;
   tb_ocn_tests tests;
   tb_ocn_tests_perf perf_tests;
   tb_ocn_tests_reset reset_tests;
   tb_ocn_tests_order order_tests;
+  tb_ocn_tests_bar bar_tests;
   tb_ocn_tests_sgl_pi sgl_pi_tests;
   bit reported = 1'b0;
 
@@ -234,6 +236,7 @@ module tb_ocn;
     perf_tests = new(env);
     reset_tests = new(env);
     order_tests = new(env);
+    bar_tests = new(env);
     sgl_pi_tests = new(env);
     sgl_pi_tests.sgl_en = SGL_EN;
     sgl_pi_tests.pi_en = PI_EN;
@@ -249,6 +252,7 @@ module tb_ocn;
       if (!known) begin
         if (reset_tests.owns(name)) reset_tests.run_reset(name);
         else if (order_tests.owns_order(name)) order_tests.run_order(name);
+        else if (bar_tests.owns_bar(name)) bar_tests.run_bar(name);
         else tests.run(name);
       end
     end
