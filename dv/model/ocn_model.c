@@ -1371,11 +1371,11 @@ void ocn_model_bar_read(long long cycle, int addr, long long data) {
 void ocn_model_bar_peek(long long cycle, int addr, long long *data, long long *dont_care) {
   int f = (addr >> 16) & ((1 << func_w) - 1);
   unsigned offset = (unsigned)addr & 0xFFF8u;
-  uint64_t expect, mask;
+  uint64_t expect, mask, unknown = 0;
+  if (offset == 0xC000 && f < NF && !fns[f].flr) unknown = timers_due(cycle, f);
   bar_expect(f, offset, &expect, &mask);
-  if (offset == 0xC000 && f < NF && !fns[f].flr) mask |= timers_due(cycle, f);
   *data = (long long)expect;
-  *dont_care = (long long)mask;
+  *dont_care = (long long)(mask | unknown);
 }
 
 void ocn_model_levels(long long cycle, long long msix_en, long long func_mask) {

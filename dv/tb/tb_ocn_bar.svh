@@ -35,7 +35,6 @@ class tb_bar_op;
   bit ar_sent;
   bit told;
   bit shown;
-  bit modelled;
   int aw_wait;
   int w_wait;
   int ar_wait;
@@ -67,7 +66,6 @@ class tb_bar_op;
     this.ar_sent = 1'b0;
     this.told = 1'b0;
     this.shown = 1'b0;
-    this.modelled = 1'b0;
     this.aw_wait = 0;
     this.w_wait = 0;
     this.ar_wait = 0;
@@ -328,14 +326,18 @@ class tb_bar;
       op.views.push_back(view);
       from = past[i].seq;
     end
+    // with no write in question the model checks the read itself
+    if (op.views.size() == 0) begin
+      tb_bar_view view = new(0, '1, from, told_count);
+      op.views.push_back(view);
+      ocn_model_bar_read(cycle, int'(op.addr), longint'(op.rdata));
+      return;
+    end
     ocn_model_bar_peek(cycle, int'(op.addr), value, dont_care);
     begin
       tb_bar_view view = new(value, dont_care, from, told_count);
       op.views.push_back(view);
-    end
-    if (op.views.size() == 1 || op.views[op.views.size()-1].fits(op.rdata)) begin
-      ocn_model_bar_read(cycle, int'(op.addr), longint'(op.rdata));
-      op.modelled = 1'b1;
+      if (view.fits(op.rdata)) ocn_model_bar_read(cycle, int'(op.addr), longint'(op.rdata));
     end
   endfunction
 
