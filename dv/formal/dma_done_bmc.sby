@@ -1,0 +1,30 @@
+[options]
+mode bmc
+aigsmt none
+depth 12
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -D SYNTHESIS -D OCN_NUM_FUNC=2 -D OCN_NUM_IOQ=4 -D OCN_NUM_VEC=4 -D OCN_NUM_NS=4 -D OCN_NUM_TAG=8 -D OCN_FETCH_RD_SLOTS=2 -D OCN_LIST_RD_SLOTS=2 -D OCN_DATA_RD_SLOTS=4 -D OCN_HOST_WR_SLOTS=8  ocn_pkg.sv ocn_dma_pkg.sv ocn_fifo.sv ocn_skid.sv ocn_host_outstanding.sv ocn_host_wr.sv ocn_dma_done.sv dma_done.sv --top fv_dma_done
+prep -top fv_dma_done
+flatten
+memory_map
+opt -full
+techmap
+opt -fast
+splitnets -driver
+select -set cone t:$check %ci*
+delete @cone %n
+opt_clean -purge
+
+[files]
+rtl/pkg/ocn_pkg.sv
+rtl/dma/ocn_dma_pkg.sv
+rtl/lib/ocn_fifo.sv
+rtl/lib/ocn_skid.sv
+rtl/host_rd/ocn_host_outstanding.sv
+rtl/host_wr/ocn_host_wr.sv
+rtl/dma/ocn_dma_done.sv
+dv/formal/dma_done.sv
