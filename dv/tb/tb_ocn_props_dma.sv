@@ -27,8 +27,18 @@ module tb_ocn_props_dma
     input logic drain,
     input logic [(FUNCS > 1 ? $clog2(FUNCS) : 1)-1:0] pop_func,
     input logic cut_fire,
-    input logic [FUNCS-1:0] nonempty
+    input logic [FUNCS-1:0] nonempty,
+    input logic drain_valid,
+    input logic signed [DEFICIT_W-1:0] deficit[FUNCS],
+    input logic xl_cut,
+    input clen_t xl_len,
+    input logic charge_take,
+    input charge_t charge
 );
+
+  // largest chunk in host bytes, a PI chunk of one 4096-byte block with its
+  // metadata
+  localparam int CHUNK_MAX = 4104;
 
   logic [NUM_TAG-1:0] live_r;
   logic [1:0] id_phase_r[DIR_IDS];
@@ -38,9 +48,16 @@ module tb_ocn_props_dma
   logic [31:0] bound[FUNCS];
   logic stalled;
   lid_t cut_id;
+  func_t id_func_r[DIR_IDS];
+  clen_t id_len_r[DIR_IDS];
+  clen_t id_refund_r[DIR_IDS];
+  logic [31:0] wait3_r[FUNCS];
+  logic [31:0] bound3[FUNCS];
+  logic draining;
 
   assign cut_id  = lid_t'(cut.id);
   assign stalled = (state == 3'd6 && !cut_fire) || (state == 3'd7 && !term_take);
+  assign draining = (state == 3'd0) ? drain_valid : drain;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -76,6 +93,12 @@ module tb_ocn_props_dma
     if (cut_valid && cut_ready) begin
       id_tag_r[cut_id] <= cut.tag;
       id_end_r[cut_id] <= cut.last;
+      id_func_r[cut_id] <= cut.func;
+      id_len_r[cut_id] <= cut.length;
+      id_refund_r[cut_id] <= '0;
+    end
+    if (xl_valid[1] && xl_cut) begin
+      id_refund_r[xl_id[1]] <= id_len_r[xl_id[1]] - xl_len;
     end
     for (int e = 0; e < 2; e++) begin
       if (xl_valid[e] && xl_err[e]) begin
@@ -120,6 +143,50 @@ module tb_ocn_props_dma
       $error("tb_ocn_props_dma: function %0d waited %0d cycles, bound %0d", f, wait_r[f], bound[f]);
   end
 
+  // wait with charges, cuts and resets: drains and the watched function's
+  // own debt do not count, and a hand-back adds at most a chunk less one byte
+  // per chunk out
+  always_comb begin
+    for (int f = 0; f < FUNCS; f++) begin
+      bound3[f] = SERVICE_SLACK;
+      for (int g = 0; g < FUNCS; g++) begin
+        if (g != f) begin
+          bound3[f] += 2 + 6 * (32'(i_quantum[g]) + (CHUNK_MAX - 1) * DIR_IDS);
+        end
+      end
+    end
+  end
+
+  for (genvar f = 0; f < FUNCS; f++) begin : g_func3
+    logic served;
+
+    assign served = state == 3'd2 && !drain && 32'(pop_func) == f;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        wait3_r[f] <= '0;
+      end else if (served || !nonempty[f] || i_func_rst[f]) begin
+        wait3_r[f] <= '0;
+      end else if (!stalled && !draining && !deficit[f][DEFICIT_W-1]) begin
+        wait3_r[f] <= wait3_r[f] + 1'b1;
+      end
+    end
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wait3_r[f] <= bound3[f])
+    else
+      $error("tb_ocn_props_dma: function %0d waited %0d cycles with resets and charges, bound %0d",
+             f, wait3_r[f], bound3[f]);
+  end
+
+  // assumptions of the three-function service proof
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      charge_take |-> id_free_valid && charge.func == id_func_r[id_free_id]
+      && $signed(charge.amount) >= -$signed({1'b0, id_refund_r[id_free_id]}))
+  else $error("tb_ocn_props_dma: charge of %0d for function %0d not with its chunk", charge.amount, charge.func);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      xl_valid[1] && xl_cut |-> xl_len != '0 && xl_len < id_len_r[xl_id[1]])
+  else $error("tb_ocn_props_dma: chunk cut to %0d bytes", xl_len);
+
   // assumptions of the service proof
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       intake |-> !i_func_rst[i_in.func] && !live_r[i_in.tag])
@@ -158,5 +225,11 @@ bind ocn_dma_sched tb_ocn_props_dma #(
     .drain        (drain_r),
     .pop_func     (pop_f_r),
     .cut_fire     (cut_fire),
-    .nonempty     (nonempty_r)
+    .nonempty     (nonempty_r),
+    .drain_valid  (drain_valid),
+    .deficit      (deficit_r),
+    .xl_cut       (i_xl_cut),
+    .xl_len       (i_xl_len),
+    .charge_take  (charge_take),
+    .charge       (i_charge)
 );
