@@ -64,6 +64,14 @@ Proofs
        transfer of that tag is with the data mover. No transfer of the tag
        is handed to the data mover between its completion request and its
        release.
+   * - ``dma_done``
+     - ``ocn_dma_done`` (host side) with ``ocn_host_wr``
+     - A transfer's end is reported only after its last entry and after the
+       host write response of every burst of its data. A transfer that had
+       an error response ends as an error with a status other than success,
+       or as aborted when its function is in reset. A transfer with no
+       error response, no error from the pipe and no function reset ends
+       without error.
 
 The watched CQ, vector and tag are free constants, chosen by the solver in
 the reset cycle, so a proof covers every one of them.
@@ -73,8 +81,10 @@ the tag pool onward. The tag pool holds a completion until the data mover
 reports the end of the command's transfer, the completion engine writes a CQE
 only into a free slot and tells the interrupt unit only after the CQE's write
 response, and the interrupt unit writes no more MSI-X messages for a vector
-than the CQE events of that vector it has taken. That the data mover reports a transfer's end only after the write
-responses of all its data is not proved (see Limits).
+than the CQE events of that vector it has taken. The data mover reports the
+end of a host-bound transfer only after the write responses of all its data
+(``dma_done``). The same property for transfers into the data buffer is not
+proved (see Limits).
 
 Each harness is run three ways: an unbounded proof with ``abc pdr``, a
 bounded proof with ``abc bmc3`` to the stated depth in cycles from reset,
@@ -98,6 +108,11 @@ the bounded proof reaches.
    * - ``tag_order``
      - a held completion released by the end of the tag's transfer, and a
        transfer end of the watched tag
+   * - ``dma_done``
+     - an error end of a transfer that had an error response, an end
+       without error after the responses of its bursts, an error end taken
+       from the error record of an earlier chunk, and an error mark of a
+       chunk that had an error response
 
 Results
 -------
@@ -163,6 +178,20 @@ about ten minutes each, did not close either, so they were moved to
      - 15 cycles
      - pass
      - 13 s
+   * - ``dma_done_bmc``
+     - abc bmc3
+     - 12 cycles
+     - pass
+     - 504 s
+   * - ``dma_done_cover``
+     - smtbmc yices
+     - 12 cycles
+     - pass
+     - 222 s
+
+The two ``dma_done`` rows come from separate runs on the same machine at a
+load average of about 50. The unbounded form of ``dma_done`` (in
+``dv/formal/open``) was not run to a result.
 
 Completion engine
 -----------------
@@ -290,6 +319,108 @@ stray and repeated messages.
    * - function reset, lookups, readies
      - free
 
+Data mover
+----------
+
+The harness of ``dma_done`` plays the B2H pipe and the host. It instantiates
+the host write port with only its data client in use and the host-side
+instance of ``ocn_dma_done``, and keeps the pipe's track queue of four
+entries itself. Every burst that the data client's AW accepts pushes its
+entry (tag, function, chunk end, last of the transfer, error and status)
+into the queue, and a terminator pushes an entry without a burst. The
+harness also plays the scheduler's error record, which a transfer's first
+entry clears, the unit's marks write, and the unit's queries read one cycle
+later. The shadow state per tag counts the bursts of the transfer that have
+not had their host B response. The host answers each write slot with any
+response, in any order. The data width stays at 256 bits, because the
+package does not set it by a define, but the proof reads no data, so the
+data bits drop out of the model. Eight write slots are built
+(``OCN_HOST_WR_SLOTS``) with eight tags and two functions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Input
+     - Assumption
+   * - every input
+     - no valid input during the reset cycle
+   * - data client bursts
+     - a length of 1 to 512 bytes that does not cross 512 bytes, and room
+       in the track queue; the entry of a burst has the code OK and ends
+       its transfer only at a chunk end
+   * - terminators
+     - end their transfer, and never arrive in the same cycle as a burst
+   * - entries of one transfer
+     - none after the entry that ends the transfer until its end is
+       reported, all with the function of the first, the bursts of a chunk
+       together with no other entry between them, and an error flag only
+       with a status other than success
+   * - W beats of the data client
+     - no more than the beats of the bursts accepted
+   * - host B responses
+     - only for a slot whose address and last beat were both taken
+   * - host ready signals, end ready, function reset
+     - free
+
+Command accounting and data mover service
+-----------------------------------------
+
+Four more proofs carry steps of the first invariant and the bounded service
+of the data mover. Their harnesses, assumptions and bounds are described in
+the Formal proofs of command accounting and bounded service document
+(sections Command accounting and Bounded service). Each row below gives the
+property in short, the sizes, how far it is proved, the run time of the
+bounded proof and of its cover run, and the planted fault that makes the
+bounded proof fail. Times are from separate runs on the shared machine at a
+load average of 30 to 57. The unbounded forms in ``dv/formal/open`` are
+listed under Limits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 27 13 11 12 22
+
+   * - Proof
+     - Property
+     - FUNC, IOQ, TAG
+     - Kind
+     - Time (proof, cover)
+     - Planted fault and result
+   * - ``cmd_parse_once``
+     - one tag, one allocation and at most one command per SQE, with the
+       SQE's queues and CID, drops only in reset, leaves within 6 ready
+       cycles
+     - 2, 4, 8
+     - bounded, depth 15
+     - 224 s, 154 s
+     - ``ocn_cmd_parse`` keeps its tag after an SQE
+       (``end else if (1'b0) begin`` for the tag clear): FAIL, the one-tag assertion (an SQE taken without a tag) at step 4
+   * - ``cpl_once``
+     - at most one CQE and one release per completion request, the CQE on
+       the request's CQ and the release posted after it or discarded in
+       reset
+     - 1, 4, 8
+     - bounded, depth 13
+     - 90 s, 208 s
+     - ``ocn_cpl`` writes the CQE of a function in reset
+       (``if (1'b0) begin`` for ``if (in_reset) begin``): FAIL, the assertion that a request whose function stays in reset gets no CQE, at step 8
+   * - ``fetch_arb_delete``
+     - no grant of an SQ after its idle report for a delete, none out at
+       that report, one grant out per SQ
+     - 1, 4, 8
+     - bounded, depth 12
+     - 75 s, 63 s
+     - ``ocn_fetch_arb_list`` treats a deleting SQ as live
+       (``assign sq_live = sq_valid && !func_in_rst;``): FAIL, the assertions that no grant follows the idle report and that a granted SQ exists, at step 9
+   * - ``dma_service3``
+     - a backlogged function of three waits at most the bound of the byte
+       deficit round robin, with charges, cuts and function resets
+     - 3, 4, 8
+     - bounded, depth 40
+     - 194 s, 304 s
+     - ``ocn_dma_sched`` keeps the turn while the deficit is spent
+       (``cur_go`` without its deficit terms): FAIL, @W_S3@
+
 Deliberate test bugs
 --------------------
 
@@ -325,6 +456,14 @@ assertion named below, at the cycle from reset given.
      - ``ocn_tag_step``: a completion is never held for an active transfer
        (``end else if (1'b0) begin``)
      - FAIL, the completion request assertion at cycle 10
+   * - ``dma_done_bmc``
+     - ``ocn_dma_done``: the error of a write response is ignored
+       (``assign b_err = 1'b0;``)
+     - FAIL, the assertion that an error response makes an error end, at step 10
+   * - ``dma_done_bmc``
+     - ``ocn_dma_done``: a track entry is taken without its write response
+       (``assign o_trk_ready = room;``)
+     - FAIL, the assertion that no write response is owed at the end, at step 4
 
 Bind modules in simulation
 --------------------------
@@ -336,6 +475,16 @@ top_coalescing_mask, top_reset_parked, top_cq_shared, top_sq_delete and
 top_flr. The rest of make test was not run with them. An earlier form of
 the CQ create assumption, which allowed no head doorbell of any CQ at the
 unit's input, failed in top_random_1 and was narrowed to the created CQ.
+
+The bind modules of the command accounting, completion count, delete and
+data mover proofs (``dv/tb/tb_ocn_props_parse.sv``,
+``dv/tb/tb_ocn_props_cpl_once.sv``, ``dv/tb/tb_ocn_props_arb_delete.sv``
+and ``dv/tb/tb_ocn_props_dma_done.sv``) carry every assumption and property
+of their harnesses. The first three are bound into their units and the last
+into ``ocn_top``, because it follows bursts from the B2H pipe through the
+host write port. Where a harness labels a CQE by a CID equal to its tag, the
+bind module pairs CQEs with tags in the order the completion engine queues
+them, and checks the CQ where the CQE is queued. @BIND_RESULTS@
 
 Running
 -------
@@ -361,9 +510,16 @@ Limits
   minutes. Those cases
   rest on the unbounded proof, which does not close (see Results), and on
   the bind modules in simulation.
-- The data mover is not part of any proof. That it reports the end of a
-  transfer only after the write responses of all the transfer's data writes
-  rests on simulation only.
+- ``dma_done`` covers the host side of the data mover's completion. The
+  buffer side, where the same module waits for the data buffer's write
+  responses, is not proved. That the B2H pipe pushes one track entry per
+  host burst, in burst order, is an assumption of the proof, checked by the
+  bind module in simulation.
+- The unbounded forms of ``cmd_parse_once``, ``cpl_once``,
+  ``fetch_arb_delete`` and ``dma_done`` are kept in ``dv/formal/open``.
+  ``abc pdr`` ran 600 s on each of the first two without a result, and
+  the other two were not run unbounded. ``dma_service3`` has no unbounded
+  form.
 - Head doorbells of the watched CQ that lie beyond the written entries are
   left out of ``cpl_tail``. The completion engine checks a doorbell against
   its own tail, which counts CQEs decided but not yet written, so such a

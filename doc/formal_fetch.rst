@@ -32,12 +32,20 @@ Proof                  FUNC   IOQ     TAG     Unit under proof
 ``tag_pool_once``      1      4       8       ``ocn_tag_pool``
 ``fetch_arb_service``  2      4       16      ``ocn_fetch_arb_sel``
 ``dma_service``        2      4       8       ``ocn_dma_sched``
+``cmd_parse_once``     2      4       8       ``ocn_cmd_parse``
+``cpl_once``           1      4       8       ``ocn_cpl``
+``fetch_arb_delete``   1      4       8       ``ocn_fetch_arb``
+``dma_service3``       3      4       8       ``ocn_dma_sched``
 =====================  =====  ======  ======  ===========================
 
 The tag pool keeps 6 admin-only tags per function, so eight tags hold one
 function. The fetch arbiter needs two functions to show service against a
 competitor, and 16 tags keep its package constants positive. Its tag inputs
-are free in the harness, so the tag count does not enter the proof.
+are free in the harness, so the tag count does not enter the proof. The
+parser proof builds two functions, because the parser keeps no per-function
+tags, so that a reset of one function runs beside the other. The deletion
+proof builds one function with its five SQs, the whole arbiter and its
+credit unit.
 
 Command accounting
 ------------------
@@ -71,36 +79,106 @@ taken but not allocated. The proof shows:
   released, or at once when it was allocated as dropped, so no tag is freed
   twice or freed with its command still open.
 
+``cmd_parse_once`` covers the parser. The fetch engine sends any stream of
+SQEs, delete markers and abort entries of either function, the tag pool
+offers any free tag, flush markers and control requests arrive at any time,
+and every ready and the function reset levels are free. The harness keeps,
+for every tag, the SQE it was given to and what has left the parser for it.
+The proof shows:
+
+* the parser takes a new tag only after the last one went to an SQE, and
+  takes an SQE only with a tag, so each SQE has exactly one tag;
+* each SQE gives exactly one allocation of its tag, carrying the SQE's
+  function, SQ, CQ and CID in the completion context;
+* a dispatched SQE gives at most one command, to the back end for an I/O
+  SQ and to firmware for the admin SQ, and any other allocation gives none;
+* an SQE is dropped only when its fetch failed or its function was in reset
+  at some cycle from its entry to its allocation, and always when its
+  function was in reset at every such cycle;
+* an SQE leaves, as its allocation and, when dispatched, its command, before
+  more than 6 cycles pass in which the tag pool, both command queues and the
+  control response are ready.
+
+``cpl_once`` covers the completion engine with the environment of
+``cpl_tail`` (see the Formal verification document, section Completion
+engine), without the watched CQ and with a completion's CID equal to its
+tag, so that the CID in a CQE's W beat names the request. A queue of the CQs
+of CQE addresses accepted on AW pairs each W beat with its address. For
+every tag the proof shows that a completion request gives at most one CQE,
+on the CQ of the request, and at most one release, posted after that CQE or
+discarded without one. A discard happens only when the function was in
+reset at some cycle after the request, and a request whose function stays
+in reset gets no CQE.
+
+``fetch_arb_delete`` covers the whole fetch arbiter. Doorbells arrive for
+any existing SQ, including one being deleted, grants are answered by grant
+done messages with any unused count, and credits, settings and the function
+reset are free. For every SQ the proof shows that no grant of the SQ is
+presented from its idle report after a delete until it is created again,
+that at most one grant of the SQ is out with the fetch engine, and that the
+idle report comes only for an SQ being deleted with no grant out.
+
 Composition
 ~~~~~~~~~~~
 
-The clusters compose into the first invariant as follows. The arbiter issues
-no grant for an SQ from the moment its delete starts, and the fetch engine
-queues a read entry for every grant and a marker for every delete, in one
-issue order. ``fetch_emit_order`` then places every fetched SQE of the SQ
-ahead of its marker. The parser allocates one tag for every SQE it takes,
-completes an SQE behind a deleting SQ, a matched abort or a failed check as
-an error allocation, and drops an SQE only while its function is in reset.
-``tag_pool_once`` turns each such allocation into exactly one completion
-request, and into none for a drop. The completion engine writes one CQE for
-each completion request, to the CQ recorded with the tag at allocation, or
-discards it when the function is in reset, and releases the tag once.
+The first invariant follows an SQE from its grant to its CQE through the
+links below. Each link names the proof that carries it and how far that
+proof goes. Bounded proofs hold for every trace of the stated depth from
+reset, and their cover runs show that the depth reaches the case of
+interest.
 
-The composition assumes the following, and none of these steps is proved
-here:
+.. list-table::
+   :header-rows: 1
+   :widths: 44 24 32
 
-* the arbiter and the fetch engine issue no read of an SQ after its delete
-  marker;
-* the parser allocates exactly one tag for each SQE it takes, with the SQ's
-  bound CQ in the tag's completion context, and drops an SQE only for a
-  function in reset;
-* the completion engine issues exactly one CQE write or one discard for each
-  completion request, discards only for a function in reset, and releases
-  each completion once (the completion engine's own proofs cover its
-  ordering, not this count);
-* the back end and firmware send one completion for every dispatched tag.
-  This is liveness, so a stalled back end delays a CQE but never duplicates
-  or loses one.
+   * - Link
+     - Proof
+     - Kind
+   * - The arbiter issues no grant for an SQ once it has reported the SQ
+       idle for its delete, and no grant of the SQ is out at that report.
+     - ``fetch_arb_delete``
+     - bounded, depth 12
+   * - Every fetched SQE of an SQ leaves the fetch engine ahead of the
+       SQ's delete marker, and none follows it.
+     - ``fetch_emit_order``
+     - unbounded
+   * - The parser takes exactly one tag for each SQE and makes exactly one
+       allocation for it, with the SQE's SQ, CQ, CID and function in the
+       completion context. A dispatched SQE also gives one command to the
+       back end or firmware, and any other gives none. An SQE is
+       dropped only when its fetch failed or its function was in reset,
+       and always when its function stayed in reset.
+     - ``cmd_parse_once``
+     - bounded, depth 15
+   * - Each allocation as dispatched or as an error gives at most one
+       completion request, and a drop gives none.
+     - ``tag_pool_once``
+     - bounded, depth 12
+   * - Each completion request gives at most one CQE, on the CQ of the
+       request, and at most one release, posted after that CQE or
+       discarded without one. A discard happens only when the function was
+       in reset.
+     - ``cpl_once``
+     - bounded, depth 13
+
+The following steps are not proved. The top-level tests check them end to
+end, because the reference model predicts every CQE:
+
+* the fetch engine issues a read only for a grant and its delete marker
+  only after the arbiter's idle report, and the SQE message carries the CQ
+  bound to the SQ;
+* the tag pool hands the completion context written at allocation to the
+  completion engine with the request;
+* every allocation as dispatched or as an error eventually gives its
+  completion request, and every request is eventually released. Parked
+  completions wait for a head doorbell, and a function reset flushes them,
+  so this is liveness, like the back end and firmware sending one
+  completion for every dispatched tag. A stalled back end delays a CQE but
+  never duplicates or loses one.
+
+The parser's service bound is the one step towards liveness that is proved:
+an SQE leaves the parser before more than 6 cycles pass in which the tag
+pool, both command queues and the control response are ready.
 
 Bounded service
 ---------------
@@ -153,6 +231,35 @@ drained ahead of every turn at 4 cycles each, so by reading the RTL the
 bound grows by 4 cycles for every transfer drained, at most one for each
 tag. That term is not proved.
 
+``dma_service3`` proves the bound at three functions with the parts that
+``dma_service`` leaves out: charges from the pipe fronts, chunks cut short
+by translation, and function resets. The front charges a chunk once, when
+it frees the chunk's id. The charge may hand back at most the bytes that
+translation cut from the chunk, because those bytes are charged again with
+the rest of the transfer, and it may add bytes for short bursts. Resets
+change at any time, and a function takes no transfer while in reset. The
+wait is counted as before, and also not in cycles in which the scheduler
+drains a function in reset or in which the watched function's deficit is
+negative. A negative deficit is the function's own debt from charges after
+its last pop, which the round robin repays by design. With L the largest
+chunk in bytes and K the chunks out at once, another function makes at most
+Q + (L − 1) K pops in its turn, because a pop charges at least one byte net
+and a hand-back returns at most L − 1 bytes of a chunk cut before the turn.
+The wait is at most
+
+.. math::
+
+   W_f = \sum_{g \ne f} \big( 2 + 6 (Q_g + (L - 1) K) \big) + 8
+
+cycles. At the proof's size (3 functions, Q of 1, transfers of 1 or 2 bytes
+so L = 2, one chunk out at a time so K = 1, charges of at most 2 bytes) the
+bound is 36 cycles, and the proof runs to depth 40, so it covers a wait
+that starts within the first 3 cycles after reset. The cover run reaches, within
+22 cycles, a hand-back, a cut chunk written back, a drain pop of a function
+in reset and a pop after a wait of more than 16 cycles. A wait close to the
+bound was not reached. A cover of a wait of 32 cycles ran past 600 s at
+step 33, and whether the bound is tight was not checked.
+
 Assumptions
 -----------
 
@@ -191,6 +298,28 @@ Proof                  Assumption
                        the scheduler.
 ``dma_service``        A chunk id ends translation once after it was cut, and is
                        freed once after that.
+``dma_service3``       The assumptions of ``dma_service``, and a transfer
+                       arrives only for a function not in reset.
+``dma_service3``       A charge comes with the free of a chunk id, for the
+                       chunk's function, and hands back at most the bytes that
+                       translation cut from the chunk.
+``dma_service3``       A chunk cut short by translation keeps 1 byte or more
+                       and less than its length.
+``cmd_parse_once``     The tag pool offers only a tag that the parser neither
+                       holds nor has given to an SQE still in the parser.
+``cmd_parse_once``     Messages from the fetch engine are SQEs, delete markers
+                       or abort entries, and name a built function.
+``cpl_once``           The assumptions of ``cpl_tail`` on completion requests,
+                       head doorbells, queue broadcasts, the function reset and
+                       the write responses, without those on the watched CQ.
+``fetch_arb_delete``   A grant done answers a grant that is out, with its
+                       function and admin pool and an unused count no larger
+                       than the grant.
+``fetch_arb_delete``   A doorbell names an existing SQ.
+``fetch_arb_delete``   An SQ is created only when it does not exist and has no
+                       grant out, a delete starts only for an existing SQ not
+                       being deleted, and the SQ is invalidated only after its
+                       idle report.
 =====================  ==========================================================
 
 Besides these assumptions, the harnesses leave out parts of the input space.
@@ -198,7 +327,10 @@ Besides these assumptions, the harnesses leave out parts of the input space.
 error marks, no SGL chunk cut short and no PI transfer, and every transfer is
 1 byte long. ``tag_pool_once`` has no queue
 create broadcast and no lookup traffic. ``fetch_arb_service`` fixes the class
-weights at 0 or 1.
+weights at 0 or 1. ``dma_service3`` keeps one chunk out at a time, every
+quantum at 1 and every transfer at 1 or 2 bytes, and has no error marks and
+no PI transfer. ``cpl_once`` labels each completion by a CID equal to its
+tag. ``fetch_arb_delete`` takes only SQ broadcasts, for the one function.
 
 Results
 -------
@@ -231,6 +363,10 @@ completion and release. Depth 30 covers a wait that starts within the first
 10 cycles after reset for the arbiter (bound 20) and within the first 8
 cycles for the data mover (bound 22). Whether the bounds are tight was not
 checked.
+
+The results and planted faults of ``cmd_parse_once``, ``cpl_once``,
+``fetch_arb_delete`` and ``dma_service3`` are given in the Formal
+verification document, section Command accounting and data mover service.
 
 Deliberate test bugs
 --------------------
