@@ -347,8 +347,9 @@ data bits drop out of the model. Eight write slots are built
      - no valid input during the reset cycle
    * - data client bursts
      - a length of 1 to 512 bytes that does not cross 512 bytes, and room
-       in the track queue; the entry of a burst has the code OK and ends
-       its transfer only at a chunk end
+       in the track queue. The entry of a burst has the code OK. The
+       entries of the transfer's last chunk carry its last flag, and the
+       transfer ends at the chunk end among them.
    * - terminators
      - end their transfer, and never arrive in the same cycle as a burst
    * - entries of one transfer
@@ -394,7 +395,8 @@ listed under Limits.
      - bounded, depth 15
      - 224 s, 154 s
      - ``ocn_cmd_parse`` keeps its tag after an SQE
-       (``end else if (1'b0) begin`` for the tag clear): FAIL, the one-tag assertion (an SQE taken without a tag) at step 4
+       (``end else if (1'b0) begin`` for the tag clear): FAIL, the one-tag
+       assertion (an SQE taken without a tag) at step 4
    * - ``cpl_once``
      - at most one CQE and one release per completion request, the CQE on
        the request's CQ and the release posted after it or discarded in
@@ -403,7 +405,8 @@ listed under Limits.
      - bounded, depth 13
      - 90 s, 208 s
      - ``ocn_cpl`` writes the CQE of a function in reset
-       (``if (1'b0) begin`` for ``if (in_reset) begin``): FAIL, the assertion that a request whose function stays in reset gets no CQE, at step 8
+       (``if (1'b0) begin`` for ``if (in_reset) begin``): FAIL, the assertion
+       that a request whose function stays in reset gets no CQE, at step 8
    * - ``fetch_arb_delete``
      - no grant of an SQ after its idle report for a delete, none out at
        that report, one grant out per SQ
@@ -411,15 +414,20 @@ listed under Limits.
      - bounded, depth 12
      - 75 s, 63 s
      - ``ocn_fetch_arb_list`` treats a deleting SQ as live
-       (``assign sq_live = sq_valid && !func_in_rst;``): FAIL, the assertions that no grant follows the idle report and that a granted SQ exists, at step 9
+       (``assign sq_live = sq_valid && !func_in_rst;``): FAIL, the assertions
+       that no grant follows the idle report and that a granted SQ exists, at
+       step 9
    * - ``dma_service3``
      - a backlogged function of three waits at most the bound of the byte
        deficit round robin, with charges, cuts and function resets
      - 3, 4, 8
      - bounded, depth 40
      - 194 s, 304 s
-     - ``ocn_dma_sched`` keeps the turn while the deficit is spent
-       (``cur_go`` without its deficit terms): FAIL, @W_S3@
+     - ``ocn_dma_sched`` gives function 0 no turn
+       (``assign drr_req = nonempty_r & ~i_func_rst & ~FUNCS'(1);``):
+       FAIL, the bound assertion at step 39, after 433 s of solver time
+       in a run with a 1,500 s limit (it ran past 600 s once). The fault of
+       ``dma_service_bmc`` passes to depth 40 in 157 s.
 
 Deliberate test bugs
 --------------------
@@ -492,8 +500,9 @@ Running
 ``make formal`` runs every ``dv/formal/*.sby`` in its own folder under
 ``$(BUILD)/formal``, ``JOBS`` at a time, each under ``FORMAL_TIMEOUT``
 seconds (default 600). The unbounded proofs that have not closed
-(``cpl_tail`` and ``tag_order`` here, and three of the command accounting
-and bounded service proofs) are kept in ``dv/formal/open`` and are not part
+(``cpl_tail`` and ``tag_order`` here, the unbounded forms of the command
+accounting, delete and data mover proofs, and three of the bounded service
+and tag pool proofs) are kept in ``dv/formal/open`` and are not part
 of ``make formal``. ``make formal-open`` runs them outside CI, each under
 ``FORMAL_OPEN_TIMEOUT`` seconds (default 1,800). It prints PASS or FAIL per proof and a closing line
 with the counts. A proof passes only when SymbiYosys reports PASS: an

@@ -290,14 +290,14 @@ module fv_dma_done
         end
       end
       if (push_now && !active_r[t]) begin
-        last_r[t] <= track_in.info.xfer_last;
+        last_r[t] <= track_in.info.xfer_last && track_in.chunk_end;
         b_err_r[t] <= 1'b0;
         pipe_err_r[t] <= track_in.info.err || track_in.info.code != XD_OK;
         rst_r[t] <= i_func_rst[track_in.info.func];
         xfer_func_r[t] <= track_in.info.func;
       end else begin
         if (push_now) begin
-          last_r[t] <= last_r[t] || track_in.info.xfer_last;
+          last_r[t] <= last_r[t] || (track_in.info.xfer_last && track_in.chunk_end);
           pipe_err_r[t] <= pipe_err_r[t] || track_in.info.err || track_in.info.code != XD_OK;
         end
         if (b_now && i_host_bresp != 2'b00) begin
@@ -372,7 +372,6 @@ module fv_dma_done
         assume (32'(i_burst_info.func) < FUNCS);
         assume (i_burst_info.code == XD_OK);
         assume (!i_burst_info.err || i_burst_info.status != STATUS_OK);
-        assume (i_burst_chunk_end || !i_burst_info.xfer_last);
         assume (32'(track_count_r) < TRACK_DEPTH);
         assume (!i_term_valid);
       end

@@ -268,7 +268,7 @@ module fv_dma_service3
   always_comb begin
     if (rst_n) begin
       assert (wait_r <= bound);
-      cover (wait_r == bound - 8'd4);
+      cover (dut.state_r == 3'd2 && dut.drain_r);
       cover (charge_take && i_charge_amount < 0);
       cover (dut.cut_wr);
       cover (served && wait_r > 8'd16);

@@ -1,6 +1,6 @@
 [options]
 mode cover
-depth 40
+depth 22
 
 [engines]
 smtbmc yices

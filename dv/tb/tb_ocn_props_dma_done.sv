@@ -88,13 +88,13 @@ module tb_ocn_props_dma_done
         chunk_tag_r  <= entry.info.tag;
         if (!active_r[entry.info.tag]) begin
           active_r[entry.info.tag] <= 1'b1;
-          last_r[entry.info.tag] <= entry.info.xfer_last;
+          last_r[entry.info.tag] <= entry.info.xfer_last && entry.chunk_end;
           b_err_r[entry.info.tag] <= 1'b0;
           pipe_err_r[entry.info.tag] <= entry.info.err || entry.info.code != XD_OK;
           xfer_func_r[entry.info.tag] <= entry.info.func;
           start_r[entry.info.tag] <= cycle_r;
         end else begin
-          last_r[entry.info.tag] <= last_r[entry.info.tag] || entry.info.xfer_last;
+          last_r[entry.info.tag] <= last_r[entry.info.tag] || (entry.info.xfer_last && entry.chunk_end);
           if (entry.info.err || entry.info.code != XD_OK) pipe_err_r[entry.info.tag] <= 1'b1;
         end
       end
@@ -176,8 +176,8 @@ module tb_ocn_props_dma_done
       push && entry.no_b |-> entry.info.xfer_last)
   else $error("tb_ocn_props_dma_done: terminator of tag %0d not last", entry.info.tag);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      push && !entry.no_b |-> entry.info.code == XD_OK && (entry.chunk_end || !entry.info.xfer_last))
-  else $error("tb_ocn_props_dma_done: burst of tag %0d ends its transfer inside a chunk", entry.info.tag);
+      push && !entry.no_b |-> entry.info.code == XD_OK)
+  else $error("tb_ocn_props_dma_done: burst of tag %0d with a terminator code", entry.info.tag);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       push && chunk_open_r |-> !entry.no_b && entry.info.tag == chunk_tag_r)
   else $error("tb_ocn_props_dma_done: entry of tag %0d inside a chunk of tag %0d", entry.info.tag, chunk_tag_r);
