@@ -182,12 +182,12 @@ about ten minutes each, did not close either, so they were moved to
      - abc bmc3
      - 12 cycles
      - pass
-     - 504 s
+     - 191 s
    * - ``dma_done_cover``
      - smtbmc yices
      - 12 cycles
      - pass
-     - 222 s
+     - 82 s
 
 The two ``dma_done`` rows come from separate runs on the same machine at a
 load average of about 50. The unbounded form of ``dma_done`` (in
