@@ -186,8 +186,10 @@ module fv_fetch_arb_delete
           if (i_qbcast.kind == QB_SQ_DELETE_START) begin
             assume (live_r[q] && !deleting_r[q]);
           end
+          // a function reset invalidates its SQs once the arbiter holds
+          // none of its grants
           if (i_qbcast.kind == QB_SQ_INVALIDATE) begin
-            assume (live_r[q] && idle_r[q]);
+            assume (live_r[q] && (idle_r[q] || (i_func_rst && o_func_idle[0] && !out_r[q])));
           end
         end
       end

@@ -1,6 +1,8 @@
 module tb_ocn_props_arb_delete
   import ocn_pkg::*;
-(
+#(
+    parameter int FUNCS = NUM_FUNC
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -16,7 +18,9 @@ module tb_ocn_props_arb_delete
     input logic        qb_take,
     input qbcast_t     qb,
     input logic        idle_valid,
-    input qidx_t       idle
+    input qidx_t       idle,
+    input logic [FUNCS-1:0] func_rst,
+    input logic [FUNCS-1:0] func_idle
 );
 
   logic [NUM_QSLOT-1:0] live_r;
@@ -83,11 +87,14 @@ module tb_ocn_props_arb_delete
       qb_valid && qb.kind == QB_SQ_DELETE_START |-> live_r[qb.qidx] && !deleting_r[qb.qidx])
   else $error("tb_ocn_props_arb_delete: delete of SQ slot %0d, which is gone", qb.qidx);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      qb_valid && qb.kind == QB_SQ_INVALIDATE |-> live_r[qb.qidx] && idle_r[qb.qidx])
+      qb_valid && qb.kind == QB_SQ_INVALIDATE |-> live_r[qb.qidx] && (idle_r[qb.qidx]
+      || (func_rst[qb.func] && func_idle[qb.func] && !out_r[qb.qidx])))
   else $error("tb_ocn_props_arb_delete: SQ slot %0d invalidated before its idle report", qb.qidx);
 endmodule
 
-bind ocn_fetch_arb tb_ocn_props_arb_delete u_props_arb_delete (
+bind ocn_fetch_arb tb_ocn_props_arb_delete #(
+    .FUNCS(FUNCS)
+) u_props_arb_delete (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
     .grant_valid (o_grant_valid),
@@ -102,5 +109,7 @@ bind ocn_fetch_arb tb_ocn_props_arb_delete u_props_arb_delete (
     .qb_take     (i_qbcast_valid && o_qbcast_ready),
     .qb          (i_qbcast),
     .idle_valid  (o_sq_idle_valid),
-    .idle        (o_sq_idle)
+    .idle        (o_sq_idle),
+    .func_rst    (i_func_rst),
+    .func_idle   (o_func_idle)
 );
