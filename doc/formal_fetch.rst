@@ -317,9 +317,11 @@ Proof                  Assumption
                        than the grant.
 ``fetch_arb_delete``   A doorbell names an existing SQ.
 ``fetch_arb_delete``   An SQ is created only when it does not exist and has no
-                       grant out, a delete starts only for an existing SQ not
-                       being deleted, and the SQ is invalidated only after its
-                       idle report.
+                       grant out, and a delete starts only for an existing SQ
+                       not being deleted.
+``fetch_arb_delete``   An SQ is invalidated after its idle report, or by the
+                       reset walk of its function once the arbiter reports the
+                       function idle and no grant of the SQ is out.
 =====================  ==========================================================
 
 Besides these assumptions, the harnesses leave out parts of the input space.
