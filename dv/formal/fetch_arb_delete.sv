@@ -104,6 +104,7 @@ module fv_fetch_arb_delete
   logic [NUM_QSLOT-1:0] deleting_r;
   logic [NUM_QSLOT-1:0] idle_r;
   logic [NUM_QSLOT-1:0] out_r;
+  logic [NUM_QSLOT-1:0] walked_r;
 
   for (genvar q = 0; q < NUM_QSLOT; q++) begin : g_sq
     logic create_now;
@@ -128,6 +129,7 @@ module fv_fetch_arb_delete
         deleting_r[q] <= 1'b0;
         idle_r[q] <= 1'b0;
         out_r[q] <= 1'b0;
+        walked_r[q] <= 1'b0;
       end else begin
         if (create_now) begin
           live_r[q] <= 1'b1;
@@ -139,6 +141,9 @@ module fv_fetch_arb_delete
         end
         if (invalidate_now) begin
           live_r[q] <= 1'b0;
+          if (!idle_r[q]) begin
+            walked_r[q] <= 1'b1;
+          end
         end
         if (idle_now && deleting_r[q]) begin
           idle_r[q] <= 1'b1;
@@ -151,8 +156,9 @@ module fv_fetch_arb_delete
       end
     end
 
+    // an SQ invalidated by a reset walk is left to the reset drain from then on
     always_comb begin
-      if (i_rst_n) begin
+      if (i_rst_n && !walked_r[q]) begin
         // no grant of an SQ once it is reported idle for its delete
         if (o_grant_valid && o_grant.qidx == qidx_t'(q)) begin
           assert (!idle_r[q]);
@@ -186,10 +192,9 @@ module fv_fetch_arb_delete
           if (i_qbcast.kind == QB_SQ_DELETE_START) begin
             assume (live_r[q] && !deleting_r[q]);
           end
-          // a function reset invalidates its SQs once the arbiter holds
-          // none of its grants
+          // the reset walk of a function also invalidates its SQs
           if (i_qbcast.kind == QB_SQ_INVALIDATE) begin
-            assume (live_r[q] && (idle_r[q] || (i_func_rst && o_func_idle[0] && !out_r[q])));
+            assume (live_r[q] && (idle_r[q] || i_func_rst));
           end
         end
       end

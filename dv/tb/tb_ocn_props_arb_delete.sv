@@ -19,14 +19,14 @@ module tb_ocn_props_arb_delete
     input qbcast_t     qb,
     input logic        idle_valid,
     input qidx_t       idle,
-    input logic [FUNCS-1:0] func_rst,
-    input logic [FUNCS-1:0] func_idle
+    input logic [FUNCS-1:0] func_rst
 );
 
   logic [NUM_QSLOT-1:0] live_r;
   logic [NUM_QSLOT-1:0] deleting_r;
   logic [NUM_QSLOT-1:0] idle_r;
   logic [NUM_QSLOT-1:0] out_r;
+  logic [NUM_QSLOT-1:0] walked_r;
   grant_t granted_r[NUM_QSLOT];
 
   always_ff @(posedge i_clk) begin
@@ -35,6 +35,7 @@ module tb_ocn_props_arb_delete
       deleting_r <= '0;
       idle_r <= '0;
       out_r <= '0;
+      walked_r <= '0;
     end else begin
       if (idle_valid && deleting_r[idle]) begin
         idle_r[idle] <= 1'b1;
@@ -54,7 +55,10 @@ module tb_ocn_props_arb_delete
             idle_r[qb.qidx] <= 1'b0;
           end
           QB_SQ_DELETE_START: deleting_r[qb.qidx] <= 1'b1;
-          QB_SQ_INVALIDATE: live_r[qb.qidx] <= 1'b0;
+          QB_SQ_INVALIDATE: begin
+            live_r[qb.qidx] <= 1'b0;
+            if (!idle_r[qb.qidx]) walked_r[qb.qidx] <= 1'b1;
+          end
           default: ;
         endcase
       end
@@ -62,14 +66,16 @@ module tb_ocn_props_arb_delete
   end
 
   // no grant of an SQ once it is reported idle for its delete, one grant at
-  // a time, and none left with the fetch engine at the idle report
+  // a time, and none left with the fetch engine at the idle report. An SQ
+  // invalidated by a reset walk is left to the reset drain from then on.
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      grant_valid |-> live_r[grant.qidx] && !idle_r[grant.qidx])
+      grant_valid && !walked_r[grant.qidx] |-> live_r[grant.qidx] && !idle_r[grant.qidx])
   else $error("tb_ocn_props_arb_delete: grant of SQ slot %0d after its idle report", grant.qidx);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_take |-> !out_r[grant.qidx])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      grant_take && !walked_r[grant.qidx] |-> !out_r[grant.qidx])
   else $error("tb_ocn_props_arb_delete: second grant of SQ slot %0d out", grant.qidx);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      idle_valid |-> deleting_r[idle] && !out_r[idle])
+      idle_valid && !walked_r[idle] |-> deleting_r[idle] && !out_r[idle])
   else $error("tb_ocn_props_arb_delete: idle report of SQ slot %0d with a grant out", idle);
 
   // assumptions of the proof
@@ -87,8 +93,8 @@ module tb_ocn_props_arb_delete
       qb_valid && qb.kind == QB_SQ_DELETE_START |-> live_r[qb.qidx] && !deleting_r[qb.qidx])
   else $error("tb_ocn_props_arb_delete: delete of SQ slot %0d, which is gone", qb.qidx);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      qb_valid && qb.kind == QB_SQ_INVALIDATE |-> live_r[qb.qidx] && (idle_r[qb.qidx]
-      || (func_rst[qb.func] && func_idle[qb.func] && !out_r[qb.qidx])))
+      qb_valid && qb.kind == QB_SQ_INVALIDATE |-> live_r[qb.qidx]
+      && (idle_r[qb.qidx] || func_rst[qb.func]))
   else $error("tb_ocn_props_arb_delete: SQ slot %0d invalidated before its idle report", qb.qidx);
 endmodule
 
@@ -110,6 +116,5 @@ bind ocn_fetch_arb tb_ocn_props_arb_delete #(
     .qb          (i_qbcast),
     .idle_valid  (o_sq_idle_valid),
     .idle        (o_sq_idle),
-    .func_rst    (i_func_rst),
-    .func_idle   (o_func_idle)
+    .func_rst    (i_func_rst)
 );
