@@ -422,7 +422,7 @@ listed under Limits.
        deficit round robin, with charges, cuts and function resets
      - 3, 4, 8
      - bounded, depth 40
-     - 194 s, 304 s
+     - 63 s, 304 s
      - ``ocn_dma_sched`` gives function 0 no turn
        (``assign drr_req = nonempty_r & ~i_func_rst & ~FUNCS'(1);``):
        FAIL, the bound assertion at step 39, after 433 s of solver time

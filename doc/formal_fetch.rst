@@ -116,7 +116,16 @@ done messages with any unused count, and credits, settings and the function
 reset are free. For every SQ the proof shows that no grant of the SQ is
 presented from its idle report after a delete until it is created again,
 that at most one grant of the SQ is out with the fetch engine, and that the
-idle report comes only for an SQ being deleted with no grant out.
+idle report comes only for an SQ being deleted with no grant out. An SQ
+that the reset walk of its function invalidates is left to the reset drain
+from then on, and the proof checks nothing more about it. Tracking walked
+SQs as well failed in two forms. When the walk needed only the arbiter's
+function idle report, an SQ walked in mid-delete was created again and then
+took the late idle report of its delete (step 5). When the walk also needed
+the credit unit idle, no grant out, no delete in progress and no doorbell
+at the arbiter's input, a walked SQ was still granted (step 9). The harness
+does not model the reset manager's drain, so neither trace is known to be
+reachable in the block.
 
 Composition
 ~~~~~~~~~~~
@@ -320,8 +329,8 @@ Proof                  Assumption
                        grant out, and a delete starts only for an existing SQ
                        not being deleted.
 ``fetch_arb_delete``   An SQ is invalidated after its idle report, or by the
-                       reset walk of its function once the arbiter reports the
-                       function idle and no grant of the SQ is out.
+                       reset walk of its function while the function is in
+                       reset.
 =====================  ==========================================================
 
 Besides these assumptions, the harnesses leave out parts of the input space.
