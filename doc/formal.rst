@@ -412,7 +412,7 @@ listed under Limits.
        that report, one grant out per SQ
      - 1, 4, 8
      - bounded, depth 12
-     - 75 s, 63 s
+     - 104 s, 60 s
      - ``ocn_fetch_arb_list`` treats a deleting SQ as live
        (``assign sq_live = sq_valid && !func_in_rst;``): FAIL, the assertions
        that no grant follows the idle report and that a granted SQ exists, at
