@@ -327,7 +327,8 @@ the host write port with only its data client in use and the host-side
 instance of ``ocn_dma_done``, and keeps the pipe's track queue of four
 entries itself. Every burst that the data client's AW accepts pushes its
 entry (tag, function, chunk end, last of the transfer, error and status)
-into the queue, and a terminator pushes an entry without a burst. The
+into the queue, and a chunk end without data (a terminator, or a chunk whose
+bytes were all skipped) pushes an entry without a burst. The
 harness also plays the scheduler's error record, which a transfer's first
 entry clears, the unit's marks write, and the unit's queries read one cycle
 later. The shadow state per tag counts the bursts of the transfer that have
@@ -350,8 +351,9 @@ data bits drop out of the model. Eight write slots are built
        in the track queue. The entry of a burst has the code OK. The
        entries of the transfer's last chunk carry its last flag, and the
        transfer ends at the chunk end among them.
-   * - terminators
-     - end their transfer, and never arrive in the same cycle as a burst
+   * - chunk ends without a burst
+     - end their transfer when their code is not OK, and never arrive in
+       the same cycle as a burst
    * - entries of one transfer
      - none after the entry that ends the transfer until its end is
        reported, all with the function of the first, the bursts of a chunk

@@ -377,7 +377,7 @@ module fv_dma_done
       end
       if (i_term_valid) begin
         assume (32'(i_term_info.func) < FUNCS);
-        assume (i_term_info.xfer_last);
+        assume (i_term_info.code == XD_OK || i_term_info.xfer_last);
         assume (!i_term_info.err || i_term_info.status != STATUS_OK);
         assume (32'(track_count_r) < TRACK_DEPTH);
       end

@@ -173,7 +173,7 @@ module tb_ocn_props_dma_done
       push && entry.info.err |-> entry.info.status != STATUS_OK)
   else $error("tb_ocn_props_dma_done: error entry of tag %0d without a status", entry.info.tag);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      push && entry.no_b |-> entry.info.xfer_last)
+      push && entry.no_b && entry.info.code != XD_OK |-> entry.info.xfer_last)
   else $error("tb_ocn_props_dma_done: terminator of tag %0d not last", entry.info.tag);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       push && !entry.no_b |-> entry.info.code == XD_OK)
