@@ -182,12 +182,12 @@ about ten minutes each, did not close either, so they were moved to
      - abc bmc3
      - 12 cycles
      - pass
-     - 191 s
+     - 256 s
    * - ``dma_done_cover``
      - smtbmc yices
      - 12 cycles
      - pass
-     - 82 s
+     - 105 s
 
 The two ``dma_done`` rows come from separate runs on the same machine at a
 load average of about 50. The unbounded form of ``dma_done`` (in
@@ -486,15 +486,25 @@ top_flr. The rest of make test was not run with them. An earlier form of
 the CQ create assumption, which allowed no head doorbell of any CQ at the
 unit's input, failed in top_random_1 and was narrowed to the created CQ.
 
-The bind modules of the command accounting, completion count, delete and
-data mover proofs (``dv/tb/tb_ocn_props_parse.sv``,
-``dv/tb/tb_ocn_props_cpl_once.sv``, ``dv/tb/tb_ocn_props_arb_delete.sv``
-and ``dv/tb/tb_ocn_props_dma_done.sv``) carry every assumption and property
-of their harnesses. The first three are bound into their units and the last
-into ``ocn_top``, because it follows bursts from the B2H pipe through the
-host write port. Where a harness labels a CQE by a CID equal to its tag, the
-bind module pairs CQEs with tags in the order the completion engine queues
-them, and checks the CQ where the CQE is queued. @BIND_RESULTS@
+The bind modules of the command accounting, completion count, delete and data
+mover proofs (``dv/tb/tb_ocn_props_parse.sv``,
+``dv/tb/tb_ocn_props_cpl_once.sv``, ``dv/tb/tb_ocn_props_arb_delete.sv`` and
+``dv/tb/tb_ocn_props_dma_done.sv``) carry every assumption and property of
+their harnesses. The first three are bound into their units and the last into
+``ocn_top``, because it follows bursts from the B2H pipe through the host write
+port. Where a harness labels a CQE by a CID equal to its tag, the bind module
+pairs CQEs with tags in the order the completion engine queues them, and checks
+the CQ where the CQE is queued. With them compiled in (``COVERAGE=0``, seed 1),
+top_enable, top_io_queues, top_abort, top_xfer_errors, top_flr, top_sq_delete,
+top_dma_drr and top_random_1 passed. top_sq_delete_race stopped at the known
+failure of the arbiter service bind module at 37,867,000 ps, as it does without
+them. That run had an earlier form of the arbiter delete bind module, which
+required the reset walk to wait for the arbiter's function idle report and
+checked walked SQs further. top_reset_parked and top_random_full_1 failed on an
+earlier form of the data mover assumption, which wrongly required a chunk end
+without data to end its transfer (the front emits one for a chunk of skipped
+bytes). The assumption was corrected in the proof and the bind module, and
+these two tests were not run again with the corrected form.
 
 Running
 -------
