@@ -412,7 +412,14 @@ the top-level testbench. The bounds are computed
 from the programmed settings with the formulas above, so a top-level run
 checks them at full size, beyond the two functions that are proved. The data
 mover's wait is counted there only while no function is in reset, as in the
-proof.
+proof. ``tb_ocn_props_dma`` also counts the wait of ``dma_service3`` through
+resets, with its bound computed for chunks of up to 4,104 bytes and all 16
+chunk ids out, and checks that a charge comes with its chunk's id free and
+hands back no more than translation cut, and that a cut keeps 1 byte or
+more and less than the chunk. The bind modules of ``cmd_parse_once``,
+``cpl_once``, ``fetch_arb_delete`` and ``dma_done`` and the tests run with
+them are listed in the Formal verification document, section Bind modules
+in simulation.
 
 The check of the tag pool's allocation order reads a queue, so it is an
 immediate assertion in the bind module's clocked block.
