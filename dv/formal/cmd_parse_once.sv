@@ -7,22 +7,22 @@ module fv_cmd_parse_once
 ) (
     input logic i_clk,
 
-    input logic      i_sqe_valid,
-    input sqe_msg_t  i_sqe,
-    input logic      i_free_tag_valid,
-    input tag_t      i_free_tag,
-    input logic      i_tag_alloc_ready,
-    input logic      i_adm_cmd_ready,
-    input logic      i_be_cmd_ready,
-    input logic      i_fmark_valid,
-    input func_t     i_fmark,
-    input logic      i_qbcast_valid,
-    input qbcast_t   i_qbcast,
-    input logic      i_ctl_valid,
-    input ctl_req_t  i_ctl,
-    input logic      i_ctl_rsp_ready,
-    input func_cfg_t i_cfg,
-    input logic      [NUM_FUNC-1:0] i_func_rst,
+    input logic                      i_sqe_valid,
+    input sqe_msg_t                  i_sqe,
+    input logic                      i_free_tag_valid,
+    input tag_t                      i_free_tag,
+    input logic                      i_tag_alloc_ready,
+    input logic                      i_adm_cmd_ready,
+    input logic                      i_be_cmd_ready,
+    input logic                      i_fmark_valid,
+    input func_t                     i_fmark,
+    input logic                      i_qbcast_valid,
+    input qbcast_t                   i_qbcast,
+    input logic                      i_ctl_valid,
+    input ctl_req_t                  i_ctl,
+    input logic                      i_ctl_rsp_ready,
+    input func_cfg_t                 i_cfg,
+    input logic      [ NUM_FUNC-1:0] i_func_rst,
     input logic      [NUM_QSLOT-1:0] i_sq_deleting
 );
 
@@ -34,24 +34,24 @@ module fv_cmd_parse_once
   always_ff @(posedge i_clk) started_r <= 1'b1;
   assign i_rst_n = started_r;
 
-  logic                       o_sqe_ready;
-  logic                       o_free_tag_ready;
-  logic                       o_tag_alloc_valid;
-  tag_alloc_t                 o_tag_alloc;
-  logic                       o_adm_cmd_valid;
-  adm_cmd_t                   o_adm_cmd;
-  logic                       o_be_cmd_valid;
-  be_cmd_t                    o_be_cmd;
-  logic                       o_fmark_ready;
-  logic                       o_del_passed_valid;
-  qidx_t                      o_del_passed;
-  logic                       o_oq_ret_valid;
-  logic                       o_oq_ret;
-  logic                       o_qbcast_ready;
-  logic                       o_ctl_ready;
-  logic                       o_ctl_rsp_valid;
-  ctl_rsp_t                   o_ctl_rsp;
-  func_cfg_t      [FUNCS-1:0] func_cfg;
+  logic                   o_sqe_ready;
+  logic                   o_free_tag_ready;
+  logic                   o_tag_alloc_valid;
+  tag_alloc_t             o_tag_alloc;
+  logic                   o_adm_cmd_valid;
+  adm_cmd_t               o_adm_cmd;
+  logic                   o_be_cmd_valid;
+  be_cmd_t                o_be_cmd;
+  logic                   o_fmark_ready;
+  logic                   o_del_passed_valid;
+  qidx_t                  o_del_passed;
+  logic                   o_oq_ret_valid;
+  logic                   o_oq_ret;
+  logic                   o_qbcast_ready;
+  logic                   o_ctl_ready;
+  logic                   o_ctl_rsp_valid;
+  ctl_rsp_t               o_ctl_rsp;
+  func_cfg_t  [FUNCS-1:0] func_cfg;
 
   for (genvar f = 0; f < FUNCS; f++) begin : g_cfg
     assign func_cfg[f] = i_cfg;
@@ -109,12 +109,12 @@ module fv_cmd_parse_once
   logic adm_take;
   logic all_ready;
 
-  assign tag_take = i_free_tag_valid && o_free_tag_ready;
-  assign msg_take = i_sqe_valid && o_sqe_ready;
-  assign sqe_take = msg_take && i_sqe.kind == SQM_SQE;
-  assign ta_take = o_tag_alloc_valid && i_tag_alloc_ready;
-  assign be_take = o_be_cmd_valid && i_be_cmd_ready && o_be_cmd.kind == CM_CMD;
-  assign adm_take = o_adm_cmd_valid && i_adm_cmd_ready && o_adm_cmd.kind == CM_CMD;
+  assign tag_take  = i_free_tag_valid && o_free_tag_ready;
+  assign msg_take  = i_sqe_valid && o_sqe_ready;
+  assign sqe_take  = msg_take && i_sqe.kind == SQM_SQE;
+  assign ta_take   = o_tag_alloc_valid && i_tag_alloc_ready;
+  assign be_take   = o_be_cmd_valid && i_be_cmd_ready && o_be_cmd.kind == CM_CMD;
+  assign adm_take  = o_adm_cmd_valid && i_adm_cmd_ready && o_adm_cmd.kind == CM_CMD;
   assign all_ready = i_tag_alloc_ready && i_be_cmd_ready && i_adm_cmd_ready && i_ctl_rsp_ready;
 
   // the tag taken from the free list and not yet given to an SQE

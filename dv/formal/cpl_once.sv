@@ -288,7 +288,7 @@ module fv_cpl_once
   qidx_t w_cq;
   cid_t w_cid;
 
-  assign w_cq = (ahead_r == '0) ? o_cqe_aw.addr[CQ_BASE_SHIFT+:QIDX_W] : ahead_cq_r[0];
+  assign w_cq  = (ahead_r == '0) ? o_cqe_aw.addr[CQ_BASE_SHIFT+:QIDX_W] : ahead_cq_r[0];
   assign w_cid = o_cqe_w.strb[0] ? o_cqe_w.data[96+:16] : o_cqe_w.data[128+96+:16];
 
   always_ff @(posedge i_clk) begin

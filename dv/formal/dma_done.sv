@@ -21,7 +21,7 @@ module fv_dma_done
     input logic [HOST_ID_W-1:0] i_host_bid,
     input logic [          1:0] i_host_bresp,
 
-    input logic             i_end_ready,
+    input logic                i_end_ready,
     input logic [NUM_FUNC-1:0] i_func_rst
 );
 
@@ -38,33 +38,33 @@ module fv_dma_done
   assign i_rst_n = started_r;
 
   // write port, data client only
-  logic                 o_data_aw_ready;
-  logic                 o_data_w_ready;
-  logic                 data_b_valid;
-  logic                 data_b_ready;
-  logic                 data_b;
-  logic                 o_cqe_aw_ready;
-  logic                 o_cqe_w_ready;
-  logic                 o_cqe_b_valid;
-  logic                 o_cqe_b;
-  logic                 o_msix_aw_ready;
-  logic                 o_msix_w_ready;
-  logic                 o_msix_b_valid;
-  logic                 o_msix_b;
-  logic                 o_host_awvalid;
-  logic [HOST_ID_W-1:0] o_host_awid;
-  haddr_t               o_host_awaddr;
-  logic [          7:0] o_host_awlen;
-  logic [          2:0] o_host_awsize;
-  logic [          1:0] o_host_awburst;
-  func_t                o_host_awuser;
-  logic                 o_host_wvalid;
-  data_t                o_host_wdata;
-  strb_t                o_host_wstrb;
-  logic                 o_host_wlast;
-  logic                 o_host_bready;
-  logic [    FUNCS-1:0] o_wr_idle;
-  logic                 burst_take;
+  logic                   o_data_aw_ready;
+  logic                   o_data_w_ready;
+  logic                   data_b_valid;
+  logic                   data_b_ready;
+  logic                   data_b;
+  logic                   o_cqe_aw_ready;
+  logic                   o_cqe_w_ready;
+  logic                   o_cqe_b_valid;
+  logic                   o_cqe_b;
+  logic                   o_msix_aw_ready;
+  logic                   o_msix_w_ready;
+  logic                   o_msix_b_valid;
+  logic                   o_msix_b;
+  logic                   o_host_awvalid;
+  logic   [HOST_ID_W-1:0] o_host_awid;
+  haddr_t                 o_host_awaddr;
+  logic   [          7:0] o_host_awlen;
+  logic   [          2:0] o_host_awsize;
+  logic   [          1:0] o_host_awburst;
+  func_t                  o_host_awuser;
+  logic                   o_host_wvalid;
+  data_t                  o_host_wdata;
+  strb_t                  o_host_wstrb;
+  logic                   o_host_wlast;
+  logic                   o_host_bready;
+  logic   [    FUNCS-1:0] o_wr_idle;
+  logic                   burst_take;
 
   ocn_host_wr #(
       .FUNCS(FUNCS)
@@ -175,8 +175,8 @@ module fv_dma_done
       .o_end           (end_out)
   );
 
-  assign trk_valid = track_count_r != '0;
-  assign trk_take = trk_valid && trk_ready;
+  assign trk_valid  = track_count_r != '0;
+  assign trk_take   = trk_valid && trk_ready;
   assign burst_take = i_burst_valid && o_data_aw_ready;
   assign track_push = burst_take || i_term_valid;
 
@@ -233,7 +233,7 @@ module fv_dma_done
   logic host_w_take;
 
   assign host_aw_take = o_host_awvalid && i_host_awready;
-  assign host_w_take = o_host_wvalid && i_host_wready && o_host_wlast;
+  assign host_w_take  = o_host_wvalid && i_host_wready && o_host_wlast;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -280,7 +280,7 @@ module fv_dma_done
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         active_r[t] <= 1'b0;
-        owed_r[t] <= '0;
+        owed_r[t]   <= '0;
       end else begin
         owed_r[t] <= owed_r[t] + OWED_W'(push_now && burst_take) - OWED_W'(b_now);
         if (push_now) begin

@@ -198,10 +198,10 @@ module fv_dma_service3
   logic stalled;
   logic draining;
 
-  assign waiting = dut.nonempty_r[watch_r] && !i_func_rst[watch_r];
+  assign waiting  = dut.nonempty_r[watch_r] && !i_func_rst[watch_r];
   // scheduler states by value: idle 0, issue 2, cut 6, terminate 7
-  assign served = dut.state_r == 3'd2 && !dut.drain_r && dut.pop_f_r == watch_r;
-  assign stalled = (dut.state_r == 3'd6 && !dut.cut_fire) || (dut.state_r == 3'd7 && !term_take);
+  assign served   = dut.state_r == 3'd2 && !dut.drain_r && dut.pop_f_r == watch_r;
+  assign stalled  = (dut.state_r == 3'd6 && !dut.cut_fire) || (dut.state_r == 3'd7 && !term_take);
   assign draining = (dut.state_r == 3'd0) ? dut.drain_valid : dut.drain_r;
 
   always_comb begin

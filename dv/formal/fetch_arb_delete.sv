@@ -33,20 +33,20 @@ module fv_fetch_arb_delete
   always_ff @(posedge i_clk) started_r <= 1'b1;
   assign i_rst_n = started_r;
 
-  logic                        o_sq_notify_ready;
-  logic                        o_grant_valid;
-  grant_t                      o_grant;
-  logic                        o_grant_done_ready;
-  logic                        o_qbcast_ready;
-  logic                        o_sq_idle_valid;
-  qidx_t                       o_sq_idle;
-  logic            [FUNCS-1:0] o_func_idle;
-  logic            [FUNCS-1:0] o_credit_idle;
-  logic                        o_ctl_ready;
-  logic                        o_ctl_rsp_valid;
-  ctl_rsp_t                    o_ctl_rsp;
-  func_cfg_t       [FUNCS-1:0] func_cfg;
-  logic            [FUNCS-1:0] func_rst;
+  logic                  o_sq_notify_ready;
+  logic                  o_grant_valid;
+  grant_t                o_grant;
+  logic                  o_grant_done_ready;
+  logic                  o_qbcast_ready;
+  logic                  o_sq_idle_valid;
+  qidx_t                 o_sq_idle;
+  logic      [FUNCS-1:0] o_func_idle;
+  logic      [FUNCS-1:0] o_credit_idle;
+  logic                  o_ctl_ready;
+  logic                  o_ctl_rsp_valid;
+  ctl_rsp_t              o_ctl_rsp;
+  func_cfg_t [FUNCS-1:0] func_cfg;
+  logic      [FUNCS-1:0] func_rst;
 
   assign func_cfg[0] = i_cfg;
   assign func_rst[0] = i_func_rst;

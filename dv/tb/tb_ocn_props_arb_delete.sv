@@ -6,20 +6,20 @@ module tb_ocn_props_arb_delete
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic        grant_valid,
-    input logic        grant_take,
-    input grant_t      grant,
-    input logic        done_valid,
-    input grant_done_t done,
-    input logic        done_take,
-    input logic        notify_valid,
-    input qidx_t       notify,
-    input logic        qb_valid,
-    input logic        qb_take,
-    input qbcast_t     qb,
-    input logic        idle_valid,
-    input qidx_t       idle,
-    input logic [FUNCS-1:0] func_rst
+    input logic                    grant_valid,
+    input logic                    grant_take,
+    input grant_t                  grant,
+    input logic                    done_valid,
+    input grant_done_t             done,
+    input logic                    done_take,
+    input logic                    notify_valid,
+    input qidx_t                   notify,
+    input logic                    qb_valid,
+    input logic                    qb_take,
+    input qbcast_t                 qb,
+    input logic                    idle_valid,
+    input qidx_t                   idle,
+    input logic        [FUNCS-1:0] func_rst
 );
 
   logic [NUM_QSLOT-1:0] live_r;

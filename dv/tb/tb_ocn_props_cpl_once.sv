@@ -6,16 +6,16 @@ module tb_ocn_props_cpl_once
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic         cpl_take,
-    input cpl_req_t     cpl,
-    input logic         queue_cqe,
-    input tag_t         queue_tag,
-    input qidx_t        queue_cq,
-    input logic         w_take,
-    input wr_beat_t     w,
-    input logic         release_take,
-    input cpl_release_t rel,
-    input logic [FUNCS-1:0] func_rst
+    input logic                     cpl_take,
+    input cpl_req_t                 cpl,
+    input logic                     queue_cqe,
+    input tag_t                     queue_tag,
+    input qidx_t                    queue_cq,
+    input logic                     w_take,
+    input wr_beat_t                 w,
+    input logic                     release_take,
+    input cpl_release_t             rel,
+    input logic         [FUNCS-1:0] func_rst
 );
 
   logic [NUM_TAG-1:0] req_r;
@@ -43,7 +43,7 @@ module tb_ocn_props_cpl_once
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      req_r <= '0;
+      req_r   <= '0;
       cycle_r <= 0;
       w_q.delete();
       for (int f = 0; f < FUNCS; f++) begin
@@ -85,7 +85,10 @@ module tb_ocn_props_cpl_once
   // one CQE at most, on the CQ of the request
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       queue_cqe |-> req_r[queue_tag] && queue_cq == req_cq_r[queue_tag])
-  else $error("tb_ocn_props_cpl_once: CQE of tag %0d queued for the wrong CQ or no request", queue_tag);
+  else
+    $error(
+        "tb_ocn_props_cpl_once: CQE of tag %0d queued for the wrong CQ or no request", queue_tag
+    );
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       w_take |-> w_q.size() != 0 && req_r[w_tag] && !cqe_r[w_tag] && w_cid == req_cid_r[w_tag])
   else $error("tb_ocn_props_cpl_once: second or foreign CQE for tag %0d", w_tag);

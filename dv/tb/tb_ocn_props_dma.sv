@@ -55,8 +55,8 @@ module tb_ocn_props_dma
   logic [31:0] bound3[FUNCS];
   logic draining;
 
-  assign cut_id  = lid_t'(cut.id);
-  assign stalled = (state == 3'd6 && !cut_fire) || (state == 3'd7 && !term_take);
+  assign cut_id   = lid_t'(cut.id);
+  assign stalled  = (state == 3'd6 && !cut_fire) || (state == 3'd7 && !term_take);
   assign draining = (state == 3'd0) ? drain_valid : drain;
 
   always_ff @(posedge i_clk) begin
@@ -174,15 +174,28 @@ module tb_ocn_props_dma
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n) wait3_r[f] <= bound3[f])
     else
-      $error("tb_ocn_props_dma: function %0d waited %0d cycles with resets and charges, bound %0d",
-             f, wait3_r[f], bound3[f]);
+      $error(
+          "tb_ocn_props_dma: function %0d waited %0d cycles with resets and charges, bound %0d",
+          f,
+          wait3_r[f],
+          bound3[f]
+      );
   end
 
   // assumptions of the three-function service proof
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       charge_take |-> id_free_valid && charge.func == id_func_r[id_free_id]
-      && $signed(charge.amount) >= -$signed({1'b0, id_refund_r[id_free_id]}))
-  else $error("tb_ocn_props_dma: charge of %0d for function %0d not with its chunk", charge.amount, charge.func);
+      && $signed(
+      charge.amount
+  ) >= -$signed(
+      {1'b0, id_refund_r[id_free_id]}
+  ))
+  else
+    $error(
+        "tb_ocn_props_dma: charge of %0d for function %0d not with its chunk",
+        charge.amount,
+        charge.func
+    );
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       xl_valid[1] && xl_cut |-> xl_len != '0 && xl_len < id_len_r[xl_id[1]])
   else $error("tb_ocn_props_dma: chunk cut to %0d bytes", xl_len);

@@ -8,12 +8,12 @@ module tb_ocn_props_dma_done
     input logic i_rst_n,
 
     // b2h pipe and write port, data client
-    input logic       push,
-    input track_t     entry,
-    input logic       burst_valid,
-    input host_req_t  burst,
-    input logic       pick,
-    input logic [$clog2(HOST_WR_SLOTS)-1:0] pick_slot,
+    input logic                                  push,
+    input track_t                                entry,
+    input logic                                  burst_valid,
+    input host_req_t                             burst,
+    input logic                                  pick,
+    input logic      [$clog2(HOST_WR_SLOTS)-1:0] pick_slot,
 
     // host write channels
     input logic                 aw_take,
@@ -23,9 +23,9 @@ module tb_ocn_props_dma_done
     input logic [HOST_ID_W-1:0] b_id,
     input logic [          1:0] b_resp,
 
-    input logic             end_take,
-    input xend_t            end_out,
-    input logic [FUNCS-1:0] func_rst
+    input logic              end_take,
+    input xend_t             end_out,
+    input logic  [FUNCS-1:0] func_rst
 );
 
   localparam int SLOTS = HOST_WR_SLOTS;
@@ -147,7 +147,12 @@ module tb_ocn_props_dma_done
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       end_take |-> active_r[end_tag] && last_r[end_tag] && owed_r[end_tag] == 0
       && end_out.func == xfer_func_r[end_tag])
-  else $error("tb_ocn_props_dma_done: end of tag %0d with %0d write responses owed", end_tag, owed_r[end_tag]);
+  else
+    $error(
+        "tb_ocn_props_dma_done: end of tag %0d with %0d write responses owed",
+        end_tag,
+        owed_r[end_tag]
+    );
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       end_take && b_err_r[end_tag] |-> end_out.xend.code inside {XD_ERROR, XD_ABORT})
   else $error("tb_ocn_props_dma_done: write error of tag %0d not in its end", end_tag);
@@ -180,7 +185,12 @@ module tb_ocn_props_dma_done
   else $error("tb_ocn_props_dma_done: burst of tag %0d with a terminator code", entry.info.tag);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       push && chunk_open_r |-> !entry.no_b && entry.info.tag == chunk_tag_r)
-  else $error("tb_ocn_props_dma_done: entry of tag %0d inside a chunk of tag %0d", entry.info.tag, chunk_tag_r);
+  else
+    $error(
+        "tb_ocn_props_dma_done: entry of tag %0d inside a chunk of tag %0d",
+        entry.info.tag,
+        chunk_tag_r
+    );
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       b_take |-> slot_aw_r[b_id] && w_seq_r > slot_seq_r[b_id] && (slot_mapped_r[b_id] || !slot_data_r[b_id]))
   else $error("tb_ocn_props_dma_done: B of slot %0d before its address and data", b_id);

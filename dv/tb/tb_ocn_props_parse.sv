@@ -1,27 +1,27 @@
 module tb_ocn_props_parse
   import ocn_pkg::*;
 #(
-    parameter int FUNCS = NUM_FUNC,
+    parameter int FUNCS   = NUM_FUNC,
     // ready cycles within which an SQE leaves, as in the proof
     parameter int SERVICE = 6
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic       sqe_valid,
-    input logic       sqe_take,
-    input sqe_msg_t   sqe,
-    input logic       free_valid,
-    input tag_t       free_tag,
-    input logic       tag_take,
-    input logic       ta_take,
-    input tag_alloc_t ta,
-    input logic       be_take,
-    input be_cmd_t    be,
-    input logic       adm_take,
-    input adm_cmd_t   adm,
-    input logic       all_ready,
-    input logic [FUNCS-1:0] func_rst
+    input logic                   sqe_valid,
+    input logic                   sqe_take,
+    input sqe_msg_t               sqe,
+    input logic                   free_valid,
+    input tag_t                   free_tag,
+    input logic                   tag_take,
+    input logic                   ta_take,
+    input tag_alloc_t             ta,
+    input logic                   be_take,
+    input be_cmd_t                be,
+    input logic                   adm_take,
+    input adm_cmd_t               adm,
+    input logic                   all_ready,
+    input logic       [FUNCS-1:0] func_rst
 );
 
   logic held_r;
@@ -130,8 +130,12 @@ module tb_ocn_props_parse
       end
       if (order_q.size() != 0) begin
         assert (ready_count_r - stamp_r[order_q[0]] <= SERVICE)
-        else $error("tb_ocn_props_parse: SQE of tag %0d still open after %0d ready cycles",
-                    order_q[0], ready_count_r - stamp_r[order_q[0]]);
+        else
+          $error(
+              "tb_ocn_props_parse: SQE of tag %0d still open after %0d ready cycles",
+              order_q[0],
+              ready_count_r - stamp_r[order_q[0]]
+          );
       end
     end
   end
