@@ -356,9 +356,9 @@ data bits drop out of the model. Eight write slots are built
        the same cycle as a burst
    * - entries of one transfer
      - none after the entry that ends the transfer until its end is
-       reported, all with the function of the first, the bursts of a chunk
-       together with no other entry between them, and an error flag only
-       with a status other than success
+       reported, all with the function of the first, the entries of a
+       chunk together with no entry of another transfer between them, and
+       an error flag only with a status other than success
    * - W beats of the data client
      - no more than the beats of the bursts accepted
    * - host B responses
@@ -503,8 +503,13 @@ required the reset walk to wait for the arbiter's function idle report and
 checked walked SQs further. top_reset_parked and top_random_full_1 failed on an
 earlier form of the data mover assumption, which wrongly required a chunk end
 without data to end its transfer (the front emits one for a chunk of skipped
-bytes). The assumption was corrected in the proof and the bind module, and
-these two tests were not run again with the corrected form.
+bytes). With that corrected, and with the final arbiter delete bind module,
+top_flr passed again, and top_reset_parked (26,745,000 ps) and
+top_random_full_1 (39,461,000 ps) failed on the next data mover assumption,
+which required the entries of a chunk to be bursts only. A chunk whose last
+bytes are skipped ends with an entry without a burst. That assumption was
+corrected in the proof and the bind module as well, and the two tests were not
+run again with it.
 
 Running
 -------

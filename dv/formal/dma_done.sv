@@ -355,7 +355,7 @@ module fv_dma_done
 
   always_comb begin
     if (i_rst_n && chunk_open_r) begin
-      assume (!i_term_valid);
+      assume (!i_term_valid || i_term_info.tag == chunk_tag_r);
       assume (!i_burst_valid || i_burst_info.tag == chunk_tag_r);
     end
   end

@@ -184,7 +184,7 @@ module tb_ocn_props_dma_done
       push && !entry.no_b |-> entry.info.code == XD_OK)
   else $error("tb_ocn_props_dma_done: burst of tag %0d with a terminator code", entry.info.tag);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      push && chunk_open_r |-> !entry.no_b && entry.info.tag == chunk_tag_r)
+      push && chunk_open_r |-> entry.info.tag == chunk_tag_r)
   else
     $error(
         "tb_ocn_props_dma_done: entry of tag %0d inside a chunk of tag %0d",
