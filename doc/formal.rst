@@ -182,15 +182,16 @@ about ten minutes each, did not close either, so they were moved to
      - abc bmc3
      - 12 cycles
      - pass
-     - 256 s
+     - 54 s
    * - ``dma_done_cover``
      - smtbmc yices
      - 12 cycles
      - pass
-     - 105 s
+     - 31 s
 
 The two ``dma_done`` rows come from separate runs on the same machine at a
-load average of about 50. The unbounded form of ``dma_done`` (in
+load average of about 8. At a load of 50 to 60 an earlier form of the proof
+took 504 s. The unbounded form of ``dma_done`` (in
 ``dv/formal/open``) was not run to a result.
 
 Completion engine
