@@ -509,8 +509,8 @@ top_flr passed again, and top_reset_parked (26,745,000 ps) and
 top_random_full_1 (39,461,000 ps) failed on the next data mover assumption,
 which required the entries of a chunk to be bursts only. A chunk whose last
 bytes are skipped ends with an entry without a burst. That assumption was
-corrected in the proof and the bind module as well, and the two tests were not
-run again with it.
+corrected in the proof and the bind module as well, and with the final bind
+modules both tests passed.
 
 Running
 -------
