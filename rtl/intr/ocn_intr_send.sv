@@ -77,9 +77,9 @@ module ocn_intr_send
   // aw first, then the single w beat
   assign o_msix_aw_valid = head_valid && !aw_sent_r && b_in_ready;
   assign aw_take = o_msix_aw_valid && i_msix_aw_ready;
-  assign o_msix_aw.addr = head.addr;
-  assign o_msix_aw.length = MSIX_BYTES;
-  assign o_msix_aw.func = head.func;
+  // One assignment, because Verilator 5.052 with line coverage can drop the
+  // upper word of a wide struct filled field by field.
+  assign o_msix_aw = '{addr: head.addr, length: MSIX_BYTES, func: head.func};
 
   assign o_msix_w_valid = head_valid && aw_sent_r;
   assign head_pop = o_msix_w_valid && i_msix_w_ready;
