@@ -1314,6 +1314,10 @@ module tb_regs;
       set_res(f, 500 + (f - 8) * 8, 6, 0, 0);
       setup_admin(f, 64'(f) << 20, 64'(f) << 24, 15, 15);
       enable(f, 32'h0046_0001);
+      // functions above 7 sit past the low 64 bits of o_func_cfg
+      if (!o_func_cfg[f].enabled || o_func_cfg[f].mps != fm[f].cc[10:7]
+          || o_func_cfg[f].ams != fm[f].cc[13:11])
+        fail("func_cfg after enable");
       for (int q = 0; q < 7; q++) begin
         int qidx;
         qidx = (q == 0) ? NUM_IOQ + f : 500 + (f - 8) * 8 + q - 1;
