@@ -27,57 +27,40 @@ libs=$(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" --no-pr
   exit 1
 }
 
-# Both simulators run one flat netlist of Yosys's simple gates and flops,
-# which Yosys builds from the synthesized netlist and the functions in the
-# platform's liberty files. The RAM macros stay as instances of the models in
-# syn/models. Icarus did not finish compiling the hierarchical netlist with
-# the platform's cell models.
+# Both simulators run the synthesized netlist with models of the platform's
+# cells that Yosys writes from the functions in their liberty files, because
+# Icarus did not finish compiling the netlist with the platform's own cell
+# models. Flattening the netlist into Yosys's simple gates took more than
+# 16 GB. The RAM macros use the models in syn/models.
+cells=$work/asap7_cells.v
+gates=$work/ocn_top_netlist.v
 echo "gate: $netlist"
-echo "gate: flattened by Yosys, ASAP7 cells replaced by their liberty functions, into $gates"
-{
-  for lib in $libs; do
-    case $(basename "$lib") in
-      fake*) echo "read_liberty -lib $lib" ;;
-      *) echo "read_liberty -ignore_miss_func $lib" ;;
-    esac
-  done
-  echo "read_verilog $netlist"
-  echo "hierarchy -check -top ocn_top"
-  echo "setattr -mod -unset keep_hierarchy"
-  echo "flatten -noscopeinfo"
-  echo "opt_clean"
-  echo "tee -o $work/gates_stat.txt stat"
-  echo "write_verilog -noattr $gates.tmp"
-} >"$work/gates.ys"
-rm -f "$gates"
-yosys -q -l "$work/gates.log" "$work/gates.ys" >/dev/null 2>&1 || {
-  echo "FAIL gate: Yosys did not write the flat netlist, see $work/gates.log"
+echo "gate: ASAP7 cells replaced by models written by Yosys from their liberty functions ($cells)"
+for lib in $libs; do
+  case $(basename "$lib") in
+    fake*) ;;
+    *) echo "read_liberty -ignore_miss_func $lib" ;;
+  esac
+done >"$work/cells.ys"
+echo "write_verilog -noattr $cells" >>"$work/cells.ys"
+yosys -q -l "$work/cells.log" "$work/cells.ys" >/dev/null 2>&1 || {
+  echo "FAIL gate: Yosys did not write the cell models, see $work/cells.log"
   exit 1
 }
 
-# a cell that is neither a simple gate, a flop nor a RAM macro has no model
-others=$(awk '$1 ~ /^[0-9]+$/ && NF == 2 && ($2 ~ /^\$/ || $2 ~ /_ASAP7_/) &&
-  $2 !~ /^\$_(NOT|AND|OR|XOR|MUX|DFF_P)_$/ {print $2}' "$work/gates_stat.txt")
-if [ -n "$others" ]; then
-  echo "FAIL gate: cells without a model in the flat netlist: $others"
-  exit 1
-fi
-awk '$1 ~ /^[0-9]+$/ && NF == 2 && ($2 ~ /^\$/ || $2 ~ /^fake/ || $2 == "cells") {printf "gate: %s %s\n", $1, $2}' \
-  "$work/gates_stat.txt" | sort -u
-
 # the testbench sets these parameters, which the netlist no longer has
-awk '!done && /^module ocn_top\(/ {head = 1}
+awk '!done && /^module ocn_top[ (]/ {head = 1}
   {print}
   head && /\);$/ {print "  parameter SGL_EN = 1;\n  parameter PI_EN = 1;\n  parameter VIRT_EN = 1;"; head = 0; done = 1}' \
-  "$gates.tmp" >"$gates" && rm -f "$gates.tmp"
-models=(syn/models/*.sv)
+  "$netlist" >"$gates"
+models=("$cells" syn/models/*.sv)
 
 # Icarus from unknown state: every flop and RAM word starts as X
 iverilog -g2012 -o "$work/reset.vvp" -s tb_gate_reset dv/gate/tb_gate_reset.sv "$gates" "${models[@]}" \
   >"$work/reset_build.log" 2>&1 &&
   vvp -n "$work/reset.vvp" >"$work/reset.log" 2>&1
 if grep -qx 'TEST PASSED' "$work/reset.log"; then
-  echo "PASS gate reset from unknown state (Icarus, flat netlist)"
+  echo "PASS gate reset from unknown state (Icarus)"
 else
   echo "FAIL gate reset from unknown state, see $work/reset.log and $work/reset_build.log"
   grep -m 20 'after reset\|TEST FAILED\|error' "$work/reset.log" "$work/reset_build.log"
@@ -103,7 +86,7 @@ verilator --cc --exe --build --build-jobs "${JOBS:-2}" -MAKEFLAGS "OPT_FAST=-O0 
 timeout "${TEST_TIMEOUT:-3600}" "$work/obj/tb" +verilator+rand+reset+2 +verilator+seed+1 "+TEST=$test" \
   >"$work/$test.log" 2>&1
 if grep -qx 'TEST PASSED' "$work/$test.log"; then
-  echo "PASS gate $test (Verilator, flat netlist against the reference model)"
+  echo "PASS gate $test (Verilator, netlist against the reference model)"
 else
   echo "FAIL gate $test, see $work/$test.log"
   status=1
