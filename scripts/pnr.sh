@@ -8,6 +8,7 @@ list=${OCN_LIST:-rtl/ocn_small.f}
 work=$(realpath -m "${BUILD:-build}")/pnr/$top
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work"
   NUM_CORES="${NUM_CORES:-4}" OCN_TOP="$top" OCN_LIST="$list"
+  PRE_CTS_TCL="$root/syn/pnr_repair.tcl" PRE_GLOBAL_ROUTE_TCL="$root/syn/pnr_repair.tcl"
   POST_FINAL_REPORT_TCL="$root/syn/pnr_report.tcl")
 export TMPDIR=/tmp
 mkdir -p "$work"
