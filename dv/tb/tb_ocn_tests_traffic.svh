@@ -1137,6 +1137,10 @@ class tb_ocn_tests_traffic;
     list.push_back(c);
     setup(list);
     collect();
+
+    // a grant is sized to the tags the function holds, and with more reads
+    // outstanding the reduced build's 40 I/O tags cut the bursts short
+    ctl_ok(CTL_FETCH_LIMIT, 1, 0, 2);
     start = env.be.cmd_log.size();
     for (int q = 1; q <= 2; q++) repeat (400) void'(plain(1, q, 8'h00, 1, 0, 0, 0, 1'b0));
     for (int q = 1; q <= 2; q++) ring(1, q);
