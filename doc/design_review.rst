@@ -5,7 +5,9 @@ The architecture plan was reviewed before any RTL was written by working
 concrete cases through it, and was reviewed again after changes to the
 firmware interface, the data length of admin commands and the SGL engine.
 Every fault shown is listed below with its fix. Rows 1 to 16 come from the
-first review and rows 17 to 21 from the second. Unit tests are named by their
+first review and rows 17 to 21 from the second. Rows from 22 on are faults
+that tests and reading of the integrated RTL found later, each worked to a
+failing case in the same way. Unit tests are named by their
 folder with the case in parentheses, and a test marked "planned" does not
 exist yet.
 
@@ -254,3 +256,29 @@ exist yet.
        command held by firmware with every I/O tag of the function held, an
        Abort still fetched and completed, and a seventh admin command fetched
        only after one of the six is released)
+   * - 22
+     - In the reduced build a function at half the DMA weight of another gets
+       0.30 of the buffer-to-host bytes instead of 1/3. All 16 chunk ids of
+       a direction are handed out ahead of only 16 host write slots, so the
+       scheduler runs thousands of cycles ahead of the host, and chunks
+       waiting for a list read are overtaken by later ones.
+     - major
+     - Each direction uses chunk ids in proportion to the slots that bound
+       its pipe (16 at the default 64 write and 80 data read slots, never
+       fewer than 4).
+     - small/top_dma_drr (both directions at DMA weights 1:2 on the reduced
+       build), top_dma_drr and top_fairness
+   * - 23
+     - A controller reset or FLR starts while list and data reads of the
+       function wait in the host read port behind a stalled AR channel.
+       They are still issued after the start, with no bound, so the drain
+       waits on host reads of a function that no longer needs them.
+     - major
+     - List and data reads of a function in reset are dropped at the head
+       of their client queue, keep their slot and order, and return zero
+       data marked as failed. Only the 2 reads already in the AR register
+       can be issued after the start.
+     - host_rd (list and data reads held behind a stalled AR channel at a
+       reset: 2 issued and 20 dropped, and a reset of one function under
+       traffic from all), and the host monitor's limit of 2 reads of any
+       client after a reset starts, in every top-level test

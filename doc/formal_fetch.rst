@@ -395,8 +395,8 @@ Proof                      Fault                                               F
                            ``ocn_tag_step`` leaves the phase dispatched
                            instead of done, so a second completion is taken
 ``fetch_arb_service_bmc``  the refill condition of ``ocn_fetch_arb_sel``       step 28
-                           counts every backlogged function with deficit left,
-                           locked or not
+                           counts every backlogged function with deficit
+                           left, locked or not
 ``dma_service_bmc``        ``cur_go`` of ``ocn_dma_sched`` ignores the         step 26
                            deficit, so a function keeps its turn while it has
                            transfers

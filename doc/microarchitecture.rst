@@ -210,27 +210,27 @@ whatever function they name.
 Levels
 ------
 
-==========================  ========  ========================  =============================================
-Export                      Owner     Readers                   Meaning
-==========================  ========  ========================  =============================================
-``func_cfg[FUNCS]``         regs      fetch_arb, cmd_parse      ``func_cfg_t``: enabled, CC.MPS, CC.AMS
-``func_res[FUNCS]``         qctx      regs, sqe_fetch, cpl,     ``func_res_t``: queue and vector ranges
-                                      intr
-``sq_deleting[NUM_QSLOT]``  qctx      cmd_parse, regs           SQ delete in progress
-``func_rst[FUNCS]``         rst_err   regs, qctx, fetch_arb,    function in controller reset or FLR
-                                      sqe_fetch, cmd_parse,
-                                      tag_pool, dma, prp, cpl
-``func_flr[FUNCS]``         rst_err   regs                      FLR in progress (BAR reads of the function
-                                                                return zero and writes are dropped)
-``func_cfs[FUNCS]``         rst_err   regs                      CSTS.CFS
-``tags_zero[FUNCS]``        tag_pool  rst_err                   function holds no tag
-``rd_idle[FUNCS]``          host_rd   rst_err                   no host read outstanding for the function
-``wr_idle[FUNCS]``          host_wr   rst_err                   no host write outstanding for the function
-``dma_idle[FUNCS]``         dma       rst_err                   no transfer queued or active for the function
-``credit_idle[FUNCS]``      fetch_arb rst_err                   no tag credit taken at a grant is held
-``db_idle[FUNCS]``          db_track  rst_err                   no doorbell of the function in flight
-``sq_db_inflight``          db_track  qctx                      tail doorbells in flight, all functions
-==========================  ========  ========================  =============================================
+==========================  =========  ========================  =============================================
+Export                      Owner      Readers                   Meaning
+==========================  =========  ========================  =============================================
+``func_cfg[FUNCS]``         regs       fetch_arb, cmd_parse      ``func_cfg_t``: enabled, CC.MPS, CC.AMS
+``func_res[FUNCS]``         qctx       regs, sqe_fetch, cpl,     ``func_res_t``: queue and vector ranges
+                                       intr
+``sq_deleting[NUM_QSLOT]``  qctx       cmd_parse, regs           SQ delete in progress
+``func_rst[FUNCS]``         rst_err    regs, qctx, fetch_arb,    function in controller reset or FLR
+                                       sqe_fetch, cmd_parse,
+                                       tag_pool, dma, prp, cpl
+``func_flr[FUNCS]``         rst_err    regs                      FLR in progress (BAR reads of the function
+                                                                 return zero and writes are dropped)
+``func_cfs[FUNCS]``         rst_err    regs                      CSTS.CFS
+``tags_zero[FUNCS]``        tag_pool   rst_err                   function holds no tag
+``rd_idle[FUNCS]``          host_rd    rst_err                   no host read outstanding for the function
+``wr_idle[FUNCS]``          host_wr    rst_err                   no host write outstanding for the function
+``dma_idle[FUNCS]``         dma        rst_err                   no transfer queued or active for the function
+``credit_idle[FUNCS]``      fetch_arb  rst_err                   no tag credit taken at a grant is held
+``db_idle[FUNCS]``          db_track   rst_err                   no doorbell of the function in flight
+``sq_db_inflight``          db_track   qctx                      tail doorbells in flight, all functions
+==========================  =========  ========================  =============================================
 
 The completion engine reads the function ranges for the flush walk of a
 function in reset. The tag pool answers a transfer request of a function in
