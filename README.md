@@ -115,6 +115,7 @@ function is used.
 | Coalescing timers of eight vectors while another takes a CQE stream | top_coalescing_sweep |
 | Coalesced firings under entry mask, function mask and MSI-X disable, with PBA | top_coalescing_mask |
 | Invalid doorbells raised as events, and an AER completed with one | top_db_events |
+| BAR0 accesses with several reads and writes outstanding, AW and W in either order, B and R held off, and reads of a word outstanding with writes to it, checked against every order the interface allows | top_bar_stress, and top_random_1 to 3 in the BAR driver's stress mode |
 | Unloaded doorbell-to-dispatch latency | top_latency |
 | SGL data blocks of odd address and length, segments ending in a last segment, bit buckets on reads, every SGL error status, commands moved in several transfers | top_sgl |
 | SGL segment linked to itself failing with its status, and an FLR of that function with walks in flight while a second function runs | top_sgl_loop |
@@ -133,9 +134,10 @@ With two or more functions:
 | Deficit round robin across functions by fetch weight | top_fetch_drr |
 | Urgent served first, weighted round robin by class, round robin within a function | top_fetch_classes |
 | Arbitration Burst | top_arb_burst |
+| Fetch service at four functions, with a function coming back from idle and tails rung with nothing to fetch, checked for every waiting function against the sum over the other functions of their fetch weight plus 7 SQEs | top_fetch_service |
 | Weighted round robin classes charged by SQEs fetched | top_wrr_charge |
 | Tag partition with shared overflow and cap, a stalled function starving only itself, admin-only tags | top_tag_partition |
-| SQE fetch reads held at the host port by ARREADY when a controller reset or FLR starts, at most 2 issued after it | top_reset_fetch_hold |
+| SQE fetch reads held at the host port by ARREADY when a controller reset or FLR starts, at most 2 issued after it (the host monitor counts the reads of every client after a reset in every test) | top_reset_fetch_hold |
 | FLR offered around the end of a controller reset, and a BAR write in the first cycle after an FLR response followed by a controller reset | top_reset_edges |
 | All 4,096 tags held over 64 functions, the next I/O and admin command refused by their credits, then every command released at once | top_tag_full_depth |
 | Data mover deficit round robin in bytes by DMA weight, both directions | top_dma_drr |
@@ -162,8 +164,9 @@ takes 36 s of CPU time at the median and 49 s at most.
 Tests that fail are listed in dv/known_issues.txt and under Known issues
 below. Every unit also has its own testbench in dv/unit. Among them, qctx
 holds an SQ delete marker until the tail doorbells in flight at its turn
-have been notified, host_rd and sqe_fetch drop the SQE fetch reads of a
-function in reset and make up their SQEs, pi and dma record the first of two
+have been notified, host_rd drops the SQE fetch, list and data reads of a
+function in reset and answers its list and data reads as failed, sqe_fetch
+makes up the SQEs of dropped fetch reads, pi and dma record the first of two
 errors of one transfer in data order, rst_err takes an FLR in each of the
 last two cycles of a controller reset, and regs absorbs into an FLR a
 controller reset request raised during it.
@@ -173,16 +176,21 @@ tags (doc/formal.rst and doc/formal_fetch.rst). Two properties are proved
 unbounded: the interrupt unit writes no more MSI-X messages for a vector
 than it has taken CQE events for it, and the fetch engine passes no SQE of
 an SQ behind its delete marker. The others hold as bounded proofs from
-reset: the completion engine writes CQEs in slot order and never into a
-full CQ, and tells the interrupt unit only after a CQE's write response (13
-cycles), the tag pool holds a completion while its transfer is with the
-data mover (15 cycles) and gives one completion per allocated tag (12
-cycles), and a backlogged function is served by the fetch arbiter and by
-the data mover's byte deficit round robin within a stated bound at two
-functions (30 cycles). Their unbounded versions do not close yet (see Known
-issues). Every property and assumption is also bound into the top-level
-testbench as a concurrent assertion, so an assumption that the rest of the
-design breaks fails a test.
+reset, each with the depth given: the completion engine writes CQEs in slot
+order and never into a full CQ, and tells the interrupt unit only after a
+CQE's write response (13 cycles), the tag pool holds a completion while its
+transfer is with the data mover (15) and gives one completion per allocated
+tag (12), the parser takes one tag and gives at most one command per SQE
+(15), the completion engine makes at most one CQE and one release per
+completion request (13), the fetch arbiter grants no SQ after its delete is
+reported idle (12), and the data mover ends a host-bound transfer only after
+the write responses of all its bursts and carries an error response to its
+status (12). Bounded service is proved for the fetch arbiter at two
+functions (30 cycles) and for the data mover's byte deficit round robin at
+two functions (30 cycles) and at three functions with charges, cuts and
+resets (40 cycles). Every property and assumption is also bound into the
+top-level testbench as a concurrent assertion, so an assumption that the
+rest of the design breaks fails a test.
 
 ## Measured results
 
@@ -249,47 +257,46 @@ the RTL.
 
 ### Full-size runs
 
-The latest completed full-size make synth was run on commit 5b72e5e,
-before the arbiter fix described below and before the ordering changes of
-the delete and reset paths, and took about an hour on a shared machine.
-That tree printed totals only, so the unit lines were taken by running the
-current syn/sta.tcl on the same netlist. A second full-size run, on the
-integrated tree with the arbiter fix and the ordering changes, was started
-and had not finished when this tree was committed (see Known issues).
+The latest full-size make synth was run on commit 4178226, the tree before
+the changes to the data mover and the host read port described under
+Status, and took about three and a half hours on the shared
+machine. It meets 533 MHz at the slow corner before placement. No
+full-size run has been made on the final tree (see Known issues).
 
-| make synth, full-size default build, commit 5b72e5e | Figure |
-|---|---|
-| cells | 1,413,687 |
-| area | 423,621.6 um2 |
-| macros | 879 |
-| worst setup slack, reg2reg, as synthesized and resized | -146.7 ps, -146.7 ps |
-| worst setup slack, in2reg, as synthesized and resized | +562.0 ps, +663.3 ps |
-| worst setup slack, reg2out, as synthesized and resized | +837.9 ps, +837.9 ps |
-| in2out | no paths |
-| failing endpoints after resizing | 586, all in ocn_fetch_arb from ocn_fetch_arb |
+| make synth, full-size default build | Commit 4178226 | Commit 5b72e5e |
+|---|---|---|
+| cells | 1,419,772 | 1,413,687 |
+| area | 424,292.5 um2 | 423,621.6 um2 |
+| macros | 879 | 879 |
+| worst setup slack, reg2reg, as synthesized and resized | +81.9 ps, +81.9 ps | -146.7 ps, -146.7 ps |
+| worst setup slack, in2reg, as synthesized and resized | +562.0 ps, +663.3 ps | +562.0 ps, +663.3 ps |
+| worst setup slack, reg2out, as synthesized and resized | +837.9 ps, +837.9 ps | +837.9 ps, +837.9 ps |
+| in2out | no paths | no paths |
+| failing endpoints after resizing | 0 | 586, all in ocn_fetch_arb from ocn_fetch_arb |
 
 | Unit | Instance | Cells | Area (um2) | Macros |
 |---|---|---|---|---|
-| ocn_dma | u_dma | 419,084 | 120,733.1 | 240 |
-| ocn_fetch_arb | u_fetch_arb | 275,182 | 37,083.6 | 8 |
-| ocn_tag_pool | u_tag_pool | 88,131 | 97,254.1 | 315 |
-| ocn_qctx | u_qctx | 72,558 | 27,716.3 | 68 |
-| ocn_prp | u_prp | 68,880 | 10,606.7 | 7 |
-| ocn_intr | u_intr | 59,042 | 13,937.4 | 24 |
-| ocn_host_rd | u_host_rd | 57,752 | 25,020.4 | 64 |
-| ocn_regs | u_regs | 56,780 | 7,869.3 | 2 |
-| ocn_cpl | u_cpl | 53,237 | 30,644.6 | 87 |
+| ocn_dma | u_dma | 421,553 | 121,054.6 | 240 |
+| ocn_fetch_arb | u_fetch_arb | 274,175 | 36,973.5 | 8 |
+| ocn_tag_pool | u_tag_pool | 88,340 | 97,262.5 | 315 |
+| ocn_qctx | u_qctx | 72,659 | 27,733.2 | 68 |
+| ocn_prp | u_prp | 69,277 | 10,658.7 | 7 |
+| ocn_host_rd | u_host_rd | 59,170 | 25,099.6 | 64 |
+| ocn_regs | u_regs | 59,019 | 8,069.7 | 2 |
+| ocn_intr | u_intr | 58,024 | 13,886.0 | 24 |
+| ocn_cpl | u_cpl | 53,130 | 30,658.6 | 87 |
 | ocn_fw_if | u_fw_if | 51,962 | 9,616.9 | 9 |
-| ocn_cmd_parse | u_cmd_parse | 47,628 | 9,376.2 | 9 |
-| ocn_sgl | g_sgl.u_sgl | 40,076 | 11,418.5 | 23 |
-| ocn_rst_err | u_rst_err | 39,938 | 4,748.6 | 0 |
-| ocn_sqe_fetch | u_sqe_fetch | 29,399 | 6,183.0 | 8 |
-| ocn_host_wr | u_host_wr | 23,262 | 3,104.2 | 0 |
-| ocn_buf_axi | u_buf_axi | 13,858 | 3,389.4 | 5 |
+| ocn_cmd_parse | u_cmd_parse | 48,141 | 9,417.3 | 9 |
+| ocn_sgl | g_sgl.u_sgl | 40,228 | 11,435.7 | 23 |
+| ocn_rst_err | u_rst_err | 39,947 | 4,750.6 | 0 |
+| ocn_sqe_fetch | u_sqe_fetch | 30,157 | 6,278.4 | 8 |
+| ocn_host_wr | u_host_wr | 23,258 | 3,101.0 | 0 |
+| ocn_buf_axi | u_buf_axi | 13,934 | 3,389.8 | 5 |
 | ocn_be_if | u_be_if | 7,670 | 3,869.8 | 10 |
-| ocn_rst_db_track | u_db_track | 5,599 | 732.2 | 0 |
-| ocn_top's own cells | | 3,649 | 317.5 | 0 |
+| ocn_rst_db_track | u_db_track | 5,533 | 719.2 | 0 |
+| ocn_top's own cells | | 3,595 | 317.4 | 0 |
 
+The run on commit 5b72e5e failed only in the arbiter.
 Every failing endpoint lay on one path of the arbiter: from the list unit's
 SQ metadata RAM, through the credit return that its write stage decides,
 into the per-function I/O and fetch slot counts of ocn_fetch_arb_credit
@@ -342,6 +349,46 @@ submodules. Before these runs ocn_fetch_arb failed by 185.4 ps (in2reg) and
 108.3 ps (reg2reg) into the same counts, and ocn_dma had no figure because
 flat mapping did not finish.
 
+### Reduced build
+
+`make synth OCN_LIST=rtl/ocn_small.f` on the tree at the start of this
+work (commit 4178226, before the changes above) gave 774,741 cells, 130,887.7
+um2 and 91 macros, with a worst setup slack of +70.3 ps reg2reg, +552.4 ps
+in2reg and +881.6 ps reg2out after resizing, and no failing endpoint.
+
+| Unit | Cells | Area (um2) | Macros |
+|---|---|---|---|
+| u_dma | 330,714 | 48,227.7 | 12 |
+| u_tag_pool | 71,860 | 12,003.5 | 6 |
+| u_prp | 64,863 | 10,068.2 | 7 |
+| u_cmd_parse | 42,797 | 6,385.5 | 0 |
+| u_fw_if | 35,673 | 7,360.0 | 9 |
+| g_sgl.u_sgl | 32,664 | 10,573.4 | 23 |
+| u_cpl | 27,537 | 4,358.3 | 2 |
+| u_host_rd | 25,870 | 7,966.2 | 16 |
+| u_qctx | 25,049 | 3,446.9 | 0 |
+| u_regs | 23,419 | 3,187.4 | 0 |
+| u_intr | 21,800 | 3,043.9 | 0 |
+| u_sqe_fetch | 18,637 | 3,205.8 | 2 |
+| u_fetch_arb | 15,393 | 1,931.9 | 0 |
+| u_buf_axi | 13,928 | 3,391.5 | 5 |
+| u_host_wr | 10,958 | 1,530.1 | 0 |
+| u_be_if | 8,428 | 3,620.4 | 9 |
+| ocn_top's own cells | 2,897 | 259.0 | 0 |
+| u_rst_err | 2,140 | 286.4 | 0 |
+| u_db_track | 114 | 41.6 | 0 |
+
+The data mover is 43% of the reduced build. doc/microarchitecture.rst (Queue
+depths of the data path) gives every queue of the data mover, the host ports
+and the buffer port its depth and the loop it covers. Only the number of
+chunk ids in use now follows the slot counts. The other depths are fixed and
+were not cut. make synth TOP=ocn_dma OCN_LIST=rtl/ocn_small.f on the data
+mover branch gave 328,656 cells and +130.1 ps, and then failed its report
+check, which took generate brackets in unit names as patterns and now
+matches them literally.
+
+### RAM macros
+
 With OCN_RAM_MACROS defined, as syn/config.mk does, the RAM wrappers build
 every array over 4,096 bits from the platform's macros and keep smaller
 arrays as flops. ocn_ram_1r1w uses the register files (128x64, 64x64 and
@@ -378,38 +425,37 @@ report or one of its lines is missing, when a net is unrouted, on any DRC
 violation, or on negative slack.
 
 The whole reduced build does not fit a layout on this machine. `make synth
-OCN_LIST=rtl/ocn_small.f` gives it 771,718 cells (130,494 um2, 91
-register-file macros), where about 60,000 cells already take 18 GB of the
-24 GB, because the 256-bit data path and the fixed-depth FIFOs and reorder
-buffers do not shrink with the sizes. That synthesis meets 533 MHz at the
-slow corner before placement, with a worst setup slack of +87.1 ps
-(reg2reg, as synthesized and resized) and no failing endpoint, with the
-reset untimed as in make synth. The layout is therefore run unit by unit at
-the reduced sizes (`make pnr TOP=<module>`), from the same config and SDC.
+OCN_LIST=rtl/ocn_small.f` gives it 774,741 cells (see Synthesis), where
+about 60,000 cells already take 18 GB of the 24 GB, because the 256-bit data
+path and the fixed-depth FIFOs and reorder buffers do not shrink with the
+sizes. The layout is therefore run unit by unit at the reduced sizes (`make
+pnr TOP=<module>`), from the same config and SDC. Hold repair at the data
+pins of the RAM macros, whose hold time is 50 ps, needs more buffers than
+the flow's default cap of 20% of the instances, so syn/pnr_repair.tcl lets
+the repair steps of clock tree synthesis and global routing insert up to
+60%.
 
-| make pnr TOP=ocn_host_wr, reduced sizes | Figure |
-|---|---|
-| cells after synthesis | 11,062 |
-| signal nets, unrouted | 13,135, 0 |
-| router DRC violations | 0 |
-| worst setup and hold slack, WC | +298.7 ps, +47.7 ps |
-| worst setup and hold slack, BC | +509.5 ps, +40.1 ps |
-| result | pass |
+| make pnr TOP= | Commit | Cells after synthesis | Signal nets, unrouted | Router DRC | WC setup, hold | BC setup, hold | Result |
+|---|---|---|---|---|---|---|---|
+| ocn_host_wr | before 4178226 | 11,062 | 13,135, 0 | 0 | +298.7 ps, +47.7 ps | +509.5 ps, +40.1 ps | pass |
+| ocn_rst_db_track | 4178226 | 899 | 915, 0 | 0 | +901.9 ps, +104.0 ps | +1,127.7 ps, +51.5 ps | pass |
+| ocn_be_if | 4178226 | | | | | | fail: stopped in clock tree synthesis at the buffer cap, -19.4 ps of hold left at macro data pins after 2,465 hold buffers |
 
 The first attempt on ocn_host_wr, with a minimum input delay of 0, stopped
-in clock tree synthesis as described above. The second, with the SDC of
-this tree, passed clock tree synthesis with 43 hold buffers and was stopped
-in detailed routing, and detailed routing was then resumed from its global
-route and finished in 22 minutes with the figures above. Only ocn_host_wr
-has been laid out. ocn_intr was started and stopped in global placement to
-keep to one layout at a time, and the other units have not been run.
+in clock tree synthesis as described above. The second passed with 43 hold
+buffers, after its detailed routing was resumed from its global route. The
+first attempt on ocn_be_if ran with the flow's default buffer cap, before
+syn/pnr_repair.tcl. The other units have not been laid out.
 
-make gate has not completed. The Icarus run from unknown state did not
-finish compiling the 771,718-cell netlist of the reduced build (it held
-about 5 GB for 50 minutes on an earlier netlist of the same build with 4
-namespaces, and was run again on the current netlist), and the Verilator
-top-level test of that netlist was not reached, so neither check has a
-result.
+make gate has not completed. It now compiles the synthesized netlist of the
+reduced build with behavioural models of the platform's cells that Yosys
+writes from their liberty functions, and the RAM models in syn/models, so
+that Icarus and Verilator read the hierarchical netlist as it is. Flattening
+the netlist into Yosys's simple gates instead took more than 16 GB and was
+stopped. On the ocn_be_if netlist Icarus compiles the modelled netlist in
+2 s. On the 774,741-cell reduced build the Icarus compile was stopped after
+14 minutes at 7.9 GB, so neither the reset check from unknown state nor the
+Verilator top-level test of the netlist has a result.
 
 ## Build and test
 
@@ -513,7 +559,7 @@ now builds once with coverage, and make coverage only merges.
 | rtl/ | one folder per unit, the library in rtl/lib, the package in rtl/pkg, file lists rtl/ocn.f, rtl/ocn_lean.f and rtl/ocn_small.f |
 | dv/unit/ | unit testbenches |
 | dv/tb/, dv/model/ | top-level testbench and the C reference model |
-| dv/gate/ | reset check of the synthesized netlist from unknown state, and the flop model of the gate-level runs |
+| dv/gate/ | reset check of the synthesized netlist from unknown state |
 | dv/cases/ | hand-written cases for the reference model |
 | dv/coverage_exclusions.txt | coverage exclusions with their reasons |
 | dv/murphi/ | protocol models |
@@ -528,116 +574,164 @@ now builds once with coverage, and make coverage only merges.
 Each line is a failing test, a feature not yet built, a target not yet met
 or measured, or a weakness found by a test or by reading the RTL.
 
-- small/top_dma_drr fails on the reduced build. Function 1 gets a
-  buffer-to-host share of 0.3005 at half the DMA weight of function 2,
-  outside 1/3 within 0.03. The build has 16 host write slots against 64 in
-  the default build, where the test passes. The cause is not found.
-- small/top_arb_burst fails on the reduced build. The Arbitration Burst of 4
-  is fetched whole in only 6 of 615 turns while both SQs are backlogged. The
-  8 fetch slots and 40 I/O tags of the build may cut the grants short, which
-  is not confirmed.
 - top_sq_delete_race, top_fetch_error and small/top_fetch_error fail on
   assumptions of the fetch arbiter's service proof that the design breaks,
   which their bind module checks in every top-level test. An SQ deleted
   between pick and grant returns the pick's fetch slot, where the proof
   assumes a pick always finds its SQ at the list head, and a function whose
   SQE fetch read fails stops fetching with a grant out, where the proof
-  assumes it shows reading until its grant is done. The proof therefore
-  does not cover either case. Both tests passed before the bind module was
-  added, and their own checks still pass up to the assertion.
+  assumes it shows reading until its grant is done. Both tests passed
+  before the bind module was added, and their own checks still pass up to
+  the assertion. A selector that keeps a function's deficit when it goes
+  idle, charges a turn per grant and picks the least recently granted
+  function, with assumptions widened to it, made these tests pass and met
+  the service bound below, but it was not merged: on the integrated tree it
+  failed elaboration (an unrolled 64 by 64 loop), small/top_reset_parked
+  (a BAR read held about 10 cycles at the end of a reset, so a CC write was
+  accepted 14 cycles after the end), the arbiter delete proof and mutant
+  m040's line, and there was no time left to fix them.
+- By reading the RTL, a function that goes idle gets its full quantum back
+  at once, and a grant that fetches nothing refunds its whole charge, so
+  with three or more functions either may hold off the refill that a
+  function with no deficit left waits for. The interface specification
+  gives no service bound for the fetch arbiter. top_fetch_service checks a
+  bound of the sum over the other functions of their fetch weight plus 7
+  SQEs at four functions and passes (at most 14 SQEs against 35), and the
+  service proof covers two functions with quanta and bursts of at most 2.
+- small/top_arb_burst failed on the reduced build because its 40 I/O tags
+  cut the grants to one or two SQEs, as the interface specification
+  (Arbitration and credits) allows, since a function is granted only the
+  SQEs it holds credits for. The test now gives the function a fetch limit
+  of 2, which left every turn whole on a tree with this arbiter. It stays
+  listed until make test confirms it.
+- top_cq_head_unwritten fails. It rings a CQ head that covers a CQE whose
+  write the block has decided but not yet sent on the host W channel, and
+  expects the CQ head doorbell event and the head kept, as the reference
+  model does. The completion engine checks a head against its own tail,
+  which counts CQEs not yet written, so it takes the doorbell. A check
+  against the CQEs sent on the host port (a flag from ocn_host_wr's W
+  skid) was made and passed the cpl unit test and the top-level tests, but
+  was not merged, because the completion count proof (cpl_once_cover) then
+  missed two of its cover points and there was no time to mend its harness.
+- top_random_full_3 is listed for the host monitor's limit of 2 host reads
+  of a function after its reset starts, which now counts list and data
+  reads. The host read port now drops such reads, and the seed passed on
+  the integrated tree. It stays listed until make test confirms it.
+- The tag pool holds its allocation ready and its free tag valid high while
+  i_rst_n is low. The parser sends nothing in reset, so nothing is taken. A
+  fix that gates both and asserts them low was not merged with the
+  completion engine's change.
+- The tag pool tells a tag allocated since reset from one that is not by an
+  allocation mark that relies on allocation order, and its state RAM is not
+  cleared by reset. An earlier form of the tag pool's bind module failed
+  top_fetch_drr on a back-end completion naming tag 97 before any
+  allocation of tag 97. By a trace of tag 98 in the same test, the cause is
+  the check's place at the tag pool's input ports: the parser pushes an
+  allocation and the command in the same cycle, the allocation waits in the
+  parser's two-entry output while the tag pool holds it off for output
+  room, and the back end can answer first. The tag pool's intake lets no
+  message pass a waiting allocation. A check at the pipeline's entry was
+  made with the unmerged completion change.
 - Top-level tests that need more than the reduced sizes do not run on the
   reduced build: top_ns_isolation (nsidx 10), top_abort_busy and
   top_coalescing_sweep (9 I/O queues of one function), top_fetch_drr,
   top_fetch_classes and top_wrr_charge (more than 2 queues per function),
-  top_tag_partition, top_isolation, top_func_views and top_tag_full_depth
-  (functions above 3), and top_fairness, top_light_latency_reads,
-  top_light_latency_writes, top_wrr and top_throughput, whose targets are
-  stated for the default sizes.
+  top_tag_partition, top_isolation, top_func_views, top_tag_full_depth and
+  top_fetch_service (functions above 3), and top_fairness,
+  top_light_latency_reads, top_light_latency_writes, top_wrr and
+  top_throughput, whose targets are stated for the default sizes.
+- top_dma_drr is sensitive to command timing. The byte deficit round robin
+  cuts chunks exactly by weight, but a transfer goes back to the tail of its
+  function's list after each chunk, so all transfers of a function advance
+  together and finish at about the same time. The faster function then has
+  nothing queued until the host sends new commands, and its turns go to the
+  other function. With the unmerged arbiter changes the share of function 1
+  rose to 0.3717 and failed. Putting a transfer back at the head of its list
+  after its chunk gave 0.3354 and 0.3290 there, but was not merged.
 - By reading the RTL, NUM_NS must be a power of two, because the parser
   reads the namespace table at the low bits of NSID - 1 before its range
   check, and the list and fetch read slot counts must sit on boundaries of
   their own size, because the reorder RAM takes its bank address from the
   low bits of the host read ID. ocn_top checks both at elaboration.
-- Place and route has not passed. The whole reduced build synthesizes to
-  771,718 cells, far above what this machine can lay out, so make pnr was
-  run unit by unit, and only on ocn_host_wr (see Place and route). The
-  other units at reduced sizes have not been laid out.
-- make gate has no result. Icarus did not finish compiling the 771,718-cell
-  netlist of the reduced build, and the Verilator top-level test on that
-  netlist was not reached.
-- Timing of the full-size design after the arbiter fix and the ordering
-  changes rests on unit runs. The latest completed full-size make synth
-  (commit 5b72e5e) failed only in ocn_fetch_arb, by 146.7 ps, and that path
-  was fixed and checked with make synth TOP=ocn_fetch_arb. A second
-  full-size run on the integrated tree had not finished when this tree was
-  committed. The ordering changes (the delete marker's doorbell wait with
-  the current deleting bit looked up by the doorbell check, the host port's
-  drop of fetch reads in reset and the error lane of the data mover's
-  pipes) have no synthesis figure of their own. Before placement the flow
-  builds no buffer tree, so the figures are without wire load and without
-  buffering of nets into macro pins.
-- ocn_fetch_arb takes 275,182 cells, a fifth of the design, for its ready
-  lists and credit checks. Its list unit keeps the ready state of the 1,088
-  SQs (4,352 bits) and the heads and tails of the 320 lists (7,040 bits) in
-  flops behind 1,088-way and 320-way selects, because the state must be
-  reset and a list end is chosen in the write stage from the metadata RAM's
-  output, so a list-end RAM needs one more pipeline stage. Its selector and
-  credit unit work out a candidate and counts for all 64 functions every
-  cycle. The RAM wrappers keep arrays of up to 4,096 bits in flops, which
-  costs ocn_dma 8,667 to 17,790 cells for each of twelve such arrays. None
-  of this has been reduced.
-- Six cover points of the test plan are not reached and are listed with
-  their reasons in dv/coverage_misses.txt: the five BAR0 back-pressure
-  points, because the testbench's BAR0 driver makes one access at a time
-  and never holds BREADY or RREADY low, and cov_aqa_kept_after_reset, whose
-  cause is not found.
-- The two-core CI time has not been measured. One attempt, pinned to two
-  cores while other jobs kept the machine's load at about 25, had finished
-  only make lint and 16 unit tests after 45 minutes and was stopped. From
-  its 131.9 CPU minutes, .ci/run needs at least 66 minutes on two cores,
-  against the half hour aimed at, and its 22.9 minutes on eight cores are
-  also above it.
+- By reading the RTL, ocn_host_wr keeps its per-client write caps (56 for
+  data, 24 for CQEs, 16 for MSI-X) whatever the number of write slots. In
+  the reduced build's 16 slots two caps exceed the slots, and with 8 slots
+  the MSI-X cap would wrap to 0 and no MSI-X write would be issued. No test
+  builds fewer than 16 slots.
+- Place and route has passed on two units only, ocn_host_wr and
+  ocn_rst_db_track (see Place and route). ocn_be_if stopped in clock tree
+  synthesis at the flow's hold buffer cap, which syn/pnr_repair.tcl now
+  raises, and has not been run again to the end. ocn_intr was in detailed
+  routing when this tree was committed. The other units at reduced sizes
+  have not been laid out.
+- make gate has no result. The Icarus compile of the reduced build's
+  netlist was stopped after 14 minutes at 7.9 GB, and the Verilator
+  top-level test of the netlist was not reached.
+- The latest full-size make synth is of commit 4178226, which meets 533 MHz
+  at the slow corner with +81.9 ps (reg2reg) and no failing endpoint. The
+  data mover's chunk ids and the host read port's drop of list and data
+  reads were added after it. Before placement the flow builds no buffer
+  tree, so the figures are without wire load and without buffering of nets
+  into macro pins.
+- ocn_fetch_arb takes 274,175 cells of the full-size design for its ready
+  lists and credit checks. A list unit that keeps the per-SQ ready state and
+  the list ends in RAM behind a three-stage pipeline took the arbiter to
+  189,097 cells in make synth TOP=ocn_fetch_arb with +176.8 ps and kept
+  every measured target, but it was not merged, because on the integrated
+  tree the arbiter delete proof failed and the cause was not found in time.
+- The reduced build does not shrink with its sizes. The data mover is 43% of
+  it, and of its queues only the number of chunk ids in use follows the slot
+  counts. The other depths are fixed (doc/microarchitecture.rst, Queue
+  depths of the data path). The RAM wrappers keep arrays of up to 4,096
+  bits in flops.
+- The two-core CI time is far above the half hour aimed at and close to the
+  120-minute limit. One .ci/run of commit 4178226 on a fresh clone with an
+  empty HOME, pinned to two cores with JOBS=2 while the other six cores ran
+  builds at a load of 30 to 50, took 6,344 s: make lint 28 s, make test
+  4,156 s, make elab 107 s, make coverage 19 s, make formal 108 s and make
+  mutants-ci 1,922 s. It closed with 197 passed, 2 failed, because
+  top_cq_wrap reached the 600 s wall-time backstop of a test run (now
+  1,800 s) and make coverage then missed its data. No cut of the run time
+  was made, and this tree has more tests, proofs and mutants than the
+  measured one. The run was not repeated on a quiet machine.
 - Five unbounded proofs do not close and are kept out of make formal
-  (dv/formal/open, run by make formal-open): cpl_tail and tag_order ran to
-  about ten minutes, tag_pool_once to 900 s and fetch_arb_service and
-  dma_service to 1,200 s without a result, and k-induction at depth 30
-  found induction counterexamples for the last three. make formal runs
-  their bounded versions, of 13, 15, 12, 30 and 30 cycles from reset. The
-  bounded completion proof does not reach a CQ tail wrap, a park list
-  replay or a park list flush.
-- The first invariant (one CQE per fetched SQE) is proved in parts only
-  (doc/formal_fetch.rst). The parser's one tag per SQE, the completion
-  engine's one CQE or discard per completion request and the arbiter's stop
-  of grants at an SQ delete are assumed by the composition and not proved.
-  No proof covers the data mover, so that a transfer ends only after the
-  write responses of all its data rests on simulation.
-- Bounded service is proved at two functions only, for the arbiter with
-  quanta and bursts of at most 2 and for the data mover with 1-byte
-  transfers and no resets, charges, errors, PI or SGL cuts. By reading the
-  RTL, a function that goes idle gets its full quantum back at once, and a
-  grant that fetches nothing refunds its whole charge, which random traffic
-  shows happens, so with three or more functions either may hold off the
-  refill that a function with no deficit left waits for.
-- Head doorbells that name a slot between the written and the decided CQ
-  tail are outside the completion proof, and the completion engine can take
-  one, because it checks a head against its own tail. The bind module in
-  the testbench reports such a doorbell as an error.
-- The tag pool tells a tag allocated since reset from one that is not by an
-  allocation mark, and its state RAM is not cleared by reset, so the mark
-  is right only while tags are allocated in the order the free list hands
-  them out, which the tag pool proof assumes. A completion from firmware or
-  the back end for a tag not allocated since reset meets the phase the RAM
-  held before, and top_hw_reset sends one on purpose. An earlier form of the
-  tag pool's bind module, which checked that every back-end message names a
-  tag allocated since reset, failed top_fetch_drr on a message naming tag 97
-  before any allocation of tag 97. The cause has not been found.
-- By reading the RTL, ocn_tag_pool holds its allocation ready high while
-  i_rst_n is low. The parser sends nothing in reset, so nothing is taken.
-- Data and list reads of a function already queued in the data mover, the
-  PRP and SGL engines or the host read port when its reset starts can still
-  be issued, and the interface specification (Controller reset and FLR)
-  gives no number for them. Only SQE fetch reads are limited, to the 2 in
-  the AR register, which the host monitor checks in every test.
+  (dv/formal/open, run by make formal-open): cpl_tail, tag_order,
+  tag_pool_once, fetch_arb_service and dma_service. The auxiliary
+  invariants that k-induction needs have not been added. The unbounded
+  forms of cmd_parse_once, cpl_once, fetch_arb_delete and dma_done did not
+  close in 600 s or were not run. The bounded completion proof does not
+  reach a CQ tail wrap, a park list replay or a park list flush.
+- The first invariant is composed from bounded parts, and three steps rest
+  on no proof (doc/formal_fetch.rst): that the fetch engine reads only for
+  grants, sends its delete marker only after the idle report and carries
+  the bound CQ, that the tag pool passes the completion context from
+  allocation to the completion request, and that every request is
+  eventually answered and released. dma_done proves the host side of the
+  data mover's completion only, not the buffer side.
+- The host read port's drop of list and data reads of a function in reset
+  is reached by the host_rd unit test, and at the top level only by
+  small/top_shutdown, which drops data reads. No top-level test drops a list
+  read.
+- The interface specification does not say in which cycle an invalid
+  doorbell's event counts as raised, so the reference model accepts an
+  event dropped while its type was disarmed when the rearm request comes
+  within 8 cycles of it.
+- The reference model allows at most 8 host writes of a function to have
+  their AW handshake more than 8 cycles after its reset starts, the writes
+  that can be queued at the host port, but the interface specification
+  states no such number.
+- The BAR0 driver's stress mode is used by top_bar_stress and top_random_1
+  to 3. top_random_full stays in the default mode, because with stress mode
+  seed 3 failed on a limit of the reference model, which took a controller
+  reset to start at the CC write's handshake and refused an AER dispatched
+  5 cycles later, which the specification allows.
+- make test-seeds has not been run on this tree. On the tree before the
+  abort fix 44 of 50 seeds passed. Seed 50 failed on a limit of the
+  reference model for an I/O command dispatched in the cycle its function's
+  CTL_FLR was accepted, which the model now accepts within the 8 cycles the
+  specification gives. Seed 33 failed on the arbiter proof assumption
+  above. Seeds 33 and 50 passed on the tree with the model change and the
+  new draws of top_random_full, before the data mover changes were merged.
 - When a write error response and another error of the same transfer lie
   in one write burst or the 128 bytes after it, the interface specification
   (Transfer errors) leaves free which status is recorded, because the data
@@ -656,26 +750,22 @@ or measured, or a weakness found by a test or by reading the RTL.
   3 by 8% to 23%.
 - Verilator 5.052, in the build with line coverage, compiled the
   field-by-field assembly of ocn_intr's 103-bit CQE operation into one
-  shift that lost its upper word. The operation is now built in one
-  assignment. Other places where a wide packed struct is filled field by
-  field have not been searched for the same fault, which shows only in the
-  coverage build that make test uses.
-- Seed 33 of make test-seeds fails on the same assumption of the arbiter's
-  service proof as top_sq_delete_race.
-- Seed 50 of make test-seeds fails on a limit of the reference model, which
-  takes an FLR to start when CTL_FLR is accepted. The block dispatched an
-  I/O command of the function in that cycle, which the specification allows
-  (Ordering and collisions).
-- top_random_full reached a PRP list chained over two list pages only 3
-  times in 50 seeds, because the list offset is drawn evenly over the page.
-  It holds no command at the back end until the end and writes no invalid
-  doorbell, which top_random_N still covers.
+  shift that lost its upper word. The places where a packed struct wider
+  than 64 bits is filled field by field in combinational logic were listed
+  from the elaborated design. Those in regs, qctx, intr, pi, sqe_fetch,
+  cmd_parse, buf_axi and host_wr were checked: their unit tests, built with
+  coverage, pass and fail on a copy that loses the upper word of each place,
+  except two places, which were fixed (ocn_intr_send builds its MSI-X write
+  address in one assignment, and the regs test now checks functions 8 to 11).
+  The parser's namespace table output and 36 places in fetch_arb, dma,
+  host_rd, prp, sgl, tag_pool and cpl were not checked.
 - top_wrr (about 140 s of CPU time) runs longer than the two minutes aimed
   at for a top-level test. Its 20,000 SQEs take about 500,000 cycles,
   because the host write port lets at most 24 CQE writes be outstanding,
   and more CQs do not lift that limit.
 - Mutants m012 and m043 survive and are waived as equivalent, with their
-  reasons in dv/mutants/waivers.txt. Mutant m037 survives its unit test and
-  is proved equivalent by eqy (dv/mutants/m037.eqy), which the mutant run
-  repeats. The table holds 41 rows, of which 15 sit on data lines, short of
-  half, because the first 30 were drawn without regard to kind.
+  reasons in dv/mutants/waivers.txt. Mutants m037 and m049 survive their
+  unit tests and are proved equivalent by eqy (dv/mutants/m037.eqy and
+  m049.eqy), which the mutant run repeats. m049's proof splits ocn_sqe_fetch
+  into about 4,800 partitions and took 10.5 minutes of CPU time. The table
+  holds 52 rows, 26 of them on data lines.
