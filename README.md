@@ -123,7 +123,7 @@ function is used.
 | PI types 1 to 3, 512 and 4096-byte blocks, PRACT 0 and 1 in both directions, each PRCHK bit, blocks spanning pages and split between SGL chunks, injected guard, application tag and reference tag errors | top_pi_formats |
 | SGL commands and PI formats taken or refused as SGL_EN and PI_EN give, in the default and the lean build | top_sgl_pi_switches, lean/top_sgl_pi_switches |
 | Lean build: enable, PRP read and write | lean/top_enable, lean/top_prp_page |
-| Reduced build: the tests above that fit its 4 functions, 8 queues, 16 vectors and 8 namespaces, among them enable, admin and I/O queues, PRP page, list and chain, CQ wrap and shared CQ, MSI-X, coalescing, controller reset, FLR, abort, SGL, PI and random traffic on three seeds (44 pass, 3 listed as known issues) | small/TEST in dv/tb/tests.list |
+| Reduced build: the tests above that fit its 4 functions, 8 queues, 16 vectors and 8 namespaces, among them enable, admin and I/O queues, PRP page, list and chain, CQ wrap and shared CQ, MSI-X, coalescing, controller reset, FLR, abort, SGL, PI and random traffic on three seeds (46 pass, 1 listed as known issue) | small/TEST in dv/tb/tests.list |
 
 With two or more functions:
 
@@ -133,7 +133,7 @@ With two or more functions:
 | Namespace attachment, NSID and LBA range checks, and MDTS, with failing commands kept from the back end | top_ns_isolation |
 | Deficit round robin across functions by fetch weight | top_fetch_drr |
 | Urgent served first, weighted round robin by class, round robin within a function | top_fetch_classes |
-| Arbitration Burst | top_arb_burst |
+| Arbitration Burst, with a fetch limit of 2 so that the reduced build's tags cover whole bursts | top_arb_burst, small/top_arb_burst |
 | Fetch service at four functions, with a function coming back from idle and tails rung with nothing to fetch, checked for every waiting function against the sum over the other functions of their fetch weight plus 7 SQEs | top_fetch_service |
 | Weighted round robin classes charged by SQEs fetched | top_wrr_charge |
 | Tag partition with shared overflow and cap, a stalled function starving only itself, admin-only tags | top_tag_partition |
@@ -598,12 +598,6 @@ or measured, or a weakness found by a test or by reading the RTL.
   bound of the sum over the other functions of their fetch weight plus 7
   SQEs at four functions and passes (at most 14 SQEs against 35), and the
   service proof covers two functions with quanta and bursts of at most 2.
-- small/top_arb_burst failed on the reduced build because its 40 I/O tags
-  cut the grants to one or two SQEs, as the interface specification
-  (Arbitration and credits) allows, since a function is granted only the
-  SQEs it holds credits for. The test now gives the function a fetch limit
-  of 2, which left every turn whole on a tree with this arbiter. It stays
-  listed until make test confirms it.
 - top_cq_head_unwritten fails. It rings a CQ head that covers a CQE whose
   write the block has decided but not yet sent on the host W channel, and
   expects the CQ head doorbell event and the head kept, as the reference
@@ -613,10 +607,6 @@ or measured, or a weakness found by a test or by reading the RTL.
   skid) was made and passed the cpl unit test and the top-level tests, but
   was not merged, because the completion count proof (cpl_once_cover) then
   missed two of its cover points and there was no time to mend its harness.
-- top_random_full_3 is listed for the host monitor's limit of 2 host reads
-  of a function after its reset starts, which now counts list and data
-  reads. The host read port now drops such reads, and the seed passed on
-  the integrated tree. It stays listed until make test confirms it.
 - The tag pool holds its allocation ready and its free tag valid high while
   i_rst_n is low. The parser sends nothing in reset, so nothing is taken. A
   fix that gates both and asserts them low was not merged with the
