@@ -211,8 +211,8 @@ data byte and interrupt of them is checked against the reference model.
 | the same, another function saturating writes | at most 1,133 cycles | 841 cycles | make test (top_light_latency_writes) |
 | Host data bytes per function, eight functions at equal DMA weight, four with 4 KB and four with 128 KB reads, 200,000 cycles | 12.5% plus or minus 1.5% each | 12.3% to 12.7% | make test (top_fairness) |
 | Weighted round robin classes over 20,000 SQEs, weights 4, 2 and 1, share over weight share | 0.98 to 1.02 | high 1.001, medium 0.999, low 1.000 | make test (top_wrr) |
-| Line and branch coverage of rtl/, over every test that passed | at least 90% of each | 97.7% of lines (1,210 of 1,238), 98.3% of branches (1,904 of 1,936) | make coverage |
-| Cover points of doc/test_plan.rst hit, same run | all 114 | 108, the other 6 listed in dv/coverage_misses.txt | make coverage |
+| Line and branch coverage of rtl/, over every test that passed | at least 90% of each | 97.7% of lines (1,209 of 1,237), 98.4% of branches (1,913 of 1,944) | make coverage |
+| Cover points of doc/test_plan.rst hit, same run | all 114 | 114 | make coverage |
 
 The throughput window is 40,000 cycles after 10,000 of warm-up. The
 light-function figures come from 300 samples each, so their 99.9th
@@ -502,23 +502,21 @@ time) stays as a backstop. It was 600 s until top_cq_wrap reached it in a
 two-core run.
 
 .ci/run prints the wall and CPU time of each target. The figures below are
-from one .ci/run of this tree on a fresh clone with an empty HOME, on the
-eight-core machine with JOBS left at the core count, while a full-size
-synthesis ran beside it on one core.
+from one .ci/run of this tree, less its last README, document and
+known-issue edits, on a fresh clone with an empty HOME, on the eight-core
+machine with JOBS left at the core count, while other builds ran beside it.
+make mutants-ci had not finished when the figures were written.
 
 | Target | Wall time | CPU time (user and system) |
 |---|---|---|
-| make lint | 19 s | 34 s |
-| make test | 901 s | 5,161 s |
-| make elab | 47 s | 101 s |
-| make coverage | 11 s | 10 s |
-| make formal | 44 s | 117 s |
-| make mutants-ci | 349 s | 2,486 s |
-| whole .ci/run, closing with 199 passed, 0 failed | 22.9 min | 131.9 min |
+| make lint | 52 s | 46 s |
+| make test (144 passed, 4 listed as known issues) | 1,894 s | 7,959 s |
+| make elab | 65 s | 139 s |
+| make coverage | 19 s | 19 s |
+| make formal (21 proofs) | 85 s | 441 s |
 
-The two-core time of .ci/run has not been measured (see Known issues). The
-131.9 CPU minutes of the run above would take at least 66 minutes on two
-cores, inside the 120-minute limit but far above the half hour aimed at.
+The two-core time of .ci/run is far above the half hour aimed at (see
+Known issues).
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
 abc and yices, and rumur from Debian for make model. make synth, make pnr and
