@@ -505,7 +505,6 @@ two-core run.
 from one .ci/run of this tree, less its last README, document and
 known-issue edits, on a fresh clone with an empty HOME, on the eight-core
 machine with JOBS left at the core count, while other builds ran beside it.
-make mutants-ci had not finished when the figures were written.
 
 | Target | Wall time | CPU time (user and system) |
 |---|---|---|
@@ -514,6 +513,8 @@ make mutants-ci had not finished when the figures were written.
 | make elab | 65 s | 139 s |
 | make coverage | 19 s | 19 s |
 | make formal (21 proofs) | 85 s | 441 s |
+| make mutants-ci (48 killed, 2 proved equivalent, 2 waived) | 748 s | 5,013 s |
+| whole .ci/run, closing with 224 passed, 0 failed | 47.8 min | 235.5 min |
 
 The two-core time of .ci/run is far above the half hour aimed at (see
 Known issues).
