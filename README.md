@@ -514,7 +514,7 @@ machine with JOBS left at the core count, while other builds ran beside it.
 | make coverage | 19 s | 19 s |
 | make formal (21 proofs) | 85 s | 441 s |
 | make mutants-ci (48 killed, 2 proved equivalent, 2 waived) | 748 s | 5,013 s |
-| whole .ci/run, closing with 224 passed, 0 failed | 47.8 min | 235.5 min |
+| whole .ci/run, closing with 224 passed, 0 failed | 47.8 min | 227.0 min |
 
 The two-core time of .ci/run is far above the half hour aimed at (see
 Known issues).
