@@ -439,6 +439,7 @@ the repair steps of clock tree synthesis and global routing insert up to
 |---|---|---|---|---|---|---|---|
 | ocn_host_wr | before 4178226 | 11,062 | 13,135, 0 | 0 | +298.7 ps, +47.7 ps | +509.5 ps, +40.1 ps | pass |
 | ocn_rst_db_track | 4178226 | 899 | 915, 0 | 0 | +901.9 ps, +104.0 ps | +1,127.7 ps, +51.5 ps | pass |
+| ocn_rst_err | f444732 | 2,117 | 2,341, 0 | 0 | +372.5 ps, +78.1 ps | +578.7 ps, +49.8 ps | pass |
 | ocn_be_if | 4178226 | | | | | | fail: stopped in clock tree synthesis at the buffer cap, -19.4 ps of hold left at macro data pins after 2,465 hold buffers |
 
 The first attempt on ocn_host_wr, with a minimum input delay of 0, stopped
