@@ -257,40 +257,40 @@ the RTL.
 
 ### Full-size runs
 
-The latest full-size make synth was run on commit 4178226, the tree before
-the changes to the data mover and the host read port described under
-Status, and took about three and a half hours on the shared
-machine. It meets 533 MHz at the slow corner before placement. No
-full-size run has been made on the final tree (see Known issues).
+The latest full-size make synth was run on commit f444732 and took 75
+minutes on the shared machine. It meets 533 MHz at the slow corner before
+placement. The changes described under Known issues as made after it have
+not been synthesized at full size. The unit table below is of commit
+f444732.
 
-| make synth, full-size default build | Commit 4178226 | Commit 5b72e5e |
-|---|---|---|
-| cells | 1,419,772 | 1,413,687 |
-| area | 424,292.5 um2 | 423,621.6 um2 |
-| macros | 879 | 879 |
-| worst setup slack, reg2reg, as synthesized and resized | +81.9 ps, +81.9 ps | -146.7 ps, -146.7 ps |
-| worst setup slack, in2reg, as synthesized and resized | +562.0 ps, +663.3 ps | +562.0 ps, +663.3 ps |
-| worst setup slack, reg2out, as synthesized and resized | +837.9 ps, +837.9 ps | +837.9 ps, +837.9 ps |
-| in2out | no paths | no paths |
-| failing endpoints after resizing | 0 | 586, all in ocn_fetch_arb from ocn_fetch_arb |
+| make synth, full-size default build | Commit f444732 | Commit 4178226 | Commit 5b72e5e |
+|---|---|---|---|
+| cells | 1,422,544 | 1,419,772 | 1,413,687 |
+| area | 424,738.9 um2 | 424,292.5 um2 | 423,621.6 um2 |
+| macros | 879 | 879 | 879 |
+| worst setup slack, reg2reg, as synthesized and resized | +81.9 ps, +81.9 ps | +81.9 ps, +81.9 ps | -146.7 ps, -146.7 ps |
+| worst setup slack, in2reg, as synthesized and resized | +562.0 ps, +663.3 ps | +562.0 ps, +663.3 ps | +562.0 ps, +663.3 ps |
+| worst setup slack, reg2out, as synthesized and resized | +837.9 ps, +837.9 ps | +837.9 ps, +837.9 ps | +837.9 ps, +837.9 ps |
+| in2out | no paths | no paths | no paths |
+| failing endpoints after resizing | 0 | 0 | 586, all in ocn_fetch_arb from ocn_fetch_arb |
 
 | Unit | Instance | Cells | Area (um2) | Macros |
 |---|---|---|---|---|
-| ocn_dma | u_dma | 421,553 | 121,054.6 | 240 |
-| ocn_fetch_arb | u_fetch_arb | 274,175 | 36,973.5 | 8 |
+| ocn_dma | u_dma | 421,536 | 121,051.7 | 240 |
+| ocn_fetch_arb | u_fetch_arb | 275,736 | 37,215.4 | 8 |
 | ocn_tag_pool | u_tag_pool | 88,340 | 97,262.5 | 315 |
 | ocn_qctx | u_qctx | 72,659 | 27,733.2 | 68 |
-| ocn_prp | u_prp | 69,277 | 10,658.7 | 7 |
-| ocn_host_rd | u_host_rd | 59,170 | 25,099.6 | 64 |
+| ocn_prp | u_prp | 69,272 | 10,658.4 | 7 |
+| ocn_host_rd | u_host_rd | 60,499 | 25,319.8 | 64 |
 | ocn_regs | u_regs | 59,019 | 8,069.7 | 2 |
-| ocn_intr | u_intr | 58,024 | 13,886.0 | 24 |
+| ocn_intr | u_intr | 57,978 | 13,883.1 | 24 |
 | ocn_cpl | u_cpl | 53,130 | 30,658.6 | 87 |
 | ocn_fw_if | u_fw_if | 51,962 | 9,616.9 | 9 |
 | ocn_cmd_parse | u_cmd_parse | 48,141 | 9,417.3 | 9 |
 | ocn_sgl | g_sgl.u_sgl | 40,228 | 11,435.7 | 23 |
-| ocn_rst_err | u_rst_err | 39,947 | 4,750.6 | 0 |
+| ocn_rst_err | u_rst_err | 39,926 | 4,745.6 | 0 |
 | ocn_sqe_fetch | u_sqe_fetch | 30,157 | 6,278.4 | 8 |
-| ocn_host_wr | u_host_wr | 23,258 | 3,101.0 | 0 |
+| ocn_host_wr | u_host_wr | 23,229 | 3,096.3 | 0 |
 | ocn_buf_axi | u_buf_axi | 13,934 | 3,389.8 | 5 |
 | ocn_be_if | u_be_if | 7,670 | 3,869.8 | 10 |
 | ocn_rst_db_track | u_db_track | 5,533 | 719.2 | 0 |
@@ -657,12 +657,10 @@ or measured, or a weakness found by a test or by reading the RTL.
 - make gate has no result. The Icarus compile of the reduced build's
   netlist was stopped after 14 minutes at 7.9 GB, and the Verilator
   top-level test of the netlist was not reached.
-- The latest full-size make synth is of commit 4178226, which meets 533 MHz
-  at the slow corner with +81.9 ps (reg2reg) and no failing endpoint. The
-  data mover's chunk ids and the host read port's drop of list and data
-  reads were added after it. Before placement the flow builds no buffer
-  tree, so the figures are without wire load and without buffering of nets
-  into macro pins.
+- The latest full-size make synth is of commit f444732, which meets 533 MHz
+  at the slow corner with +81.9 ps (reg2reg) and no failing endpoint.
+  Before placement the flow builds no buffer tree, so the figures are
+  without wire load and without buffering of nets into macro pins.
 - ocn_fetch_arb takes 274,175 cells of the full-size design for its ready
   lists and credit checks. A list unit that keeps the per-SQ ready state and
   the list ends in RAM behind a three-stage pipeline took the arbiter to
