@@ -440,13 +440,16 @@ the repair steps of clock tree synthesis and global routing insert up to
 | ocn_host_wr | before 4178226 | 11,062 | 13,135, 0 | 0 | +298.7 ps, +47.7 ps | +509.5 ps, +40.1 ps | pass |
 | ocn_rst_db_track | 4178226 | 899 | 915, 0 | 0 | +901.9 ps, +104.0 ps | +1,127.7 ps, +51.5 ps | pass |
 | ocn_rst_err | f444732 | 2,117 | 2,341, 0 | 0 | +372.5 ps, +78.1 ps | +578.7 ps, +49.8 ps | pass |
-| ocn_be_if | 4178226 | | | | | | fail: stopped in clock tree synthesis at the buffer cap, -19.4 ps of hold left at macro data pins after 2,465 hold buffers |
+| ocn_be_if | f444732 | 9,029 | 14,760, 0 | 0 | +432.6 ps, +46.3 ps | +600.2 ps, +22.8 ps | pass |
 
 The first attempt on ocn_host_wr, with a minimum input delay of 0, stopped
 in clock tree synthesis as described above. The second passed with 43 hold
 buffers, after its detailed routing was resumed from its global route. The
 first attempt on ocn_be_if ran with the flow's default buffer cap, before
-syn/pnr_repair.tcl. The other units have not been laid out.
+syn/pnr_repair.tcl, and stopped in clock tree synthesis with -19.4 ps of
+hold left at macro data pins after 2,465 hold buffers. The second, with
+syn/pnr_repair.tcl, passed after its detailed routing was resumed from its
+global route. The other units have not been laid out.
 
 make gate has not completed. It now compiles the synthesized netlist of the
 reduced build with behavioural models of the platform's cells that Yosys
