@@ -993,14 +993,19 @@ the reason in its info field.
      - same
      - 1
      - register unit, at the write
-   * - CQ head outside the range from the current head to the current tail
+   * - CQ head outside the range from the current head to the written tail
      - ``EVT_CQ_DB_INVALID``
      - 2
      - completion engine, in order with completions to that CQ
 
 The range of the last check is circular and includes both ends, so writing
-the current head again is accepted and does nothing. The current tail counts
-every CQE the block has issued a write for. A valid SQ tail write is stored
+the current head again is accepted and does nothing. The written tail is the
+slot after the last CQE whose beat has been taken on the host W channel
+(WVALID and WREADY high). A CQE whose AW has been taken but whose beat has
+not does not count, because the host cannot have read it, so a head that
+names a slot past it is refused and the head is kept. A beat taken before
+the W handshake of the doorbell's BAR write always counts. For a beat taken
+later, the order is free. A valid SQ tail write is stored
 and makes the SQ eligible for fetch. A tail is taken as written, so every
 entry from the SQ's fetch position up to the new tail, modulo the queue size,
 is fetched. A valid CQ head write frees the CQ slots up to the new head.

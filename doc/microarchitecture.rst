@@ -154,6 +154,7 @@ Channel                Producer        Consumer         Type                  Ki
 ``db_pass``            regs            db_track         ``logic [1:0]``,      pulse
                                                         ``func_t``
 ``cq_db_taken``        cpl             db_track         none                  pulse
+``cqe_w_sent``         host_wr         cpl              none                  pulse
 ``intr_push``          cpl             intr             ``func_t``            pulse
 =====================  ==============  ===============  ====================  ========
 
@@ -412,6 +413,19 @@ Parked completions replay through a chain queue of 16 entries, at one
 completion every 3 cycles for each CQ. A global count of active chains
 stalls head doorbells and flush operations while 16 chains are active.
 
+A head doorbell is checked against the written tail, not the tail that
+stage 2 keeps. Every CQE sent from stage 3 enters a queue of 16 entries
+(``ocn_cpl_sent``) with its CQ and slot, and leaves it when ``ocn_host_wr``
+pulses ``cqe_w_sent`` for its beat on the host W channel. The CQE port and
+the W register of the write port hold at most 10 beats, and completions
+stall while the queue has no room for the CQEs in flight. In stage 1 the
+queue is searched for the oldest entry of the doorbell's CQ, and the CQEs
+of the two operations ahead, which the search misses, are compared
+separately. Stage 2 takes the slot of the oldest of these as the end of the
+range, or the tail when there is none. A beat sent while the doorbell is in
+stage 1 or 2 still counts as unsent, which can only refuse a head that the
+host rang before it could read the entry.
+
 Tag pool
 ~~~~~~~~
 
@@ -644,6 +658,8 @@ does not hold the drain.
 ``ocn_host_wr`` shares its 64 write slots among its clients, with at most 56
 held by data, 24 by CQEs and 16 by MSI-X writes. CQE and MSI-X bursts are
 served first, but at most 4 of them go ahead of a data AW that is waiting.
+Each CQE beat taken on the W channel is reported to the completion engine
+on ``cqe_w_sent``.
 
 ``ocn_buf_axi`` issues bursts of at most 16 beats that end on 512-byte
 boundaries, and holds read data in a 64-beat ring.

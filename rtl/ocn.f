@@ -71,5 +71,6 @@ rtl/intr/ocn_intr_send.sv
 rtl/intr/ocn_intr.sv
 rtl/cpl/ocn_cpl_out.sv
 rtl/cpl/ocn_cpl_walk.sv
+rtl/cpl/ocn_cpl_sent.sv
 rtl/cpl/ocn_cpl.sv
 rtl/top/ocn_top.sv

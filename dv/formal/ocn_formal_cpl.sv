@@ -20,6 +20,7 @@ module ocn_formal_cpl
     input logic     i_cqe_w_ready,
     input logic     i_cqe_b_valid,
     input logic     i_cqe_b,
+    input logic     i_cqe_w_sent,
     input logic     i_cpl_release_ready,
     input logic     i_intr_evt_ready,
     input logic     i_evt_ready,
@@ -110,6 +111,7 @@ module ocn_formal_cpl
       .i_cqe_b_valid         (i_cqe_b_valid),
       .o_cqe_b_ready         (o_cqe_b_ready),
       .i_cqe_b               (i_cqe_b),
+      .i_cqe_w_sent          (i_cqe_w_sent),
       .o_cpl_release_valid   (o_cpl_release_valid),
       .i_cpl_release_ready   (i_cpl_release_ready),
       .o_cpl_release         (o_cpl_release),
@@ -271,14 +273,22 @@ module ocn_formal_cpl
     end
   end
 
-  // B responses owed, W beats sent minus B responses
+  // CQE beats held in the host write port, taken from the unit and not yet
+  // sent to the host, and B responses owed for the beats sent. A beat may be
+  // sent in the cycle it is taken, which admits more than the real port.
+  logic [OUTSTANDING_W-1:0] w_held_r;
   logic [OUTSTANDING_W-1:0] b_owed_r;
+  logic w_sent;
+
+  assign w_sent = i_cqe_w_sent && i_rst_n;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      w_held_r <= '0;
       b_owed_r <= '0;
     end else begin
-      b_owed_r <= b_owed_r + OUTSTANDING_W'(w_take) - OUTSTANDING_W'(b_take);
+      w_held_r <= w_held_r + OUTSTANDING_W'(w_take) - OUTSTANDING_W'(w_sent);
+      b_owed_r <= b_owed_r + OUTSTANDING_W'(w_sent) - OUTSTANDING_W'(b_take);
     end
   end
 
@@ -355,7 +365,7 @@ module ocn_formal_cpl
     assume (used(watch_r));
     if (!i_rst_n) begin
       assume (!i_cpl_req_valid && !i_cq_db_valid && !i_sq_head_valid && !i_qbcast_valid);
-      assume (!i_cqe_b_valid && !i_flush_valid);
+      assume (!i_cqe_b_valid && !i_flush_valid && !i_cqe_w_sent);
     end else begin
       if (i_cpl_req_valid) begin
         assume (!busy_r[i_cpl_req.tag]);
@@ -394,6 +404,9 @@ module ocn_formal_cpl
       end
       if (i_cqe_b_valid) begin
         assume (b_owed_r != '0);
+      end
+      if (i_cqe_w_sent) begin
+        assume (w_held_r != '0 || w_take);
       end
     end
   end

@@ -46,6 +46,7 @@ module ocn_cpl
     input  logic      i_cqe_b_valid,
     output logic      o_cqe_b_ready,
     input  logic      i_cqe_b,
+    input  logic      i_cqe_w_sent,
 
     // tag release and interrupt notice
     output logic         o_cpl_release_valid,
@@ -82,6 +83,7 @@ module ocn_cpl
   localparam int PEND_DEPTH = 32;
   localparam int REL_DEPTH = 8;
   localparam int EVT_DEPTH = 4;
+  localparam int SENT_DEPTH = 16;
   localparam int MAX_CHAINS = 16;
   localparam int CHAIN_W = $clog2(MAX_CHAINS + 1);
   localparam logic [1:0] DB_REASON_RANGE = 2'd2;
@@ -115,6 +117,7 @@ module ocn_cpl
   logic       [$clog2(PEND_DEPTH+1)-1:0] pend_count;
   logic       [ $clog2(REL_DEPTH+1)-1:0] rel_count;
   logic       [ $clog2(EVT_DEPTH+1)-1:0] evt_count;
+  logic       [$clog2(SENT_DEPTH+1)-1:0] sent_count;
   logic       [             CHAIN_W-1:0] chains_r;
   logic                                  pick_pop;
   logic                                  pick_flush;
@@ -133,12 +136,17 @@ module ocn_cpl
   qptr_t                                 ram_head;
   tag_t                                  ram_link;
   cpl_words_t                            ram_words;
+  logic                                  sent_find_hit;
+  qptr_t                                 sent_find_slot;
 
   // stage 2
   logic                                  s2_valid_r;
   cpl_op_t                               s2_r;
   cq_state_t                             s2_state_r;
   qptr_t                                 s2_head_r;
+  logic                                  s2_unsent_r;
+  qptr_t                                 s2_unsent_slot_r;
+  qptr_t                                 written_tail;
   cq_ctx_t                               ctx;
   cq_state_t                             state;
   qptr_t                                 head;
@@ -209,6 +217,7 @@ module ocn_cpl
   logic                                  s3_ien_r;
   logic       [                    11:0] s3_qid_r;
   qptr_t                                 s3_db_head_r;
+  qptr_t                                 s3_slot_r;
   qptr_t                                 sq_head;
   cqe_out_t                              cqe_out;
   cpl_pend_t                             pend;
@@ -290,7 +299,8 @@ module ocn_cpl
   // stage 3 pushes what stage 2 decided, so three operations may be ahead
   assign room_cqe = 32'(cqe_count) + 32'(inflight_cqe) + 32'(s3_cqe_r) < CQE_DEPTH &&
       32'(pend_count) + 32'(inflight_cqe) + 32'(s3_cqe_r) < PEND_DEPTH &&
-      32'(rel_count) + 32'(inflight_cqe) + 32'(s3_release_r) < REL_DEPTH;
+      32'(rel_count) + 32'(inflight_cqe) + 32'(s3_release_r) < REL_DEPTH &&
+      32'(sent_count) + 32'(inflight_cqe) + 32'(s3_cqe_r) < SENT_DEPTH;
   assign room_db = 32'(evt_count) + 32'(inflight_db) + 32'(s3_evt_r) < EVT_DEPTH;
   assign room_chain = 32'(chains_r) + 32'(inflight_chain) < MAX_CHAINS;
 
@@ -438,6 +448,39 @@ module ocn_cpl
     end
   end
 
+  // CQEs decided and not yet sent on the host W channel
+  ocn_cpl_sent #(
+      .DEPTH(SENT_DEPTH)
+  ) u_sent (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(s3_cqe_r),
+      .i_push_cq   (s3_cq_r),
+      .i_push_slot (s3_slot_r),
+      .i_sent      (i_cqe_w_sent),
+      .o_count     (sent_count),
+      .i_find_cq   (s1_r.cq),
+      .o_find_hit  (sent_find_hit),
+      .o_find_slot (sent_find_slot)
+  );
+
+  // The stage 1 search misses the CQEs of the two operations ahead, now in
+  // stages 2 and 3, so they are compared here. Both are newer than any entry
+  // of the queue.
+  always_ff @(posedge i_clk) begin
+    if (s1_valid_r) begin
+      s2_unsent_r <= sent_find_hit || (s3_cqe_r && s3_cq_r == s1_r.cq) ||
+          (act_cqe && s2_r.cq == s1_r.cq);
+      if (sent_find_hit) begin
+        s2_unsent_slot_r <= sent_find_slot;
+      end else if (s3_cqe_r && s3_cq_r == s1_r.cq) begin
+        s2_unsent_slot_r <= s3_slot_r;
+      end else begin
+        s2_unsent_slot_r <= state.tail;
+      end
+    end
+  end
+
   // Address copies for the tag RAMs and the live flags. A create has
   // its slot decoded by groups of 32 a stage ahead of the flag write.
   (* keep *)
@@ -488,10 +531,13 @@ module ocn_cpl
   assign in_reset = i_func_rst[FIDX_W'(ctx.func)];
   assign cq_live = cq_live_r[live_rd_cq_r];
 
-  // the new head lies between the old head and the tail, both ends included
-  assign db_in_range = (head <= state.tail) ?
-      (s2_r.db_head >= head && s2_r.db_head <= state.tail) :
-      (s2_r.db_head >= head || s2_r.db_head <= state.tail);
+  // The new head lies between the old head and the oldest CQE whose W beat
+  // has not gone out, both ends included. Slots past that were decided but
+  // the host cannot have seen them.
+  assign written_tail = s2_unsent_r ? s2_unsent_slot_r : state.tail;
+  assign db_in_range = (head <= written_tail) ?
+      (s2_r.db_head >= head && s2_r.db_head <= written_tail) :
+      (s2_r.db_head >= head || s2_r.db_head <= written_tail);
 
   always_comb begin
     state_next = state;
@@ -723,6 +769,7 @@ module ocn_cpl
       s3_ien_r <= ctx.ien;
       s3_qid_r <= ctx.qid[11:0];
       s3_db_head_r <= s2_r.db_head;
+      s3_slot_r <= state.tail;
     end
   end
 
@@ -822,6 +869,11 @@ module ocn_cpl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s2_valid_r && s2_r.kind == CO_FLUSH |-> live_rd_cq_r == s2_r.cq)
   else $error("ocn_cpl: live flag read for the wrong slot");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_valid_r && s2_r.kind == CO_DB |-> ((head <= state.tail) ?
+      (written_tail >= head && written_tail <= state.tail) :
+      (written_tail >= head || written_tail <= state.tail)))
+  else $error("ocn_cpl: unsent CQE outside the range from head to tail");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) act_cqe |-> !full)
   else $error("ocn_cpl: CQE written into a full CQ");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

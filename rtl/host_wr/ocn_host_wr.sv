@@ -27,6 +27,7 @@ module ocn_host_wr
     output logic      o_cqe_b_valid,
     input  logic      i_cqe_b_ready,
     output logic      o_cqe_b,
+    output logic      o_cqe_w_sent,
 
     // msi-x client
     input  logic      i_msix_aw_valid,
@@ -112,6 +113,7 @@ module ocn_host_wr
     data_t data;
     strb_t strb;
     logic  last;
+    logic  cqe;
   } w_t;
 
   function automatic beat_t burst_len(logic [OFFSET_W-1:0] offset, blen_t length);
@@ -429,6 +431,7 @@ module ocn_host_wr
   assign w_in.data = w_sel.data;
   assign w_in.strb = w_sel.strb;
   assign w_in.last = w_beat_r == w_order_head.len;
+  assign w_in.cqe = w_order_head.client == CLIENT_W'(CL_CQE);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -457,6 +460,9 @@ module ocn_host_wr
   assign o_host_wdata = w_out.data;
   assign o_host_wstrb = w_out.strb;
   assign o_host_wlast = w_out.last;
+
+  // the completion engine counts a CQE as written once its beat is taken here
+  assign o_cqe_w_sent = o_host_wvalid && i_host_wready && w_out.cqe;
 
   // write responses: B is always taken
   assign b_slot = slot_t'(b_id_r);

@@ -376,6 +376,7 @@ module ocn_top
   logic cqe_b_valid;
   logic cqe_b_ready;
   logic cqe_b;
+  logic cqe_w_sent;
   logic intr_evt_valid;
   logic intr_evt_ready;
   intr_evt_t intr_evt;
@@ -1043,6 +1044,7 @@ module ocn_top
       .o_cqe_b_valid  (cqe_b_valid),
       .i_cqe_b_ready  (cqe_b_ready),
       .o_cqe_b        (cqe_b),
+      .o_cqe_w_sent   (cqe_w_sent),
       .i_msix_aw_valid(msix_aw_valid),
       .o_msix_aw_ready(msix_aw_ready),
       .i_msix_aw      (msix_aw),
@@ -1151,6 +1153,7 @@ module ocn_top
       .i_cqe_b_valid         (cqe_b_valid),
       .o_cqe_b_ready         (cqe_b_ready),
       .i_cqe_b               (cqe_b),
+      .i_cqe_w_sent          (cqe_w_sent),
       .o_intr_evt_valid      (intr_evt_valid),
       .i_intr_evt_ready      (intr_evt_ready),
       .o_intr_evt            (intr_evt),

@@ -39,6 +39,7 @@ module tb_cpl;
   logic qb_valid, qb_ready;
   qbcast_t qb;
   logic aw_valid, aw_ready, w_valid, w_ready, b_valid, b_ready, b_err;
+  logic w_sent;
   host_req_t aw;
   wr_beat_t  w;
   logic rel_valid, rel_ready;
@@ -85,6 +86,7 @@ module tb_cpl;
       .i_cqe_b_valid         (b_valid),
       .o_cqe_b_ready         (b_ready),
       .i_cqe_b               (b_err),
+      .i_cqe_w_sent          (w_sent),
       .o_cpl_release_valid   (rel_valid),
       .i_cpl_release_ready   (rel_ready),
       .o_cpl_release         (rel),
@@ -202,6 +204,8 @@ module tb_cpl;
   int w_rate = 80;
   int rel_rate = 80;
   int b_delay = 30;
+  int sent_delay = 3;
+  bit sent_hold = 1'b0;
   int err_rate = 0;
 
   task automatic model_reset();
@@ -373,8 +377,19 @@ module tb_cpl;
     int tag;
   } b_rec_t;
 
+  // a CQE beat taken from the engine reaches host memory when the write
+  // port sends it, and only then can the host see it
+  typedef struct {
+    longint due;
+    int cq;
+    int slot;
+    cqe_t cqe;
+    b_rec_t b;
+  } sent_rec_t;
+
   host_req_t aw_q[$];
   b_rec_t b_q[$];
+  sent_rec_t sent_q[$];
 
   // map a CQE back to its tag through the expected order of its CQ
   task automatic check_cqe(host_req_t a, wr_beat_t beat);
@@ -429,8 +444,6 @@ module tb_cpl;
       fail($sformatf("CQ %0d tail passed the host's head", cq));
     m_tail[cq] = (m_tail[cq] + 1) % cq_cfg[cq].size;
     if (m_tail[cq] == 0) m_phase[cq] = !m_phase[cq];
-    mem_phase[cq][slot] = c[112];
-    mem_cqe[cq][slot] = c;
     tag_state[t] = T_WRITTEN;
     n_cqe++;
     checks++;
@@ -441,23 +454,35 @@ module tb_cpl;
       aw_ready <= 1'b0;
       w_ready  <= 1'b0;
       b_valid  <= 1'b0;
+      w_sent   <= 1'b0;
       aw_q.delete();
       b_q.delete();
+      sent_q.delete();
     end else begin
       if (aw_valid && aw_ready) aw_q.push_back(aw);
+      if (w_sent) begin
+        sent_rec_t r;
+        r = sent_q.pop_front();
+        mem_phase[r.cq][r.slot] = r.cqe[112];
+        mem_cqe[r.cq][r.slot] = r.cqe;
+        r.b.due = cycle + $urandom_range(0, b_delay);
+        b_q.push_back(r.b);
+      end
       if (w_valid && w_ready) begin
         host_req_t a;
-        b_rec_t b;
-        int cq;
+        sent_rec_t r;
         if (aw_q.size() == 0) fail("w before its aw");
         a = aw_q.pop_front();
-        cq = int'((a.addr - CQ_BASE0) >> 16);
-        b.tag = (exp_q.exists(cq) && exp_q[cq].size() != 0) ? exp_q[cq][0] : -1;
+        r.cq = int'((a.addr - CQ_BASE0) >> 16);
+        r.slot = int'(a.addr[15:4]);
+        r.cqe = a.addr[4] ? w.data[255:128] : w.data[127:0];
+        r.b.tag = (exp_q.exists(r.cq) && exp_q[r.cq].size() != 0) ? exp_q[r.cq][0] : -1;
         check_cqe(a, w);
-        b.due = cycle + $urandom_range(0, b_delay);
-        b.err = $urandom_range(0, 99) < err_rate;
-        b_q.push_back(b);
+        r.b.err = $urandom_range(0, 99) < err_rate;
+        r.due = cycle + 1 + $urandom_range(0, sent_delay);
+        sent_q.push_back(r);
       end
+      w_sent <= !sent_hold && sent_q.size() != 0 && sent_q[0].due <= cycle;
       if (b_valid && b_ready) begin
         b_rec_t b;
         int t;
@@ -701,7 +726,7 @@ module tb_cpl;
     busy = 0;
     for (int t = 0; t < NUM_TAG; t++) if (tag_state[t] != T_FREE) busy++;
     return busy == 0 && cpl_q.size() == 0 && db_q.size() == 0 && aw_q.size() == 0 &&
-        b_q.size() == 0 && evt_exp.size() == 0 && !aw_valid && !w_valid;
+        sent_q.size() == 0 && b_q.size() == 0 && evt_exp.size() == 0 && !aw_valid && !w_valid;
   endfunction
 
   task automatic drain(int limit);
@@ -890,6 +915,55 @@ module tb_cpl;
     drain(20000);
   endtask
 
+  // With the write port holding the last three CQEs of a quiet CQ, a head
+  // that names any of their slots but the first is refused, and the first is
+  // accepted. All three lie below the tail.
+  task automatic phase_unsent_heads(int cq);
+    int size, written_tail, waited;
+    bit lag;
+    $display("phase unsent heads on CQ %0d at cycle %0d", cq, cycle);
+    lag = host_lag[cq];
+    host_lag[cq] = 1'b0;
+    waited = 0;
+    while (rung[cq] != m_tail[cq] || db_q.size() != 0) begin
+      @(posedge clk);
+      if (++waited > 20000) fail("the host did not catch up with the CQ tail");
+    end
+    host_stall[cq] = 1'b1;
+    for (int i = 0; i < 2; i++) send_cpl(cq);
+    drain(20000);
+    sent_hold = 1'b1;
+    for (int i = 0; i < 3; i++) send_cpl(cq);
+    waited = 0;
+    while (sent_q.size() < 3) begin
+      @(posedge clk);
+      if (++waited > 20000) fail("CQEs under a held write port not taken");
+    end
+    size = cq_cfg[cq].size;
+    written_tail = (m_tail[cq] + size - 3) % size;
+    for (int k = 1; k <= 3; k++) begin
+      db_q.push_back('{qidx: qidx_t'(cq), head: qptr_t'((written_tail + k) % size)});
+      db_ok_q.push_back(1'b0);
+    end
+    db_q.push_back('{qidx: qidx_t'(cq), head: qptr_t'(written_tail)});
+    db_ok_q.push_back(1'b1);
+    while (db_q.size() != 0) @(posedge clk);
+    repeat (100) @(posedge clk);
+    if (evt_exp.size() != 0) fail("unsent CQE slots in a head doorbell raised no event");
+    sent_hold = 1'b0;
+    drain(20000);
+    // the host has consumed up to the head it rang
+    while (host_head[cq] != rung[cq]) begin
+      host_head[cq] = (host_head[cq] + 1) % size;
+      if (host_head[cq] == 0) host_phase[cq] = !host_phase[cq];
+      consumed++;
+    end
+    host_stall[cq] = 1'b0;
+    host_lag[cq] = lag;
+    drain(20000);
+    checks++;
+  endtask
+
   // every CQE write fails: tags still released, fatal pulsed, no interrupt
   task automatic phase_errors(int count);
     $display("phase write errors at cycle %0d", cycle);
@@ -1064,6 +1138,8 @@ module tb_cpl;
     phase_collide(16, 300);
     phase_bad_heads(3);
     phase_bad_heads(31);
+    phase_unsent_heads(3);
+    phase_unsent_heads(17);
     phase_errors(600);
     phase_flush(1, 31, 0);
     phase_random(1000);

@@ -31,6 +31,7 @@ module tb_host_wr;
     data_t data;
     strb_t strb;
     logic  last;
+    logic  cqe_sent;
   } w_rec_t;
 
   typedef struct {
@@ -71,6 +72,7 @@ module tb_host_wr;
   logic      [HOST_ID_W-1:0] bid;
   logic      [          1:0] bresp;
   logic      [    FUNCS-1:0] wr_idle;
+  logic                      cqe_w_sent;
 
   ocn_host_wr #(
       .FUNCS(FUNCS)
@@ -95,6 +97,7 @@ module tb_host_wr;
       .o_cqe_b_valid  (b_valid[CL_CQE]),
       .i_cqe_b_ready  (b_ready[CL_CQE]),
       .o_cqe_b        (b[CL_CQE]),
+      .o_cqe_w_sent   (cqe_w_sent),
       .i_msix_aw_valid(aw_valid[CL_MSIX]),
       .o_msix_aw_ready(aw_ready[CL_MSIX]),
       .i_msix_aw      (aw[CL_MSIX]),
@@ -286,6 +289,8 @@ module tb_host_wr;
       if (beat.data != beat_data(head.r.addr, w_match_pos)) fail("W data does not follow AW order");
       if (beat.strb != beat_strb(head.r, w_match_pos)) fail("W strobes wrong");
       if (beat.last != (w_match_pos == head.r.beats - 1)) fail("WLAST wrong");
+      if (beat.cqe_sent != (head.client == CL_CQE))
+        fail($sformatf("CQE sent flag %0d on a beat of client %0d", beat.cqe_sent, head.client));
       if (w_match_pos == head.r.beats - 1) begin
         void'(aw_list.pop_front());
         w_match_pos = 0;
@@ -388,7 +393,7 @@ module tb_host_wr;
   endtask
 
   task automatic check_reset_outputs();
-    if (awvalid || wvalid || bready) fail("AXI output high in reset");
+    if (awvalid || wvalid || bready || cqe_w_sent) fail("AXI output high in reset");
     for (int c = 0; c < CLIENTS; c++) begin
       if (aw_ready[c] || w_ready[c] || b_valid[c]) fail("client output high in reset");
     end
@@ -430,8 +435,9 @@ module tb_host_wr;
 
       // transfers of this edge
       if (awvalid && awready) take_aw();
+      if (cqe_w_sent && !(wvalid && wready)) fail("CQE sent flag without a W handshake");
       if (wvalid && wready) begin
-        w_list.push_back('{wdata, wstrb, wlast});
+        w_list.push_back('{wdata, wstrb, wlast, cqe_w_sent});
         if (measure) begin
           if (meas_beats == 0) meas_first = cycle;
           meas_last = cycle;
