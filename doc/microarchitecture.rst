@@ -431,7 +431,8 @@ Tag pool
 
 The tag pool admits one event per cycle into its pipeline. Allocations go
 first, and every other event waits until each output queue has room for the
-events already in the pipeline. A release from ``cpl_release`` is the
+events already in the pipeline. The free tag output and the allocation
+ready are low while ``i_rst_n`` is low. A release from ``cpl_release`` is the
 exception. It pushes no output queue, so it is admitted without room and
 ahead of a waiting allocation. The completion engine takes a completion
 only when it has room for its CQE write, and that room comes back only as

@@ -19,22 +19,24 @@ module ocn_tag_free
 
   logic [ NEXT_W-1:0] next_r;
   logic               fresh;
+  logic               take;
   logic               recycled_valid;
   logic               recycled_ready;
   logic               recycled_in_ready;
   tag_t               recycled_tag;
   logic [COUNT_W-1:0] recycled_count;
 
-  // counter first, then the recycled list
+  // counter first, then the recycled list, and nothing offered in reset
   assign fresh = !next_r[TAG_W];
-  assign o_free_tag_valid = fresh || recycled_valid;
+  assign o_free_tag_valid = i_rst_n && (fresh || recycled_valid);
   assign o_free_tag = fresh ? next_r[TAG_W-1:0] : recycled_tag;
-  assign recycled_ready = i_free_tag_ready && !fresh;
+  assign take = o_free_tag_valid && i_free_tag_ready;
+  assign recycled_ready = take && !fresh;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       next_r <= '0;
-    end else if (fresh && i_free_tag_ready) begin
+    end else if (take && fresh) begin
       next_r <= next_r + 1'b1;
     end
   end
@@ -64,6 +66,8 @@ module ocn_tag_free
       o_free_tag
   ))
   else $error("ocn_tag_free: free tag changed while stalled");
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_free_tag_valid)
+  else $error("ocn_tag_free: free tag offered in reset");
 `endif
 
 endmodule

@@ -148,8 +148,8 @@ module ocn_tag_intake
 
   // allocations go first so that a transfer or completion for a freshly
   // dispatched tag can never be handled ahead of the tag's allocation
-  assign o_tag_alloc_ready = i_room_ok;
-  assign alloc_go = i_tag_alloc_valid && i_room_ok;
+  assign o_tag_alloc_ready = i_rst_n && i_room_ok;
+  assign alloc_go = i_tag_alloc_valid && o_tag_alloc_ready;
 
   // Round robin over the other sources. A release pushes no output queue and
   // frees what the completion engine needs to take the next completion, so it
@@ -260,6 +260,8 @@ module ocn_tag_intake
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       alloc_go && !o_seen |-> {1'b0, i_tag_alloc.tag} == alloc_mark_r)
   else $error("ocn_tag_intake: fresh tags allocated out of order");
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_tag_alloc_ready)
+  else $error("ocn_tag_intake: allocation taken in reset");
 `endif
 
 endmodule

@@ -1222,9 +1222,16 @@ module tb_tag_pool;
     qbcast_valid = 1'b0;
     qbcast = '0;
 
+    // every ready and valid is low while in reset
     rst_n = 1'b0;
-    wait_cycles(20);
-    @(negedge clk);
+    repeat (20) begin
+      @(posedge clk);
+      @(negedge clk);
+      if ({free_tag_valid, tag_alloc_ready, fw_xfer_ready, be_xfer_ready, fw_done_valid,
+           be_done_valid, xfer_valid, xfer_end_ready, cpl_req_valid, cpl_release_ready,
+           tag_free_valid, qbcast_ready, evt_valid} !== '0)
+        fail("a ready or valid is high in reset");
+    end
     rst_n = 1'b1;
 
     create_queues();
