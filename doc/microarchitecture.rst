@@ -431,13 +431,15 @@ Tag pool
 
 The tag pool admits one event per cycle into its pipeline. Allocations go
 first, and every other event waits until each output queue has room for the
-events already in the pipeline. The free tag output and the allocation
-ready are low while ``i_rst_n`` is low. A release from ``cpl_release`` is the
+events already in the pipeline. A release from ``cpl_release`` is the
 exception. It pushes no output queue, so it is admitted without room and
 ahead of a waiting allocation. The completion engine takes a completion
 only when it has room for its CQE write, and that room comes back only as
 releases are taken, so a release held behind a full ``cpl_req`` queue would
 deadlock the two units under a burst of completions.
+
+The free tag output and the allocation ready are low while ``i_rst_n`` is
+low.
 
 Data mover
 ~~~~~~~~~~
@@ -656,11 +658,13 @@ zero data and the error flag set. The pick gives such a drop priority over
 any AR issue and does not need AR room, so a host that holds ARREADY low
 does not hold the drain.
 
-``ocn_host_wr`` shares its 64 write slots among its clients, with at most 56
-held by data, 24 by CQEs and 16 by MSI-X writes. CQE and MSI-X bursts are
-served first, but at most 4 of them go ahead of a data AW that is waiting.
-Each CQE beat taken on the W channel is reported to the completion engine
-on ``cqe_w_sent``.
+``ocn_host_wr`` shares its write slots among its clients. Data may hold
+seven eighths of them, CQEs three eighths and MSI-X writes a quarter, which
+is 56, 24 and 16 of the 64 slots of the default build and 14, 6 and 4 of
+the 16 of the reduced build. At least 8 slots are required. CQE and MSI-X
+bursts are served first, but at most 4 of them go ahead of a data AW that
+is waiting. Each CQE beat taken on the W channel is reported to the
+completion engine on ``cqe_w_sent``.
 
 ``ocn_buf_axi`` issues bursts of at most 16 beats that end on 512-byte
 boundaries, and holds read data in a 64-beat ring.
@@ -735,7 +739,7 @@ the text, not from a search over depths.
      - write tracking
      - 64
      - host write bursts waiting for their B response, at most the data
-       client's write slots (56 at 64 slots, 16 in the reduced build), plus
+       client's write slots (56 at 64 slots, 14 in the reduced build), plus
        chunk ends and discards without one
      - no
    * - ``ocn_dma_h2b``
@@ -787,15 +791,35 @@ the text, not from a search over depths.
        looking at the client's ready
      - not slot bound
    * - ``ocn_host_wr``
-     - B order queues and client caps
-     - 56, 24, 16
-     - write slots a client may hold over the write response loop of L
-       cycles
-     - no, each exceeds or equals the 16 slots of the reduced build
+     - client request queues, AW and W registers
+     - 2 each
+     - registered ready, one request or beat per cycle
+     - not slot bound
+   * - ``ocn_host_wr``
+     - data cap and B order queue
+     - 56
+     - data bursts over the write response loop of L cycles. At one beat
+       per cycle, 667 cycles hold 42 bursts of 16 beats, and the rest covers
+       the shorter bursts at the ends of a chunk. The 8 slots left over are
+       always open to CQEs and MSI-X writes.
+     - yes, 14 in the reduced build
+   * - ``ocn_host_wr``
+     - CQE cap and B order queue
+     - 24
+     - CQE writes over L, one every 28 cycles at 667 cycles, against one
+       CQE per 130 cycles for 4 KB commands at the throughput target
+     - yes, 6 in the reduced build
+   * - ``ocn_host_wr``
+     - MSI-X cap and B order queue
+     - 16
+     - MSI-X writes over L, one every 42 cycles at 667 cycles, and at most
+       one per CQE before coalescing
+     - yes, 4 in the reduced build
    * - ``ocn_host_wr``
      - W order queue
      - 16
-     - AWs issued ahead of their beats
+     - AWs granted ahead of their beats. A 16-beat burst streams for 16
+       cycles, and one AW can be granted in each of them.
      - not slot bound
    * - ``ocn_buf_axi``
      - read ring, write IDs
@@ -817,8 +841,7 @@ themselves were 16 in front of the 16 write slots of the reduced build,
 where 4 are used now. Depths that do not follow the slot counts, so that
 the reduced build does not shrink them: the chunk id tables (16), the
 segment queues (64), both pipes' write tracking (64), the H2B read info
-(64) and job queue (32), and the host write port's client caps and B order
-queues (56, 24 and 16 against 16 slots). Only the chunk ids in use were
+(64) and job queue (32). Only the chunk ids in use were
 changed, because a change of the others needs the tests of the pipes to
 be run at the new depths.
 

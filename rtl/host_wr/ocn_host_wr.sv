@@ -70,14 +70,17 @@ module ocn_host_wr
   localparam int SLOTS = HOST_WR_SLOTS;
   localparam int SLOT_W = $clog2(SLOTS);
 
-  // clients, with a cap on the slots each may hold
+  // Clients, with a cap on the slots each may hold. The caps follow the slot
+  // count (56, 24 and 16 of 64), so data always leaves an eighth of the slots
+  // to CQEs and MSI-X writes, and those two never hold more than five eighths.
   localparam int CLIENTS = 3;
   localparam int CL_DATA = 0;
   localparam int CL_CQE = 1;
   localparam int CL_MSIX = 2;
   localparam int CLIENT_W = 2;
   localparam int CAP_W = $clog2(SLOTS + 1);
-  localparam int CLIENT_CAP[CLIENTS] = '{56, 24, 16};
+  localparam int MIN_SLOTS = 8;
+  localparam int CLIENT_CAP[CLIENTS] = '{SLOTS - SLOTS / 8, SLOTS * 3 / 8, SLOTS / 4};
 
   // data goes ahead of waiting CQE and MSI-X writes after this many of them
   localparam int SMALL_RUN = 4;
@@ -519,6 +522,11 @@ module ocn_host_wr
       .i_dec_func (release_func),
       .o_idle     (o_wr_idle)
   );
+
+  // below 8 slots data would leave no slot to the other two clients
+  if (SLOTS < MIN_SLOTS) begin : g_slots_check
+    $error("ocn_host_wr: HOST_WR_SLOTS below %0d", MIN_SLOTS);
+  end
 
 `ifndef SYNTHESIS
   function automatic logic req_legal(logic [OFFSET_W-1:0] offset, blen_t length);

@@ -252,10 +252,30 @@ module tb_host_wr;
     w_list.delete();
     b_pend.delete();
     w_match_pos = 0;
+    for (int c = 0; c < CLIENTS; c++) begin
+      held[c] = 0;
+      b_shown[c] = 1'b0;
+    end
     b_busy = 1'b0;
     for (int id = 0; id < IDS; id++) id_busy[id] = 1'b0;
     for (int f = 0; f < FUNCS; f++) idle_cnt[f] = 0;
   endtask
+
+  // slots a client may hold, from the write slot count: seven eighths for
+  // data, three eighths for CQEs, a quarter for MSI-X
+  function automatic int client_cap(int client);
+    case (client)
+      CL_DATA: return HOST_WR_SLOTS * 7 / 8;
+      CL_CQE: return HOST_WR_SLOTS * 3 / 8;
+      default: return HOST_WR_SLOTS / 4;
+    endcase
+  endfunction
+
+  // a slot is held from its AW to its B response on the client port, which
+  // the port shows as soon as it frees the slot
+  int held[CLIENTS] = '{0, 0, 0};
+  int held_max[CLIENTS] = '{0, 0, 0};
+  bit b_shown[CLIENTS] = '{0, 0, 0};
 
   task automatic take_aw();
     int cls;
@@ -274,6 +294,11 @@ module tb_host_wr;
     if (awid >= HOST_ID_W'(HOST_WR_SLOTS)) fail("AWID outside the write slots");
     if (id_busy[awid]) fail($sformatf("AWID %0d reused while outstanding", awid));
     id_busy[awid] = 1'b1;
+    held[cls]++;
+    if (held[cls] > held_max[cls]) held_max[cls] = held[cls];
+    if (held[cls] > client_cap(cls))
+      fail($sformatf("client %0d holds %0d write slots, over its cap of %0d", cls, held[cls],
+                     client_cap(cls)));
     aw_list.push_back(rec);
     if (rec_on) rec_cls.push_back(cls);
   endtask
@@ -388,6 +413,7 @@ module tb_host_wr;
       fail($sformatf("client %0d B error flag wrong", client));
     func = bexp_func[client].pop_front();
     idle_cnt[func]--;
+    b_shown[client] = 1'b0;
     b_count[client]++;
     if (b[client]) b_errs++;
   endtask
@@ -434,6 +460,12 @@ module tb_host_wr;
       end
 
       // transfers of this edge
+      for (int c = 0; c < CLIENTS; c++) begin
+        if (b_valid[c] && !b_shown[c]) begin
+          held[c]--;
+          b_shown[c] = 1'b1;
+        end
+      end
       if (awvalid && awready) take_aw();
       if (cqe_w_sent && !(wvalid && wready)) fail("CQE sent flag without a W handshake");
       if (wvalid && wready) begin
@@ -597,6 +629,8 @@ module tb_host_wr;
     wait_drain("after reset");
 
     if (b_errs == 0) fail("no error was injected");
+    $display("write slots held at most: data %0d cqe %0d msix %0d", held_max[0], held_max[1],
+             held_max[2]);
     $display("B responses: data %0d cqe %0d msix %0d, %0d with error", b_count[0], b_count[1],
              b_count[2], b_errs);
     if (!failed) $display("TEST PASSED");
