@@ -438,8 +438,11 @@ only when it has room for its CQE write, and that room comes back only as
 releases are taken, so a release held behind a full ``cpl_req`` queue would
 deadlock the two units under a burst of completions.
 
-The free tag output and the allocation ready are low while ``i_rst_n`` is
-low.
+A message from the back end or firmware can reach the input while the
+parser still holds the allocation of its tag in its output queue, so
+allocations go ahead only from the pipeline entry on, and a message is
+never admitted while an allocation waits. The free tag output and the
+allocation ready are low while ``i_rst_n`` is low.
 
 Data mover
 ~~~~~~~~~~

@@ -17,7 +17,9 @@ module tb_ocn_props_tag_once
     input logic xfer_take,
     input tag_t xfer_tag,
     input logic end_take,
-    input tag_t end_tag
+    input tag_t end_tag,
+    input logic entry,
+    input tag_t entry_tag
 );
 
   typedef enum logic [2:0] {
@@ -94,6 +96,12 @@ module tb_ocn_props_tag_once
       push |-> phase_r[push_tag] == TS_DROPPED || phase_r[push_tag] == TS_RELEASED)
   else $error("tb_ocn_props_tag_once: tag %0d freed before its release", push_tag);
 
+  // A message naming a tag enters the pipeline after the tag's allocation. The
+  // check sits at the pipeline entry because the parser may still hold the
+  // allocation in its output when the back end's answer reaches the input.
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) entry |-> phase_r[entry_tag] != TS_TAKEN)
+  else $error("tb_ocn_props_tag_once: message for tag %0d entered ahead of its allocation", entry_tag);
+
 endmodule
 
 bind ocn_tag_pool tb_ocn_props_tag_once u_props_tag_once (
@@ -112,5 +120,7 @@ bind ocn_tag_pool tb_ocn_props_tag_once u_props_tag_once (
     .xfer_take   (o_xfer_valid && i_xfer_ready),
     .xfer_tag    (o_xfer.tag),
     .end_take    (i_xfer_end_valid && o_xfer_end_ready),
-    .end_tag     (i_xfer_end.tag)
+    .end_tag     (i_xfer_end.tag),
+    .entry       (a_valid && !(a_event.kind inside {EV_ALLOC, EV_QB})),
+    .entry_tag   (a_event.tag)
 );
