@@ -1,7 +1,10 @@
 module fv_cpl_once
   import ocn_pkg::*;
   import ocn_cpl_pkg::*;
-(
+#(
+    // check the CQ head rule instead of the tag properties, each cheaper alone
+    parameter bit HEAD_RULE = 1'b0
+) (
     input logic i_clk,
 
     // free stimulus
@@ -24,7 +27,8 @@ module fv_cpl_once
     input logic     i_flush_valid,
     input logic     i_rst_req,
     input logic     i_rst_end,
-    input logic     i_vector_bit
+    input logic     i_vector_bit,
+    input qidx_t    i_watch
 );
 
   localparam int FUNCS = 1;
@@ -317,6 +321,73 @@ module fv_cpl_once
     end
   end
 
+  // Written tail and head of one watched CQ, fixed for the run. The tail
+  // steps at each CQE beat sent for it, and the head at each head doorbell
+  // taken for it.
+  localparam int UNSENT_MAX = 10;
+  localparam int UNSENT_W = $clog2(UNSENT_MAX + 1);
+
+  qidx_t watch_r;
+  logic [UNSENT_W-1:0] unsent_r;
+  logic [UNSENT_MAX-1:0] unsent_watched_r;
+  logic aw_watched;
+  qptr_t written_r;
+  qptr_t written_next;
+  qptr_t host_head_r;
+  logic db_watched;
+  logic db_accept;
+  logic db_refuse;
+
+  always_ff @(posedge i_clk) begin
+    if (!started_r) begin
+      watch_r <= i_watch;
+    end
+  end
+
+  assign aw_watched = o_cqe_aw.addr[CQ_BASE_SHIFT+:QIDX_W] == watch_r;
+  assign written_next = (written_r == qptr_t'(size_r[watch_r])) ? '0 : written_r + 1'b1;
+  assign db_watched = u_dut.s2_valid_r && u_dut.s2_r.kind == CO_DB && u_dut.s2_r.cq == watch_r;
+  assign db_accept = db_watched && u_dut.head_wr;
+  assign db_refuse = db_watched && !u_dut.head_wr;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unsent_r <= '0;
+    end else begin
+      unsent_r <= unsent_r + UNSENT_W'(aw_take) - UNSENT_W'(w_sent);
+      for (int i = 0; i < UNSENT_MAX; i++) begin
+        if (w_sent) begin
+          unsent_watched_r[i] <= (i + 1 < UNSENT_MAX) ? unsent_watched_r[i+1] : 1'b0;
+        end
+        if (aw_take && 32'(unsent_r) - 32'(w_sent) == i) begin
+          unsent_watched_r[i] <= aw_watched;
+        end
+      end
+    end
+    if (cq_create && i_qbcast.qidx == watch_r) begin
+      written_r   <= '0;
+      host_head_r <= '0;
+    end else begin
+      if (w_sent && unsent_watched_r[0]) begin
+        written_r <= written_next;
+      end
+      if (db_accept) begin
+        host_head_r <= u_dut.s2_r.db_head;
+      end
+    end
+  end
+
+  function automatic logic in_span(qptr_t value, qptr_t low, qptr_t high);
+    return (low <= high) ? (value >= low && value <= high) : (value >= low || value <= high);
+  endfunction
+
+  // a head doorbell is taken only up to the written tail of its CQ
+  always_comb begin
+    if (i_rst_n && HEAD_RULE && db_accept) begin
+      assert (in_span(u_dut.s2_r.db_head, host_head_r, written_r));
+    end
+  end
+
   // per tag: the open completion request, its CQE writes and whether its
   // function was in reset meanwhile
   logic [NUM_TAG-1:0] req_r;
@@ -355,7 +426,7 @@ module fv_cpl_once
     end
 
     always_comb begin
-      if (i_rst_n) begin
+      if (i_rst_n && !HEAD_RULE) begin
         // one CQE at most, on the CQ of the request
         if (cqe_now) begin
           assert (req_r[t] && !cqe_r[t]);
@@ -385,6 +456,7 @@ module fv_cpl_once
   endfunction
 
   always_comb begin
+    assume (used(watch_r));
     if (!i_rst_n) begin
       assume (!i_cpl_req_valid && !i_cq_db_valid && !i_sq_head_valid && !i_qbcast_valid);
       assume (!i_cqe_b_valid && !i_flush_valid && !i_cqe_w_sent);
@@ -428,16 +500,22 @@ module fv_cpl_once
       if (i_cqe_w_sent) begin
         assume (w_held_r != '0 || w_take);
       end
+      // the port's W register holds 2 beats
+      assume (w_held_r <= 2);
     end
   end
 
   // the cases of interest
   always_comb begin
-    if (i_rst_n) begin
+    if (i_rst_n && !HEAD_RULE) begin
       cover (release_take && o_cpl_release.posted);
       cover (release_take && !o_cpl_release.posted);
       cover (u_dut.s2_valid_r && u_dut.s2_r.kind == CO_POP && !u_dut.in_reset && !u_dut.full);
       cover (u_dut.s2_valid_r && u_dut.s2_r.kind == CO_POP && u_dut.in_reset);
+    end
+    if (i_rst_n && HEAD_RULE) begin
+      cover (db_accept && u_dut.s2_unsent_r && u_dut.s2_r.db_head != host_head_r);
+      cover (db_refuse && in_span(u_dut.s2_r.db_head, host_head_r, u_dut.state.tail));
     end
   end
 
