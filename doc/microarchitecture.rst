@@ -154,6 +154,7 @@ Channel                Producer        Consumer         Type                  Ki
 ``db_pass``            regs            db_track         ``logic [1:0]``,      pulse
                                                         ``func_t``
 ``cq_db_taken``        cpl             db_track         none                  pulse
+``cqe_w_sent``         host_wr         cpl              none                  pulse
 ``intr_push``          cpl             intr             ``func_t``            pulse
 =====================  ==============  ===============  ====================  ========
 
@@ -412,6 +413,19 @@ Parked completions replay through a chain queue of 16 entries, at one
 completion every 3 cycles for each CQ. A global count of active chains
 stalls head doorbells and flush operations while 16 chains are active.
 
+A head doorbell is checked against the written tail, not the tail that
+stage 2 keeps. Every CQE sent from stage 3 enters a queue of 16 entries
+(``ocn_cpl_sent``) with its CQ and slot, and leaves it when ``ocn_host_wr``
+pulses ``cqe_w_sent`` for its beat on the host W channel. The CQE port and
+the W register of the write port hold at most 10 beats, and completions
+stall while the queue has no room for the CQEs in flight. In stage 1 the
+queue is searched for the oldest entry of the doorbell's CQ, and the CQEs
+of the two operations ahead, which the search misses, are compared
+separately. Stage 2 takes the slot of the oldest of these as the end of the
+range, or the tail when there is none. A beat sent while the doorbell is in
+stage 1 or 2 still counts as unsent, which can only refuse a head that the
+host rang before it could read the entry.
+
 Tag pool
 ~~~~~~~~
 
@@ -423,6 +437,12 @@ ahead of a waiting allocation. The completion engine takes a completion
 only when it has room for its CQE write, and that room comes back only as
 releases are taken, so a release held behind a full ``cpl_req`` queue would
 deadlock the two units under a burst of completions.
+
+A message from the back end or firmware can reach the input while the
+parser still holds the allocation of its tag in its output queue, so
+allocations go ahead only from the pipeline entry on, and a message is
+never admitted while an allocation waits. The free tag output and the
+allocation ready are low while ``i_rst_n`` is low.
 
 Data mover
 ~~~~~~~~~~
@@ -641,9 +661,13 @@ zero data and the error flag set. The pick gives such a drop priority over
 any AR issue and does not need AR room, so a host that holds ARREADY low
 does not hold the drain.
 
-``ocn_host_wr`` shares its 64 write slots among its clients, with at most 56
-held by data, 24 by CQEs and 16 by MSI-X writes. CQE and MSI-X bursts are
-served first, but at most 4 of them go ahead of a data AW that is waiting.
+``ocn_host_wr`` shares its write slots among its clients. Data may hold
+seven eighths of them, CQEs three eighths and MSI-X writes a quarter, which
+is 56, 24 and 16 of the 64 slots of the default build and 14, 6 and 4 of
+the 16 of the reduced build. At least 8 slots are required. CQE and MSI-X
+bursts are served first, but at most 4 of them go ahead of a data AW that
+is waiting. Each CQE beat taken on the W channel is reported to the
+completion engine on ``cqe_w_sent``.
 
 ``ocn_buf_axi`` issues bursts of at most 16 beats that end on 512-byte
 boundaries, and holds read data in a 64-beat ring.
@@ -718,7 +742,7 @@ the text, not from a search over depths.
      - write tracking
      - 64
      - host write bursts waiting for their B response, at most the data
-       client's write slots (56 at 64 slots, 16 in the reduced build), plus
+       client's write slots (56 at 64 slots, 14 in the reduced build), plus
        chunk ends and discards without one
      - no
    * - ``ocn_dma_h2b``
@@ -770,15 +794,35 @@ the text, not from a search over depths.
        looking at the client's ready
      - not slot bound
    * - ``ocn_host_wr``
-     - B order queues and client caps
-     - 56, 24, 16
-     - write slots a client may hold over the write response loop of L
-       cycles
-     - no, each exceeds or equals the 16 slots of the reduced build
+     - client request queues, AW and W registers
+     - 2 each
+     - registered ready, one request or beat per cycle
+     - not slot bound
+   * - ``ocn_host_wr``
+     - data cap and B order queue
+     - 56
+     - data bursts over the write response loop of L cycles. At one beat
+       per cycle, 667 cycles hold 42 bursts of 16 beats, and the rest covers
+       the shorter bursts at the ends of a chunk. The 8 slots left over are
+       always open to CQEs and MSI-X writes.
+     - yes, 14 in the reduced build
+   * - ``ocn_host_wr``
+     - CQE cap and B order queue
+     - 24
+     - CQE writes over L, one every 28 cycles at 667 cycles, against one
+       CQE per 130 cycles for 4 KB commands at the throughput target
+     - yes, 6 in the reduced build
+   * - ``ocn_host_wr``
+     - MSI-X cap and B order queue
+     - 16
+     - MSI-X writes over L, one every 42 cycles at 667 cycles, and at most
+       one per CQE before coalescing
+     - yes, 4 in the reduced build
    * - ``ocn_host_wr``
      - W order queue
      - 16
-     - AWs issued ahead of their beats
+     - AWs granted ahead of their beats. A 16-beat burst streams for 16
+       cycles, and one AW can be granted in each of them.
      - not slot bound
    * - ``ocn_buf_axi``
      - read ring, write IDs
@@ -800,8 +844,7 @@ themselves were 16 in front of the 16 write slots of the reduced build,
 where 4 are used now. Depths that do not follow the slot counts, so that
 the reduced build does not shrink them: the chunk id tables (16), the
 segment queues (64), both pipes' write tracking (64), the H2B read info
-(64) and job queue (32), and the host write port's client caps and B order
-queues (56, 24 and 16 against 16 slots). Only the chunk ids in use were
+(64) and job queue (32). Only the chunk ids in use were
 changed, because a change of the others needs the tests of the pipes to
 be run at the new depths.
 

@@ -31,6 +31,7 @@ module tb_host_wr;
     data_t data;
     strb_t strb;
     logic  last;
+    logic  cqe_sent;
   } w_rec_t;
 
   typedef struct {
@@ -71,6 +72,7 @@ module tb_host_wr;
   logic      [HOST_ID_W-1:0] bid;
   logic      [          1:0] bresp;
   logic      [    FUNCS-1:0] wr_idle;
+  logic                      cqe_w_sent;
 
   ocn_host_wr #(
       .FUNCS(FUNCS)
@@ -95,6 +97,7 @@ module tb_host_wr;
       .o_cqe_b_valid  (b_valid[CL_CQE]),
       .i_cqe_b_ready  (b_ready[CL_CQE]),
       .o_cqe_b        (b[CL_CQE]),
+      .o_cqe_w_sent   (cqe_w_sent),
       .i_msix_aw_valid(aw_valid[CL_MSIX]),
       .o_msix_aw_ready(aw_ready[CL_MSIX]),
       .i_msix_aw      (aw[CL_MSIX]),
@@ -249,10 +252,30 @@ module tb_host_wr;
     w_list.delete();
     b_pend.delete();
     w_match_pos = 0;
+    for (int c = 0; c < CLIENTS; c++) begin
+      held[c] = 0;
+      b_shown[c] = 1'b0;
+    end
     b_busy = 1'b0;
     for (int id = 0; id < IDS; id++) id_busy[id] = 1'b0;
     for (int f = 0; f < FUNCS; f++) idle_cnt[f] = 0;
   endtask
+
+  // slots a client may hold, from the write slot count: seven eighths for
+  // data, three eighths for CQEs, a quarter for MSI-X
+  function automatic int client_cap(int client);
+    case (client)
+      CL_DATA: return HOST_WR_SLOTS * 7 / 8;
+      CL_CQE: return HOST_WR_SLOTS * 3 / 8;
+      default: return HOST_WR_SLOTS / 4;
+    endcase
+  endfunction
+
+  // a slot is held from its AW to its B response on the client port, which
+  // the port shows as soon as it frees the slot
+  int held[CLIENTS] = '{0, 0, 0};
+  int held_max[CLIENTS] = '{0, 0, 0};
+  bit b_shown[CLIENTS] = '{0, 0, 0};
 
   task automatic take_aw();
     int cls;
@@ -271,6 +294,11 @@ module tb_host_wr;
     if (awid >= HOST_ID_W'(HOST_WR_SLOTS)) fail("AWID outside the write slots");
     if (id_busy[awid]) fail($sformatf("AWID %0d reused while outstanding", awid));
     id_busy[awid] = 1'b1;
+    held[cls]++;
+    if (held[cls] > held_max[cls]) held_max[cls] = held[cls];
+    if (held[cls] > client_cap(cls))
+      fail($sformatf("client %0d holds %0d write slots, over its cap of %0d", cls, held[cls],
+                     client_cap(cls)));
     aw_list.push_back(rec);
     if (rec_on) rec_cls.push_back(cls);
   endtask
@@ -286,6 +314,8 @@ module tb_host_wr;
       if (beat.data != beat_data(head.r.addr, w_match_pos)) fail("W data does not follow AW order");
       if (beat.strb != beat_strb(head.r, w_match_pos)) fail("W strobes wrong");
       if (beat.last != (w_match_pos == head.r.beats - 1)) fail("WLAST wrong");
+      if (beat.cqe_sent != (head.client == CL_CQE))
+        fail($sformatf("CQE sent flag %0d on a beat of client %0d", beat.cqe_sent, head.client));
       if (w_match_pos == head.r.beats - 1) begin
         void'(aw_list.pop_front());
         w_match_pos = 0;
@@ -383,12 +413,13 @@ module tb_host_wr;
       fail($sformatf("client %0d B error flag wrong", client));
     func = bexp_func[client].pop_front();
     idle_cnt[func]--;
+    b_shown[client] = 1'b0;
     b_count[client]++;
     if (b[client]) b_errs++;
   endtask
 
   task automatic check_reset_outputs();
-    if (awvalid || wvalid || bready) fail("AXI output high in reset");
+    if (awvalid || wvalid || bready || cqe_w_sent) fail("AXI output high in reset");
     for (int c = 0; c < CLIENTS; c++) begin
       if (aw_ready[c] || w_ready[c] || b_valid[c]) fail("client output high in reset");
     end
@@ -429,9 +460,16 @@ module tb_host_wr;
       end
 
       // transfers of this edge
+      for (int c = 0; c < CLIENTS; c++) begin
+        if (b_valid[c] && !b_shown[c]) begin
+          held[c]--;
+          b_shown[c] = 1'b1;
+        end
+      end
       if (awvalid && awready) take_aw();
+      if (cqe_w_sent && !(wvalid && wready)) fail("CQE sent flag without a W handshake");
       if (wvalid && wready) begin
-        w_list.push_back('{wdata, wstrb, wlast});
+        w_list.push_back('{wdata, wstrb, wlast, cqe_w_sent});
         if (measure) begin
           if (meas_beats == 0) meas_first = cycle;
           meas_last = cycle;
@@ -591,6 +629,8 @@ module tb_host_wr;
     wait_drain("after reset");
 
     if (b_errs == 0) fail("no error was injected");
+    $display("write slots held at most: data %0d cqe %0d msix %0d", held_max[0], held_max[1],
+             held_max[2]);
     $display("B responses: data %0d cqe %0d msix %0d, %0d with error", b_count[0], b_count[1],
              b_count[2], b_errs);
     if (!failed) $display("TEST PASSED");
