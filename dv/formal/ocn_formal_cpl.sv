@@ -327,6 +327,18 @@ module ocn_formal_cpl
     end
   end
 
+  // The unbounded proof creates the watched CQ once. Other CQs are created
+  // and invalidated freely.
+  logic created_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      created_r <= 1'b0;
+    end else if (cq_create && i_qbcast.qidx == watch_r) begin
+      created_r <= 1'b1;
+    end
+  end
+
   if (AT_QUEUE) begin : g_at_queue
     assign aw_slot  = u_dut.cqe_out.addr[4+:QPTR_W];
     assign watch_aw = u_dut.s3_cqe_r && u_dut.s3_cq_r == watch_r;
@@ -398,6 +410,7 @@ module ocn_formal_cpl
       if (cq_invalidate) begin
         assume (live_r[i_qbcast.qidx] && !cq_busy[i_qbcast.qidx]);
         assume (!func_rst_r[0] || flush_done_r);
+        assume (!(cpl_take && i_cpl_req.ctx.cqidx == i_qbcast.qidx));
       end
       if (i_flush_valid) begin
         assume (func_rst_r[0] && !flush_sent_r);
@@ -466,10 +479,7 @@ module ocn_formal_cpl
 
   if (AT_QUEUE) begin : g_doorbells
     always_ff @(posedge i_clk) begin
-      if (i_rst_n && live_r[watch_r] && !create_pending) begin
-        if (db_pend == '0) begin
-          assert (ram_head == head_r);
-        end
+      if (i_rst_n && created_r && !create_pending) begin
         for (int i = 0; i < 4; i++) begin
           if (db_pend[i]) begin
             assert (in_span(db_value[i], ram_head, head_r));
@@ -490,7 +500,14 @@ module ocn_formal_cpl
 
   if (AT_QUEUE) begin : g_helpers
     always_ff @(posedge i_clk) begin
-      if (i_rst_n && live_r[watch_r] && !create_pending) begin
+      // interrupt notices queued behind their write responses
+      if (i_rst_n) begin
+        assert (u_dut.u_out.u_intr.count_r <= 2'd2);
+        assert (1'(u_dut.u_out.u_intr.wr_ptr_r - u_dut.u_out.u_intr.rd_ptr_r)
+            == u_dut.u_out.u_intr.count_r[0]);
+        assert (3'(u_dut.u_out.u_intr.count_r) <= intr_credit_r);
+      end
+      if (i_rst_n && created_r && !create_pending) begin
         assert (ram_state.tail == (queued_watch ? tail_next : tail_r));
         assert (in_span(head_r, ram_head, ram_state.tail));
         assert (ram_state.tail <= qptr_t'(size_r[watch_r]) && ram_head <= qptr_t'(size_r[watch_r]));
@@ -501,6 +518,88 @@ module ocn_formal_cpl
       end
       if (i_rst_n && u_dut.s2_valid_r && u_dut.s2_r.cq == watch_r && !w1_hit && !w2_hit) begin
         assert (u_dut.s2_state_r == ram_state);
+      end
+    end
+  end
+
+  // nothing of the watched CQ sits ahead of its create
+  cpl_req_t cpl_out_req;
+  cpl_req_t cpl_skid_req;
+  chain_op_t chain_entry[16];
+  logic create_in_skid;
+  logic create_in_s1;
+  logic create_in_s2;
+  logic op_s1_watch;
+  logic op_s2_watch;
+  logic op_chain_watch;
+  logic db_s1_watch;
+  logic db_s2_watch;
+
+  assign cpl_out_req = u_dut.u_cpl_in.out_data_r;
+  assign cpl_skid_req = u_dut.u_cpl_in.skid_data_r;
+  assign create_in_skid = (u_dut.u_qb_in.out_valid_r
+      && u_dut.u_qb_in.out_data_r == {QB_CQ_CREATE, watch_r})
+      || (u_dut.u_qb_in.skid_valid_r && u_dut.u_qb_in.skid_data_r == {QB_CQ_CREATE, watch_r});
+  assign create_in_s1 = u_dut.s1_valid_r && u_dut.s1_r.kind == CO_CREATE && u_dut.s1_r.cq == watch_r;
+  assign create_in_s2 = u_dut.s2_valid_r && u_dut.s2_r.kind == CO_CREATE && u_dut.s2_r.cq == watch_r;
+  assign op_s1_watch = u_dut.s1_valid_r && u_dut.s1_r.kind inside {CO_CPL, CO_POP}
+      && u_dut.s1_r.cq == watch_r;
+  assign op_s2_watch = u_dut.s2_valid_r && u_dut.s2_r.kind inside {CO_CPL, CO_POP}
+      && u_dut.s2_r.cq == watch_r;
+  assign db_s1_watch = u_dut.s1_valid_r && u_dut.s1_r.kind == CO_DB && u_dut.s1_r.cq == watch_r;
+  assign db_s2_watch = u_dut.s2_valid_r && u_dut.s2_r.kind == CO_DB && u_dut.s2_r.cq == watch_r;
+
+  if (AT_QUEUE) begin : g_once
+    always_comb begin
+      if (i_rst_n && cq_create && i_qbcast.qidx == watch_r) begin
+        assume (!created_r);
+      end
+    end
+  end
+
+  always_comb begin
+    op_chain_watch = 1'b0;
+    for (int i = 0; i < 16; i++) begin
+      chain_entry[i] = chain_op_t'(u_dut.u_chain.mem_r[4'(u_dut.u_chain.rd_ptr_r + 4'(i))]);
+      if (5'(i) < u_dut.u_chain.count_r && chain_entry[i].cq == watch_r) begin
+        op_chain_watch = 1'b1;
+      end
+    end
+  end
+
+  if (AT_QUEUE) begin : g_owners
+    always_ff @(posedge i_clk) begin
+      if (i_rst_n) begin
+        assert (u_dut.u_chain.count_r <= 5'd16);
+        assert (4'(u_dut.u_chain.wr_ptr_r - u_dut.u_chain.rd_ptr_r) == u_dut.u_chain.count_r[3:0]);
+        assert (!u_dut.u_cpl_in.skid_valid_r || u_dut.u_cpl_in.out_valid_r);
+        assert (!u_dut.u_qb_in.skid_valid_r || u_dut.u_qb_in.out_valid_r);
+        // nothing of the watched CQ before it is created
+        if (!created_r) begin
+          assert (!op_s1_watch && !op_s2_watch && !queued_watch && !op_chain_watch);
+          assert (!db_s1_watch && !db_s2_watch && db_pend == '0 && !u_dut.cq_live_r[watch_r]);
+          assert (!create_pending && !live_r[watch_r]);
+          assert (!(u_dut.u_cpl_in.out_valid_r && cpl_out_req.ctx.cqidx == watch_r));
+          assert (!(u_dut.u_cpl_in.skid_valid_r && cpl_skid_req.ctx.cqidx == watch_r));
+        end
+        if (create_pending) begin
+          assert (head_r == '0 && tail_r == '0);
+          for (int i = 0; i < 4; i++) begin
+            if (db_pend[i]) begin
+              assert (db_value[i] == '0);
+            end
+          end
+        end
+        if (create_in_skid) begin
+          assert (!op_s1_watch && !op_s2_watch && !queued_watch && !op_chain_watch);
+          assert (!db_s1_watch && !db_s2_watch);
+        end
+        if (create_in_s1) begin
+          assert (!op_s2_watch && !queued_watch && !op_chain_watch && !db_s2_watch);
+        end
+        if (create_in_s2) begin
+          assert (!queued_watch && !op_chain_watch);
+        end
       end
     end
   end
