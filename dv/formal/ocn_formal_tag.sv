@@ -1,7 +1,10 @@
 module ocn_formal_tag
   import ocn_pkg::*;
   import ocn_tag_pool_pkg::*;
-(
+#(
+    // assert the invariants of the unbounded proof
+    parameter bit INDUCT = 1'b0
+) (
     input logic i_clk,
 
     // free stimulus
@@ -34,6 +37,7 @@ module ocn_formal_tag
   localparam int FUNCS = 1;
 
   logic i_rst_n;
+  logic rst_n;
   logic started_r = 1'b0;
 
   logic o_free_tag_valid;
@@ -63,10 +67,11 @@ module ocn_formal_tag
   // one reset cycle, then run
   always_ff @(posedge i_clk) started_r <= 1'b1;
   assign i_rst_n = started_r;
+  assign rst_n = started_r;
 
   ocn_tag_pool #(
       .FUNCS(FUNCS)
-  ) u_dut (
+  ) dut (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .o_free_tag_valid   (o_free_tag_valid),
@@ -132,22 +137,44 @@ module ocn_formal_tag
   assign cpl_take = o_cpl_req_valid && i_cpl_req_ready;
   assign release_take = i_cpl_release_valid && o_cpl_release_ready;
 
-  // tags with the parser, transfers with the data mover, completions with
-  // the completion engine
+  // names taken by the shared invariants
+  tag_t take_tag;
+  tag_t alloc_tag;
+  talloc_kind_e alloc_kind;
+  logic alloc;
+  logic take;
+  tag_t cpl_tag;
+  tag_t release_tag;
+  logic push;
+  tag_t push_tag;
+  tag_t xfer_tag;
+  tag_t end_tag;
+
+  assign take = free_take;
+  assign take_tag = o_free_tag;
+  assign alloc = alloc_take;
+  assign alloc_tag = i_tag_alloc.tag;
+  assign alloc_kind = i_tag_alloc.kind;
+  assign cpl_tag = o_cpl_req.tag;
+  assign release_tag = i_cpl_release.tag;
+  assign push = dut.u_free.i_push_valid;
+  assign push_tag = dut.u_free.i_push_tag;
+  assign xfer_tag = o_xfer.tag;
+  assign end_tag = i_xfer_end.tag;
+
+`include "ocn_formal_tag_inv.svh"
+
+  // tags with the parser and completions with the completion engine
   logic [NUM_TAG-1:0] taken_r;
-  logic [NUM_TAG-1:0] moving_r;
   logic [NUM_TAG-1:0] completing_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       taken_r      <= '0;
-      moving_r     <= '0;
       completing_r <= '0;
     end else begin
       if (free_take) taken_r[o_free_tag] <= 1'b1;
       if (alloc_take) taken_r[i_tag_alloc.tag] <= 1'b0;
-      if (xfer_take) moving_r[o_xfer.tag] <= 1'b1;
-      if (end_take) moving_r[i_xfer_end.tag] <= 1'b0;
       if (cpl_take) completing_r[o_cpl_req.tag] <= 1'b1;
       if (release_take) completing_r[i_cpl_release.tag] <= 1'b0;
     end
@@ -206,10 +233,21 @@ module ocn_formal_tag
     end
   end
 
+  // the harness sets agree with the reference phases
+  always_ff @(posedge i_clk) begin
+    if (INDUCT && i_rst_n) begin
+      for (int t = 0; t < NUM_TAG; t++) begin
+        assert (taken_r[t] == (phase_r[t] == TS_TAKEN));
+        assert (completing_r[t] == (phase_r[t] == TS_CPL_OUT));
+      end
+      assert ($countones(taken_r) <= 1);
+    end
+  end
+
   // reachability
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
-      cover (u_dut.p3_valid_r && u_dut.do_cpl && u_dut.p3_r.kind == EV_END && u_dut.p3_r.tag == watch_r);
+      cover (dut.p3_valid_r && dut.do_cpl && dut.p3_r.kind == EV_END && dut.p3_r.tag == watch_r);
       cover (end_take && i_xfer_end.tag == watch_r && completing_r == '0 && moving_r[watch_r]);
     end
   end

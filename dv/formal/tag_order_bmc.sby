@@ -35,3 +35,4 @@ rtl/tag_pool/ocn_tag_intake.sv
 rtl/tag_pool/ocn_tag_step.sv
 rtl/tag_pool/ocn_tag_pool.sv
 dv/formal/ocn_formal_tag.sv
+dv/formal/ocn_formal_tag_inv.svh

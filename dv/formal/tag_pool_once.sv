@@ -1,7 +1,10 @@
 module fv_tag_pool_once
   import ocn_pkg::*;
   import ocn_tag_pool_pkg::*;
-(
+#(
+    // assert the invariants of the unbounded proof
+    parameter bit INDUCT = 1'b0
+) (
     input logic i_clk,
 
     input logic i_free_tag_ready,
@@ -33,15 +36,6 @@ module fv_tag_pool_once
 
     input logic [NUM_FUNC-1:0] i_func_rst
 );
-
-  typedef enum logic [2:0] {
-    TS_FREE,
-    TS_TAKEN,
-    TS_OPEN,
-    TS_DROPPED,
-    TS_CPL_OUT,
-    TS_RELEASED
-  } tag_phase_e;
 
   logic rst_n = 1'b0;
 
@@ -133,57 +127,40 @@ module fv_tag_pool_once
       .o_tags_zero        (tags_zero)
   );
 
-  // reference phase of every tag
-  tag_phase_e phase_r[NUM_TAG];
-  logic [NUM_TAG-1:0] moving_r;
+  // handshakes
   logic take;
+  tag_t take_tag;
   logic alloc;
+  tag_t alloc_tag;
+  talloc_kind_e alloc_kind;
   logic cpl_take;
+  tag_t cpl_tag;
   logic release_take;
+  tag_t release_tag;
   logic push;
   tag_t push_tag;
   logic xfer_take;
+  tag_t xfer_tag;
   logic end_take;
+  tag_t end_tag;
 
   assign take = free_tag_valid && i_free_tag_ready;
+  assign take_tag = free_tag;
   assign alloc = i_tag_alloc_valid && tag_alloc_ready;
+  assign alloc_tag = i_tag_alloc_tag;
+  assign alloc_kind = i_tag_alloc_kind;
   assign cpl_take = cpl_req_valid && i_cpl_req_ready;
+  assign cpl_tag = cpl_req.tag;
   assign release_take = i_cpl_release_valid && cpl_release_ready;
+  assign release_tag = i_cpl_release.tag;
   assign push = dut.u_free.i_push_valid;
   assign push_tag = dut.u_free.i_push_tag;
   assign xfer_take = xfer_valid && i_xfer_ready;
+  assign xfer_tag = xfer.tag;
   assign end_take = i_xfer_end_valid && xfer_end_ready;
+  assign end_tag = i_xfer_end.tag;
 
-  always_ff @(posedge i_clk) begin
-    if (!rst_n) begin
-      for (int t = 0; t < NUM_TAG; t++) begin
-        phase_r[t] <= TS_FREE;
-      end
-      moving_r <= '0;
-    end else begin
-      if (take) begin
-        phase_r[free_tag] <= TS_TAKEN;
-      end
-      if (alloc) begin
-        phase_r[i_tag_alloc_tag] <= (i_tag_alloc_kind == TA_DROP) ? TS_DROPPED : TS_OPEN;
-      end
-      if (cpl_take) begin
-        phase_r[cpl_req.tag] <= TS_CPL_OUT;
-      end
-      if (release_take) begin
-        phase_r[i_cpl_release.tag] <= TS_RELEASED;
-      end
-      if (push) begin
-        phase_r[push_tag] <= TS_FREE;
-      end
-      if (xfer_take) begin
-        moving_r[xfer.tag] <= 1'b1;
-      end
-      if (end_take) begin
-        moving_r[i_xfer_end.tag] <= 1'b0;
-      end
-    end
-  end
+`include "ocn_formal_tag_inv.svh"
 
   // tags taken and not yet allocated, oldest first
   tag_t order_r[NUM_TAG];
@@ -240,6 +217,84 @@ module fv_tag_pool_once
       end
       if (push) begin
         assert (phase_r[push_tag] == TS_DROPPED || phase_r[push_tag] == TS_RELEASED);
+      end
+    end
+  end
+
+  // completion context of every tag as allocated
+  tag_cpl_ctx_t ctx_r[NUM_TAG];
+
+  always_ff @(posedge i_clk) begin
+    if (alloc) begin
+      ctx_r[i_tag_alloc_tag] <= i_tag_alloc_cpl;
+    end
+  end
+
+  // the completion request carries the context written at allocation
+  always_ff @(posedge i_clk) begin
+    if (rst_n && cpl_take) begin
+      assert (cpl_req.ctx == ctx_r[cpl_req.tag]);
+    end
+  end
+
+  // the context on its way, in the info RAM and in the completion queue
+  always_ff @(posedge i_clk) begin
+    if (INDUCT && rst_n) begin
+      if (dut.p1_valid_r && dut.p1_r.kind == EV_ALLOC) begin
+        assert (dut.p1_info_r.cpl == ctx_r[dut.p1_r.tag]);
+      end
+      if (dut.p2_valid_r && dut.p2_r.kind == EV_ALLOC) begin
+        assert (dut.p2_info_r.cpl == ctx_r[dut.p2_r.tag]);
+      end
+      if (dut.p2_valid_r && dut.p2_r.kind != EV_ALLOC) begin
+        assert (dut.info_ram == tag_info_t'(dut.u_info_ram.g_flop.mem[dut.p2_r.tag]));
+      end
+      // events that entered ahead of the allocation of their tag see the old context
+      if (dut.p3_valid_r && dut.p3_r.kind inside {EV_ALLOC, EV_CPL, EV_END}
+          && phase_r[dut.p3_r.tag] == TS_OPEN
+          && !(dut.p1_valid_r && dut.p1_r.kind == EV_ALLOC && dut.p1_r.tag == dut.p3_r.tag)
+          && !(dut.p2_valid_r && dut.p2_r.kind == EV_ALLOC && dut.p2_r.tag == dut.p3_r.tag)) begin
+        assert (dut.p3_info_r.cpl == ctx_r[dut.p3_r.tag]);
+      end
+      if (dut.p4_cpl_r) begin
+        assert (dut.p4_cpl_data_r.ctx == ctx_r[dut.p4_tag_r]);
+      end
+      for (int i = 0; i < 8; i++) begin
+        if (4'(i) < dut.u_cpl_fifo.count_r) begin
+          assert (cpl_req_t'(dut.u_cpl_fifo.mem_r[3'(dut.u_cpl_fifo.rd_ptr_r + 3'(i))]).ctx
+              == ctx_r[cpl_req_t'(dut.u_cpl_fifo.mem_r[3'(dut.u_cpl_fifo.rd_ptr_r + 3'(i))]).tag]);
+        end
+      end
+      for (int t = 0; t < NUM_TAG; t++) begin
+        if (phase_r[t] inside {TS_OPEN, TS_DROPPED, TS_CPL_OUT, TS_RELEASED}
+            && !(dut.p1_valid_r && dut.p1_r.kind == EV_ALLOC && dut.p1_r.tag == tag_t'(t))) begin
+          assert (tag_info_t'(dut.u_info_ram.g_flop.mem[t]).cpl == ctx_r[t]);
+        end
+      end
+    end
+  end
+
+  // the taken tags are the queue, and fresh ones sit in it in counter order
+  always_ff @(posedge i_clk) begin
+    if (INDUCT && rst_n) begin
+      logic [TAG_W:0] taken_count;
+      taken_count = '0;
+      for (int t = 0; t < NUM_TAG; t++) begin
+        taken_count = taken_count + (TAG_W + 1)'(phase_r[t] == TS_TAKEN);
+      end
+      assert (count_r == taken_count);
+      for (int i = 0; i < NUM_TAG; i++) begin
+        if ((TAG_W + 1)'(i) < count_r) begin
+          assert (phase_r[order_r[i]] == TS_TAKEN);
+          for (int j = i + 1; j < NUM_TAG; j++) begin
+            if ((TAG_W + 1)'(j) < count_r) begin
+              assert (order_r[i] != order_r[j]);
+              if ({1'b0, order_r[i]} >= dut.alloc_mark && {1'b0, order_r[j]} >= dut.alloc_mark) begin
+                assert (order_r[i] < order_r[j]);
+              end
+            end
+          end
+        end
       end
     end
   end
