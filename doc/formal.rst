@@ -86,10 +86,13 @@ end of a host-bound transfer only after the write responses of all its data
 (``dma_done``). The same property for transfers into the data buffer is not
 proved (see Limits).
 
-Each harness is run three ways: an unbounded proof with ``abc pdr``, a
-bounded proof with ``abc bmc3`` to the stated depth in cycles from reset,
-and a cover run with ``smtbmc yices`` that must reach every cover statement
-of the harness within the same depth. The cover statements show which cases
+Each harness is run three ways: an unbounded proof, a bounded proof with
+``abc bmc3`` to the stated depth in cycles from reset, and a cover run with
+``smtbmc yices`` that must reach every cover statement of the harness within
+the same depth. The unbounded proof of ``intr_order`` runs ``abc pdr``. That
+of ``cpl_tail`` runs k-induction with ``smtbmc yices`` over 6 cycles, which
+holds because the harness asserts, and proves with the properties, the
+invariants listed in the section of its unit. The cover statements show which cases
 the bounded proof reaches.
 
 .. list-table::
@@ -117,12 +120,8 @@ the bounded proof reaches.
 Results
 -------
 
-Figures are from one run of all proofs with ``JOBS=2`` on a shared
-eight-core machine under heavy load from other jobs. The whole run took
-about ten minutes of wall time, most of it in the two unbounded proofs
-that ran to their limit. Earlier runs of the same two proofs, of up to
-about ten minutes each, did not close either, so they were moved to
-``dv/formal/open``.
+Figures are wall clock on a shared eight-core machine under heavy load
+from other jobs, from the runs named below the table.
 
 .. list-table::
    :header-rows: 1
@@ -134,20 +133,20 @@ about ten minutes each, did not close either, so they were moved to
      - Result
      - Run time
    * - ``cpl_tail``
-     - abc pdr
+     - smtbmc yices, k-induction
      - unbounded
-     - time-out
-     - 300 s (limit)
+     - pass
+     - 165 s
    * - ``cpl_tail_bmc``
      - abc bmc3
      - 13 cycles
      - pass
-     - 48 s
+     - 141 s
    * - ``cpl_tail_cover``
      - smtbmc yices
      - 13 cycles
      - pass
-     - 29 s
+     - 128 s
    * - ``intr_order``
      - abc pdr
      - unbounded
@@ -164,20 +163,20 @@ about ten minutes each, did not close either, so they were moved to
      - pass
      - 7 s
    * - ``tag_order``
-     - abc pdr
+     - smtbmc bitwuzla, k-induction
      - unbounded
-     - time-out
-     - 300 s (limit)
+     - pass
+     - 1,260 s
    * - ``tag_order_bmc``
      - abc bmc3
      - 15 cycles
      - pass
-     - 13 s
+     - 251 s
    * - ``tag_order_cover``
      - smtbmc yices
      - 15 cycles
      - pass
-     - 13 s
+     - 232 s
    * - ``dma_done_bmc``
      - abc bmc3
      - 12 cycles
@@ -189,7 +188,17 @@ about ten minutes each, did not close either, so they were moved to
      - pass
      - 31 s
 
-The two ``dma_done`` rows come from separate runs on the same machine at a
+The three ``tag_order`` rows come from runs at a load average of about 50,
+where most of the bounded and cover time is Yosys. Of the 1,260 s of the
+unbounded run, about 240 s went to Yosys before the solver started and
+about 850 s to the last induction step. It exceeds the 600 s limit of
+``make formal``, so it stays in ``dv/formal/open`` and is run by
+``make formal-open``. The same proof with ``smtbmc yices`` in place of
+bitwuzla had not decided the last induction step when it was stopped at
+1,200 s. The three ``cpl_tail`` rows come from one run of
+``bash scripts/formal.sh cpl_tail cpl_tail_bmc cpl_tail_cover`` with three
+jobs at a load average of about 33, after the CQ head check against the CQEs
+sent on W was added. The two ``dma_done`` rows come from separate runs on the same machine at a
 load average of about 8. At a load of 50 to 60 an earlier form of the proof
 took 504 s. The unbounded form of ``dma_done`` (in
 ``dv/formal/open``) was not run to a result.
@@ -209,13 +218,29 @@ The bounded proof and the cover run check each CQE write on AW. The
 unbounded proof (parameter ``AT_QUEUE``) checks each CQE where it enters the
 CQE write queue in ``ocn_cpl_out``, which keeps AW in queue order, and then
 advances the tail at that point. For it the harness asserts, and proves
-along with the properties, that the CQ word in the state RAM holds the
-shadow tail (one ahead while the CQE is in the last stage), that the shadow
-head lies from the head in the head RAM to the RTL tail, that every head
-doorbell of the CQ on its way through the doorbell skid and the first two
-stages lies between the RAM head and the shadow head in arrival order, that
-the newest of them is the shadow head, and that the forwarded CQ word and
-head seen by the decision stage equal the RAM contents.
+along with the properties, these invariants:
+
+- the CQ word in the state RAM holds the shadow tail, one ahead while the
+  CQE is in the last stage, and the shadow head lies from the head in the
+  head RAM to the RTL tail. The RAM head may lag the shadow head, because
+  the unit refuses a head past a CQE whose W beat has not gone out;
+- every head doorbell of the CQ on its way through the doorbell skid and the
+  first two stages lies between the RAM head and the shadow head in arrival
+  order, and the newest of them is the shadow head;
+- the forwarded CQ word and head seen by the decision stage equal the RAM
+  contents;
+- before the watched CQ is created, no operation, doorbell, completion or
+  chain entry of it is in the unit and its live flag is clear. While its
+  create is on its way, nothing of the CQ sits in a later stage or in the
+  chain queue, and the shadow head, the shadow tail and every doorbell of
+  it on its way are zero;
+- the chain queue count agrees with its pointers, and the interrupt notice
+  queue holds no more entries than the CQE write responses without error
+  that have not yet been matched by a notice.
+
+The unbounded proof creates the watched CQ once. It may be invalidated,
+and every other CQ is created and invalidated freely. The bounded proof and
+the cover run create the watched CQ any number of times.
 
 .. list-table::
    :header-rows: 1
@@ -240,7 +265,8 @@ head seen by the decision stage equal the RAM contents.
        input, and
        not while the function is in reset, with a size of two to four
        entries. A CQ is invalidated only when it exists and holds no tag,
-       and during a function reset only after the park list flush is done.
+       and during a function reset only after the park list flush is done,
+       and never in the cycle a completion request for it is taken.
    * - function reset
      - the reset may start at any time, one park list flush is requested
        during it, and it ends only after the flush is done and the unit
@@ -319,6 +345,39 @@ stray and repeated messages.
      - taken only when the unit is ready, for function 0 and used slots
    * - function reset, lookups, readies
      - free
+
+Both tag pool harnesses keep a reference phase for every tag (free, taken,
+open, dropped, completion out, released), set at the free list, the
+allocation, the completion request, the release and the push back onto the
+free list. For the unbounded forms they assert, and prove with the
+properties, these invariants (``dv/formal/ocn_formal_tag_inv.svh``):
+
+- the completion and transfer queues and the free list hold counts that
+  agree with their pointers, and each of the two queues has room for every
+  event in the pipeline that may push it;
+- a tag sits at most once in the free list, in the completion queue, on the
+  release path and on the transfer path (transfer queue, data mover and
+  transfer end), and a tag in the free list is free;
+- a tag at or past the allocation mark is free or taken and has nothing in
+  the unit, and a tag handed out from the counter and not yet allocated is
+  taken;
+- for every tag allocated since reset the state word after the newest write
+  agrees with the phase. It is free while the phase is free or taken. While
+  the phase is open, a completion request is queued exactly when the word
+  is done. The word is done while the request is out or its release is on
+  its way. The active flag is set exactly when one transfer of the tag is
+  queued, with the data mover or ending;
+- the state word seen by the step is the newest one of its tag, the word
+  read a stage earlier is the RAM word unless a newer write is forwarded,
+  the RAM address copies hold the tag of their stage, and each event is
+  marked known exactly when its tag was allocated before it entered;
+- an allocation on its way matches the phase set for it, and a recycled tag
+  is free in the state RAM while its allocation is on its way.
+
+``tag_pool_once`` also keeps the completion context of every tag as
+allocated and asserts that the completion request carries it. For the
+unbounded form it asserts that the context travels unchanged through the
+info RAM, the pipeline and the completion queue.
 
 Data mover
 ----------
@@ -451,6 +510,11 @@ assertion named below, at the cycle from reset given.
      - ``ocn_cpl``: ``assign full = tail_next == head;`` made
        ``assign full = 1'b0;``
      - FAIL, the not-full assertion at cycle 9
+   * - ``cpl_tail``
+     - the same fault
+     - FAIL, the induction step fails on the not-full assertion after 135 s,
+       while the base case of 6 cycles holds. SymbiYosys reports ERROR,
+       because the solver stops while it writes the induction trace.
    * - ``cpl_tail_bmc``
      - ``ocn_cpl_out``: the interrupt notice queue pushed when a CQE is
        queued (``.i_in_valid (i_cqe_valid)``) in place of at its write
@@ -512,13 +576,26 @@ bytes are skipped ends with an entry without a burst. That assumption was
 corrected in the proof and the bind module as well, and with the final bind
 modules both tests passed.
 
+The invariants that the unbounded ``cpl_tail`` proof and the unbounded
+tag pool proofs assert are written again as concurrent SVA in
+``dv/tb/tb_ocn_props_cpl_tail.sv`` and ``dv/tb/tb_ocn_props_tag_inv.sv``,
+bound into ``ocn_cpl`` and ``ocn_tag_pool``. The completion engine's are
+checked for every CQ. The tag pool's per-tag invariants scan queues, so
+they are immediate assertions in a clocked block, checked in each cycle
+for every tag that an event names (the tag in the last pipeline stage, the
+tag at the queue outputs, the tag handed out and the tag allocated), and a
+tag handed out from the free list is checked to sit in it once. The
+assumption that an invalidate never meets a completion request for the
+same CQ is checked there as well. That the watched CQ is created once is a
+restriction of the unbounded proof and is not checked in simulation.
+
 Running
 -------
 
 ``make formal`` runs every ``dv/formal/*.sby`` in its own folder under
 ``$(BUILD)/formal``, ``JOBS`` at a time, each under ``FORMAL_TIMEOUT``
-seconds (default 600). The unbounded proofs that have not closed
-(``cpl_tail`` and ``tag_order`` here, the unbounded forms of the command
+seconds (default 600). The unbounded proofs that have not closed, or
+that close only past that limit (``tag_order`` here, the unbounded forms of the command
 accounting, delete and data mover proofs, and three of the bounded service
 and tag pool proofs) are kept in ``dv/formal/open`` and are not part
 of ``make formal``. ``make formal-open`` runs them outside CI, each under
@@ -533,10 +610,9 @@ Limits
 
 - The bounded completion proof reaches a full CQ and a parked completion
   but not a tail wrap, a park list replay or a flush, which lie beyond 13
-  cycles from reset. On the shared machine each further step took over two
-  minutes. Those cases
-  rest on the unbounded proof, which does not close (see Results), and on
-  the bind modules in simulation.
+  cycles from reset. Those cases rest on the unbounded proof of
+  ``cpl_tail``, which covers every reachable state of its harness with the
+  watched CQ created once, and on the bind modules in simulation.
 - ``dma_done`` covers the host side of the data mover's completion. The
   buffer side, where the same module waits for the data buffer's write
   responses, is not proved. That the B2H pipe pushes one track entry per
@@ -548,10 +624,11 @@ Limits
   the other two were not run unbounded. ``dma_service3`` has no unbounded
   form.
 - Head doorbells of the watched CQ that lie beyond the written entries are
-  left out of ``cpl_tail``. The completion engine checks a doorbell against
-  its own tail, which counts CQEs decided but not yet written, so such a
-  doorbell may be taken. The bind module raises an error for a doorbell
-  between the written and the decided tail.
+  left out of the bounded ``cpl_tail`` proof, and those beyond the queued
+  entries out of the unbounded one. The completion engine refuses a head
+  past the oldest CQE whose W beat has not gone out, and the proofs do not
+  check that refusal. The bind module raises an error for a doorbell between
+  the written and the queued tail.
 - The proofs are of single units. The channels between them are covered by
   the bind modules in simulation only.
 - The interrupt proof bounds the number of MSI-X writes by the CQE events of

@@ -75,6 +75,8 @@ taken but not allocated. The proof shows:
 * a tag is handed out only when it is free, so no tag is allocated twice;
 * a completion request is issued only for a tag allocated as dispatched or
   as an error, and only once per allocation;
+* the completion request carries the completion context (function, SQ, CQ,
+  SQID, CID and admin flags) written at the tag's allocation;
 * a tag returns to the free list only after its completion request was
   released, or at once when it was allocated as dropped, so no tag is freed
   twice or freed with its command still open.
@@ -160,7 +162,8 @@ interest.
      - ``cmd_parse_once``
      - bounded, depth 15
    * - Each allocation as dispatched or as an error gives at most one
-       completion request, and a drop gives none.
+       completion request, and a drop gives none. The request carries the
+       completion context written at the allocation.
      - ``tag_pool_once``
      - bounded, depth 12
    * - Each completion request gives at most one CQE, on the CQ of the
@@ -170,14 +173,13 @@ interest.
      - ``cpl_once``
      - bounded, depth 13
 
-The following steps are not proved. The top-level tests check them end to
-end, because the reference model predicts every CQE:
+The composition is therefore not complete. The following steps are not
+proved, and the top-level tests check them end to end, because the
+reference model predicts every CQE:
 
 * the fetch engine issues a read only for a grant and its delete marker
   only after the arbiter's idle report, and the SQE message carries the CQ
   bound to the SQ;
-* the tag pool hands the completion context written at allocation to the
-  completion engine with the request;
 * every allocation as dispatched or as an error eventually gives its
   completion request, and every request is eventually released. Parked
   completions wait for a head doorbell, and a function reset flushes them,
@@ -356,16 +358,26 @@ for either bounded service proof.
 Proof                      Engine      Kind                Result      Time
 =========================  ==========  ==================  ==========  =======
 ``fetch_emit_order``       abc pdr     unbounded           pass        227 s
-``tag_pool_once``          abc pdr     unbounded           open        900 s
-``tag_pool_once_bmc``      abc bmc3    bounded, depth 12   pass        10 s
+``tag_pool_once``          smtbmc      unbounded           open        1,500 s
+``tag_pool_once_bmc``      abc bmc3    bounded, depth 12   pass        145 s
 ``fetch_arb_service``      abc pdr     unbounded           open        1,200 s
 ``fetch_arb_service_bmc``  abc bmc3    bounded, depth 30   pass        8 s
 ``dma_service``            abc pdr     unbounded           open        1,200 s
 ``dma_service_bmc``        abc bmc3    bounded, depth 30   pass        9 s
 =========================  ==========  ==================  ==========  =======
 
-An open proof is one that the engine had neither proved nor refuted when it
-was stopped at the time given. The three open proofs are kept in
+The ``tag_pool_once_bmc`` time is from a run at a load average of about
+50, after the completion context was added to the proof, and most of it is
+Yosys. An open proof is one that the engine had neither proved nor refuted when it
+was stopped at the time given. The unbounded ``tag_pool_once`` asserts the
+invariants of the tag pool section of the Formal verification document and
+runs k-induction over 3 cycles. Its base case holds, and the last induction
+step was still undecided when the run was stopped, after 1,200 s with
+yices and 1,500 s with boolector, at a load average of about 50. Earlier
+forms with fewer invariants each failed the induction step within three
+minutes, and every such counterexample led to one of the invariants now
+asserted. ``abc pdr`` on the same harness reached frame 11 in 1,200 s
+without a result. The three open proofs are kept in
 ``dv/formal/open`` and run by ``make formal-open`` outside CI. k-induction
 with ``smtbmc yices`` at depth 30 was also tried on each and found an
 induction counterexample, so each needs further invariants. Their bounded
@@ -394,6 +406,10 @@ Proof                      Fault                                               F
 ``tag_pool_once_bmc``      a completion of a tag with no active transfer in    step 9
                            ``ocn_tag_step`` leaves the phase dispatched
                            instead of done, so a second completion is taken
+``tag_pool_once_bmc``      ``ocn_tag_pool`` takes the context of every event   step 9
+                           from the event record instead of the info RAM
+                           (``assign p2_info = p2_info_r;``), so a
+                           completion request carries an empty context
 ``fetch_arb_service_bmc``  the refill condition of ``ocn_fetch_arb_sel``       step 28
                            counts every backlogged function with deficit
                            left, locked or not
