@@ -576,6 +576,21 @@ bytes are skipped ends with an entry without a burst. That assumption was
 corrected in the proof and the bind module as well, and with the final bind
 modules both tests passed.
 
+The invariants that the unbounded ``cpl_tail`` proof and the unbounded
+tag pool proofs assert are written again as concurrent SVA in
+``dv/tb/tb_ocn_props_cpl_tail.sv`` and ``dv/tb/tb_ocn_props_tag_inv.sv``,
+bound into ``ocn_cpl`` and ``ocn_tag_pool``. The completion engine's are
+checked for every CQ. The tag pool's per-tag invariants scan queues, so
+they are immediate assertions in a clocked block, checked in each cycle
+for every tag that an event names (the tag in the last pipeline stage, the
+tag at the queue outputs, the tag handed out and the tag allocated), and a
+tag handed out from the free list is checked to sit in it once. The
+assumption that an invalidate never meets a completion request for the
+same CQ is checked there as well. That the watched CQ is created once is a
+restriction of the unbounded proof and is not checked in simulation. With
+both modules compiled in (coverage on, seed 1), top_flr, top_reset_parked,
+top_cq_shared, top_random_1 and top_random_3 passed.
+
 Running
 -------
 

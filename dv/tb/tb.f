@@ -9,8 +9,10 @@ dv/tb/tb_ocn_pkg.sv
 dv/tb/tb_ocn_cover.sv
 dv/tb/tb_ocn_cover_units.sv
 dv/tb/tb_ocn_props_cpl.sv
+dv/tb/tb_ocn_props_cpl_tail.sv
 dv/tb/tb_ocn_props_intr.sv
 dv/tb/tb_ocn_props_tag.sv
+dv/tb/tb_ocn_props_tag_inv.sv
 dv/tb/tb_ocn.sv
 dv/tb/tb_ocn_props_fetch.sv
 dv/tb/tb_ocn_props_dma.sv
