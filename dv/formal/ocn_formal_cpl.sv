@@ -560,7 +560,7 @@ module ocn_formal_cpl
   always_comb begin
     op_chain_watch = 1'b0;
     for (int i = 0; i < 16; i++) begin
-      chain_entry[i] = chain_op_t'(u_dut.u_chain.mem_r[4'(u_dut.u_chain.rd_ptr_r + 4'(i))]);
+      chain_entry[i] = chain_op_t'(u_dut.u_chain.mem_r[4'(u_dut.u_chain.rd_ptr_r+4'(i))]);
       if (5'(i) < u_dut.u_chain.count_r && chain_entry[i].cq == watch_r) begin
         op_chain_watch = 1'b1;
       end

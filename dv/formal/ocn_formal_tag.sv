@@ -67,7 +67,7 @@ module ocn_formal_tag
   // one reset cycle, then run
   always_ff @(posedge i_clk) started_r <= 1'b1;
   assign i_rst_n = started_r;
-  assign rst_n = started_r;
+  assign rst_n   = started_r;
 
   ocn_tag_pool #(
       .FUNCS(FUNCS)
@@ -162,7 +162,7 @@ module ocn_formal_tag
   assign xfer_tag = o_xfer.tag;
   assign end_tag = i_xfer_end.tag;
 
-`include "ocn_formal_tag_inv.svh"
+  `include "ocn_formal_tag_inv.svh"
 
   // tags with the parser and completions with the completion engine
   logic [NUM_TAG-1:0] taken_r;

@@ -33,26 +33,26 @@ module tb_ocn_props_cpl_tail
     input qidx_t     s3_cq_r,
 
     // input skids
-    input logic                                 cpl_out_valid,
-    input cpl_req_t                             cpl_out,
-    input logic                                 cpl_skid_valid,
-    input cpl_req_t                             cpl_skid,
-    input logic                                 db_out_valid,
-    input cq_db_t                               db_out,
-    input logic                                 db_skid_valid,
-    input cq_db_t                               db_skid,
-    input logic                                 qb_out_valid,
+    input logic                                   cpl_out_valid,
+    input cpl_req_t                               cpl_out,
+    input logic                                   cpl_skid_valid,
+    input cpl_req_t                               cpl_skid,
+    input logic                                   db_out_valid,
+    input cq_db_t                                 db_out,
+    input logic                                   db_skid_valid,
+    input cq_db_t                                 db_skid,
+    input logic                                   qb_out_valid,
     input logic     [$bits(qb_kind_e)+QIDX_W-1:0] qb_out,
-    input logic                                 qb_skid_valid,
+    input logic                                   qb_skid_valid,
     input logic     [$bits(qb_kind_e)+QIDX_W-1:0] qb_skid,
 
     // chain queue, live flags and interrupt notice queue
     input logic      [$clog2(CHAIN_DEPTH+1)-1:0] chain_count,
     input logic      [  $clog2(CHAIN_DEPTH)-1:0] chain_wr_ptr,
     input logic      [  $clog2(CHAIN_DEPTH)-1:0] chain_rd_ptr,
-    input chain_op_t                             chain_mem     [CHAIN_DEPTH],
-    input logic      [              NUM_QSLOT-1:0] cq_live_r,
-    input logic      [                        1:0] intr_count
+    input chain_op_t                             chain_mem   [CHAIN_DEPTH],
+    input logic      [            NUM_QSLOT-1:0] cq_live_r,
+    input logic      [                      1:0] intr_count
 );
 
   localparam int PTR_W = $clog2(CHAIN_DEPTH);
@@ -77,9 +77,9 @@ module tb_ocn_props_cpl_tail
 
   // CQs created since reset, the tail of CQEs queued and the host head
   logic  [NUM_QSLOT-1:0] created_r;
-  qptr_t                 size_r     [NUM_QSLOT];
-  qptr_t                 pushed_r   [NUM_QSLOT];
-  qptr_t                 head_r     [NUM_QSLOT];
+  qptr_t                 size_r        [NUM_QSLOT];
+  qptr_t                 pushed_r      [NUM_QSLOT];
+  qptr_t                 head_r        [NUM_QSLOT];
   int                    intr_credit_r;
 
   always_ff @(posedge i_clk) begin
@@ -152,9 +152,9 @@ module tb_ocn_props_cpl_tail
   else $error("tb_ocn_props_cpl_tail: CQ invalidated in the cycle a completion for it arrives");
 
   // queue bookkeeping
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      chain_count <= ($clog2(CHAIN_DEPTH + 1))'(CHAIN_DEPTH)
-      && PTR_W'(chain_wr_ptr - chain_rd_ptr) == chain_count[PTR_W-1:0])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chain_count <= ($clog2(
+      CHAIN_DEPTH + 1
+  ))'(CHAIN_DEPTH) && PTR_W'(chain_wr_ptr - chain_rd_ptr) == chain_count[PTR_W-1:0])
   else $error("tb_ocn_props_cpl_tail: chain queue count out of step with its pointers");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(intr_count) <= intr_credit_r)
   else $error("tb_ocn_props_cpl_tail: interrupt notices queued beyond the write responses");
@@ -181,16 +181,19 @@ module tb_ocn_props_cpl_tail
 
   // the CQ word and head seen by the decision stage agree with the shadow
   // tail and head
-  logic s2_shadow;
+  logic  s2_shadow;
   qptr_t s2_tail;
 
   assign s2_shadow = s2_valid_r && s2_r.kind inside {CO_CPL, CO_POP, CO_DB}
       && created_r[s2_r.cq] && !create_skid[s2_r.cq] && !create_s1[s2_r.cq];
-  assign s2_tail = (s3_cqe_r && s3_cq_r == s2_r.cq) ?
-      next_slot(pushed_r[s2_r.cq], size_r[s2_r.cq]) : pushed_r[s2_r.cq];
+  assign s2_tail = (s3_cqe_r && s3_cq_r == s2_r.cq) ? next_slot(
+      pushed_r[s2_r.cq], size_r[s2_r.cq]
+  ) : pushed_r[s2_r.cq];
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s2_shadow |-> state.tail == s2_tail && in_span(head_r[s2_r.cq], head, state.tail))
+      s2_shadow |-> state.tail == s2_tail && in_span(
+      head_r[s2_r.cq], head, state.tail
+  ))
   else $error("tb_ocn_props_cpl_tail: CQ word out of step with the CQEs queued");
 
 endmodule

@@ -62,40 +62,40 @@ module tb_ocn_props_tag_inv
     input logic       p4_xfer_r,
     input logic       p4_free_r,
     input tag_t       p4_tag_r,
-    input tag_state_t state_mem  [NUM_TAG],
-    input tag_info_t  info_mem   [NUM_TAG],
+    input tag_state_t state_mem     [NUM_TAG],
+    input tag_info_t  info_mem      [NUM_TAG],
 
     // output queues, free list and input skids
-    input logic [$clog2(OUT_DEPTH+1)-1:0] cpl_count,
-    input logic [  $clog2(OUT_DEPTH)-1:0] cpl_wr_ptr,
-    input logic [  $clog2(OUT_DEPTH)-1:0] cpl_rd_ptr,
-    input cpl_req_t                       cpl_mem    [OUT_DEPTH],
-    input logic [$clog2(OUT_DEPTH+1)-1:0] xfer_count,
-    input logic [  $clog2(OUT_DEPTH)-1:0] xfer_wr_ptr,
-    input logic [  $clog2(OUT_DEPTH)-1:0] xfer_rd_ptr,
-    input xfer_t                          xfer_mem   [OUT_DEPTH],
-    input logic [              TAG_W:0] next_r,
-    input logic [              TAG_W:0] alloc_mark,
-    input logic [$clog2(NUM_TAG+1)-1:0] free_count,
-    input logic [$clog2(NUM_TAG+1)-1:0] free_ram_count,
-    input logic [          TAG_W-1:0] free_wr_ptr,
-    input logic [          TAG_W-1:0] free_ram_wr_ptr,
-    input logic [          TAG_W-1:0] free_rd_ptr,
-    input logic                       free_rd_pending,
-    input tag_t                       free_rd_data,
-    input logic                       free_head_valid,
-    input tag_t                       free_head,
-    input logic                       free_next_valid,
-    input tag_t                       free_next,
-    input tag_t                       free_mem   [NUM_TAG],
-    input logic                       rel_out_valid,
-    input cpl_release_t               rel_out,
-    input logic                       rel_skid_valid,
-    input cpl_release_t               rel_skid,
-    input logic                       end_out_valid,
-    input xfer_end_t                  end_out,
-    input logic                       end_skid_valid,
-    input xfer_end_t                  end_skid
+    input logic         [$clog2(OUT_DEPTH+1)-1:0] cpl_count,
+    input logic         [  $clog2(OUT_DEPTH)-1:0] cpl_wr_ptr,
+    input logic         [  $clog2(OUT_DEPTH)-1:0] cpl_rd_ptr,
+    input cpl_req_t                               cpl_mem        [OUT_DEPTH],
+    input logic         [$clog2(OUT_DEPTH+1)-1:0] xfer_count,
+    input logic         [  $clog2(OUT_DEPTH)-1:0] xfer_wr_ptr,
+    input logic         [  $clog2(OUT_DEPTH)-1:0] xfer_rd_ptr,
+    input xfer_t                                  xfer_mem       [OUT_DEPTH],
+    input logic         [                TAG_W:0] next_r,
+    input logic         [                TAG_W:0] alloc_mark,
+    input logic         [  $clog2(NUM_TAG+1)-1:0] free_count,
+    input logic         [  $clog2(NUM_TAG+1)-1:0] free_ram_count,
+    input logic         [              TAG_W-1:0] free_wr_ptr,
+    input logic         [              TAG_W-1:0] free_ram_wr_ptr,
+    input logic         [              TAG_W-1:0] free_rd_ptr,
+    input logic                                   free_rd_pending,
+    input tag_t                                   free_rd_data,
+    input logic                                   free_head_valid,
+    input tag_t                                   free_head,
+    input logic                                   free_next_valid,
+    input tag_t                                   free_next,
+    input tag_t                                   free_mem       [  NUM_TAG],
+    input logic                                   rel_out_valid,
+    input cpl_release_t                           rel_out,
+    input logic                                   rel_skid_valid,
+    input cpl_release_t                           rel_skid,
+    input logic                                   end_out_valid,
+    input xfer_end_t                              end_out,
+    input logic                                   end_skid_valid,
+    input xfer_end_t                              end_skid
 );
 
   localparam int PTR_W = $clog2(OUT_DEPTH);
@@ -125,9 +125,9 @@ module tb_ocn_props_tag_inv
   assign end_take = i_xfer_end_valid && o_xfer_end_ready;
 
   // reference phase and context of every tag
-  tag_phase_e         phase_r [NUM_TAG];
-  tag_cpl_ctx_t       ctx_r   [NUM_TAG];
-  logic [NUM_TAG-1:0] moving_r;
+  tag_phase_e                 phase_r  [NUM_TAG];
+  tag_cpl_ctx_t               ctx_r    [NUM_TAG];
+  logic         [NUM_TAG-1:0] moving_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -153,7 +153,7 @@ module tb_ocn_props_tag_inv
   int xfer_pushers;
 
   always_comb begin
-    cpl_pushers = int'(p4_cpl_r);
+    cpl_pushers  = int'(p4_cpl_r);
     xfer_pushers = int'(p4_xfer_r);
     if (p1_valid_r && p1_r.kind != EV_REL) cpl_pushers++;
     if (p2_valid_r && p2_r.kind != EV_REL) cpl_pushers++;
@@ -171,13 +171,15 @@ module tb_ocn_props_tag_inv
       xfer_count <= CNT_W'(OUT_DEPTH) && PTR_W'(xfer_wr_ptr - xfer_rd_ptr) == xfer_count[PTR_W-1:0]
       && int'(xfer_count) + xfer_pushers <= OUT_DEPTH)
   else $error("tb_ocn_props_tag_inv: transfer queue count out of step");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      free_count == free_ram_count + $bits(free_count)'(free_rd_pending)
-      + $bits(free_count)'(free_head_valid) + $bits(free_count)'(free_next_valid)
-      && (!free_next_valid || free_head_valid)
-      && !(free_rd_pending && free_head_valid && free_next_valid)
-      && free_ram_wr_ptr == free_wr_ptr
-      && TAG_W'(free_wr_ptr - free_rd_ptr) == TAG_W'(free_ram_count))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_count == free_ram_count + $bits(
+      free_count
+  )'(free_rd_pending) + $bits(
+      free_count
+  )'(free_head_valid) + $bits(
+      free_count
+  )'(free_next_valid) && (!free_next_valid || free_head_valid) &&
+      !(free_rd_pending && free_head_valid && free_next_valid) && free_ram_wr_ptr == free_wr_ptr &&
+      TAG_W'(free_wr_ptr - free_rd_ptr) == TAG_W'(free_ram_count))
   else $error("tb_ocn_props_tag_inv: free list count out of step");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (!rel_skid_valid || rel_out_valid) && (!end_skid_valid || end_out_valid)
@@ -229,10 +231,12 @@ module tb_ocn_props_tag_inv
   // assertions in a clocked block.
   function automatic void check_tag(tag_t t);
     tag_state_t s = eff(t);
-    int rel_fly = stage_count(t, EV_REL) + int'(rel_out_valid && rel_out.tag == t)
-        + int'(rel_skid_valid && rel_skid.tag == t);
-    int end_fly = stage_count(t, EV_END) + int'(end_out_valid && end_out.tag == t)
-        + int'(end_skid_valid && end_skid.tag == t);
+    int rel_fly = stage_count(
+        t, EV_REL
+    ) + int'(rel_out_valid && rel_out.tag == t) + int'(rel_skid_valid && rel_skid.tag == t);
+    int end_fly = stage_count(
+        t, EV_END
+    ) + int'(end_out_valid && end_out.tag == t) + int'(end_skid_valid && end_skid.tag == t);
     int alloc_fly = stage_count(t, EV_ALLOC);
     int cpl_n = cpl_occ(t);
     int moves = xfer_occ(t) + int'(moving_r[t]) + end_fly;
@@ -289,8 +293,10 @@ module tb_ocn_props_tag_inv
       if (take) begin
         check_tag(o_free_tag);
         assert ({1'b0, o_free_tag} >= next_r || free_occ(o_free_tag) == 1)
-        else $error("tb_ocn_props_tag_inv: tag %0d handed out while not in the free list once",
-                    o_free_tag);
+        else
+          $error(
+              "tb_ocn_props_tag_inv: tag %0d handed out while not in the free list once", o_free_tag
+          );
       end
       if (alloc) check_tag(i_tag_alloc.tag);
     end
@@ -299,7 +305,9 @@ module tb_ocn_props_tag_inv
   // the forwarded state word, the known mark and the completion context on
   // their way through the pipeline
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      p3_valid_r && p3_r.kind != EV_QB && p3_known_r |-> cur == eff(p3_r.tag))
+      p3_valid_r && p3_r.kind != EV_QB && p3_known_r |-> cur == eff(
+      p3_r.tag
+  ))
   else $error("tb_ocn_props_tag_inv: step saw a stale state word");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       hist2_valid_r |-> state_mem[hist2_tag_r] == hist2_state_r)
@@ -322,18 +330,30 @@ module tb_ocn_props_tag_inv
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       p1_valid_r && p1_r.kind == EV_ALLOC |-> phase_r[p1_r.tag] == ((p1_r.akind inside
       {TA_DISPATCH, TA_ERROR}) ? TS_OPEN : TS_DROPPED) && p1_info_r.cpl == ctx_r[p1_r.tag]
-      && (!p1_seen_r || eff(p1_r.tag).phase == PH_FREE && !eff(p1_r.tag).active))
+      && (!p1_seen_r || eff(
+      p1_r.tag
+  ).phase == PH_FREE && !eff(
+      p1_r.tag
+  ).active))
   else $error("tb_ocn_props_tag_inv: allocation in stage 1 out of step");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       p2_valid_r && p2_r.kind == EV_ALLOC |-> phase_r[p2_r.tag] == ((p2_r.akind inside
       {TA_DISPATCH, TA_ERROR}) ? TS_OPEN : TS_DROPPED) && p2_info_r.cpl == ctx_r[p2_r.tag]
       && {1'b0, p2_r.tag} < alloc_mark
-      && (!p2_known_r || eff(p2_r.tag).phase == PH_FREE && !eff(p2_r.tag).active))
+      && (!p2_known_r || eff(
+      p2_r.tag
+  ).phase == PH_FREE && !eff(
+      p2_r.tag
+  ).active))
   else $error("tb_ocn_props_tag_inv: allocation in stage 2 out of step");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       p3_valid_r && p3_r.kind == EV_ALLOC |-> phase_r[p3_r.tag] == ((p3_r.akind inside
       {TA_DISPATCH, TA_ERROR}) ? TS_OPEN : TS_DROPPED) && {1'b0, p3_r.tag} < alloc_mark
-      && (!p3_known_r || eff(p3_r.tag).phase == PH_FREE && !eff(p3_r.tag).active))
+      && (!p3_known_r || eff(
+      p3_r.tag
+  ).phase == PH_FREE && !eff(
+      p3_r.tag
+  ).active))
   else $error("tb_ocn_props_tag_inv: allocation in stage 3 out of step");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       p1_valid_r |-> p1_state_tag_r == p1_r.tag && p1_info_tag_r == p1_r.tag
