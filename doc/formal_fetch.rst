@@ -373,7 +373,8 @@ was stopped at the time given. The unbounded ``tag_pool_once`` asserts the
 invariants of the tag pool section of the Formal verification document and
 runs k-induction over 3 cycles. Its base case holds, and the last induction
 step was still undecided when the run was stopped, after 1,200 s with
-yices and 1,500 s with boolector, at a load average of about 50. Earlier
+yices and 1,500 s each with boolector and with bitwuzla (the engine of the
+file in ``dv/formal/open``), at a load average of about 50. Earlier
 forms with fewer invariants each failed the induction step within three
 minutes, and every such counterexample led to one of the invariants now
 asserted. ``abc pdr`` on the same harness reached frame 11 in 1,200 s

@@ -1,9 +1,9 @@
 [options]
 mode prove
-aigsmt none
+depth 3
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -D OCN_NUM_FUNC=1 -D OCN_NUM_IOQ=4 -D OCN_NUM_VEC=4 -D OCN_NUM_NS=4 -D OCN_NUM_TAG=8 ocn_pkg.sv ocn_tag_pool_pkg.sv ocn_ram_1r1w.sv ocn_fifo.sv ocn_fifo_ram.sv ocn_skid.sv ocn_rr_pick.sv ocn_tag_free.sv ocn_tag_ctx.sv ocn_tag_count.sv ocn_tag_intake.sv ocn_tag_step.sv ocn_tag_pool.sv tag_pool_once.sv --top fv_tag_pool_once -G INDUCT=1
