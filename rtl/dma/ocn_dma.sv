@@ -406,18 +406,21 @@ module ocn_dma
   // PI setup of each chunk, read by the pipe front with the chunk table
   if (PI_EN) begin : g_pi_tab
     for (genvar d = 0; d < 2; d++) begin : g_dir
+      localparam int IDS = dir_ids(dir_e'(d));
+      localparam int IDX_W = id_index_width(IDS);
+
       logic [$bits(pi_chunk_t)-1:0] rd_data;
 
       ocn_ram_1r1w #(
           .WIDTH($bits(pi_chunk_t)),
-          .DEPTH(DIR_IDS)
+          .DEPTH(IDS)
       ) u_tab (
           .i_clk    (i_clk),
           .i_wr_en  (lk_done && lk_cut.id[CHUNK_ID_W-1] == 1'(d)),
-          .i_wr_addr(lid_t'(lk_cut.id)),
+          .i_wr_addr(IDX_W'(lk_cut.id)),
           .i_wr_data(lk_pi),
           .i_rd_en  (ct_rd_en[d]),
-          .i_rd_addr(ct_rd_id[d]),
+          .i_rd_addr(IDX_W'(ct_rd_id[d])),
           .o_rd_data(rd_data)
       );
 
@@ -457,7 +460,7 @@ module ocn_dma
 
     ocn_fifo_ram #(
         .WIDTH($bits(host_seg_t)),
-        .DEPTH(SEG_FIFO_DEPTH)
+        .DEPTH(prp_seg_depth(dir_e'(d)))
     ) u_q (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
@@ -506,11 +509,14 @@ module ocn_dma
     assign o_sgl_seg_ready = sseg_in_ready == 2'b11 && i_rst_n;
 
     for (genvar d = 0; d < 2; d++) begin : g_sseg
+      localparam int IDS = dir_ids(dir_e'(d));
+      localparam int IDX_W = id_index_width(IDS);
+
       logic push;
       logic here;
       logic [DONE_W-1:0] done_r;
       clen_t sum_r;
-      clen_t length_r[DIR_IDS];
+      clen_t length_r[IDS];
       logic end_valid_r;
       lid_t end_id_r;
       logic end_err_r;
@@ -521,7 +527,7 @@ module ocn_dma
 
       ocn_fifo_ram #(
           .WIDTH($bits(host_seg_t)),
-          .DEPTH(SEG_FIFO_DEPTH)
+          .DEPTH(SGL_SEG_DEPTH)
       ) u_q (
           .i_clk      (i_clk),
           .i_rst_n    (i_rst_n),
@@ -538,7 +544,7 @@ module ocn_dma
       // engine ended at 16 host bursts
       always_ff @(posedge i_clk) begin
         if (lk_done && to_sgl && here) begin
-          length_r[lid_t'(lk_cut.id)] <= lk_cut.length;
+          length_r[IDX_W'(lk_cut.id)] <= lk_cut.length;
         end
       end
 
@@ -563,7 +569,7 @@ module ocn_dma
       assign xl_valid[d][1] = end_valid_r;
       assign xl_id[d][1] = end_id_r;
       assign xl_err[d][1] = end_err_r;
-      assign xl_cut[d] = !end_err_r && end_len_r != length_r[end_id_r];
+      assign xl_cut[d] = !end_err_r && end_len_r != length_r[IDX_W'(end_id_r)];
       assign xl_len[d] = end_len_r;
 
       // a chunk goes to the pipe once the scheduler has settled its length

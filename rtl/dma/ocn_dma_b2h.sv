@@ -64,7 +64,7 @@ module ocn_dma_b2h
   localparam int JOB_DEPTH = 4;
   localparam int DESC_DEPTH = 16;
   localparam int AW_DEPTH = 8;
-  localparam int TRACK_DEPTH = 64;
+  localparam int TRACK_DEPTH = B2H_TRACK_DEPTH;
 
   logic job_valid;
   logic job_ready;

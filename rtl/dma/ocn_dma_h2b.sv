@@ -60,11 +60,11 @@ module ocn_dma_h2b
     output track_t o_trk
 );
 
-  localparam int RDINFO_DEPTH = 64;
-  localparam int JOB_DEPTH = 32;
+  localparam int RDINFO_DEPTH = H2B_RDINFO_DEPTH;
+  localparam int JOB_DEPTH = H2B_JOB_DEPTH;
   localparam int DESC_DEPTH = 16;
   localparam int AW_DEPTH = 8;
-  localparam int TRACK_DEPTH = 64;
+  localparam int TRACK_DEPTH = H2B_TRACK_DEPTH;
 
   logic job_valid;
   logic job_ready;

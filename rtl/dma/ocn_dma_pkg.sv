@@ -25,12 +25,49 @@ package ocn_dma_pkg;
   localparam int H2B_IDS = scaled_ids(DATA_RD_SLOTS, FULL_DATA_RD_SLOTS);
   localparam int B2H_IDS = scaled_ids(HOST_WR_SLOTS, FULL_WR_SLOTS);
   localparam int LID_W = CHUNK_ID_W - 1;
+
+  function automatic int min_of(int a, int b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic int max_of(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic int dir_ids(dir_e dir);
+    return (dir == DIR_B2H) ? B2H_IDS : H2B_IDS;
+  endfunction
+
+  function automatic int id_index_width(int ids);
+    return (ids > 1) ? $clog2(ids) : 1;
+  endfunction
+
+  // segment queues: 3 segments per PRP chunk at 4 KB pages for every id in
+  // use, and two SGL chunks of 16 bursts so that the next chunk is queued
+  // while the front splits one
+  localparam int PRP_CHUNK_SEGS = 3;
+  localparam int SGL_CHUNK_SEGS = 16;
+  localparam int SGL_SEG_DEPTH = 2 * SGL_CHUNK_SEGS;
+
+  function automatic int prp_seg_depth(dir_e dir);
+    return PRP_CHUNK_SEGS * dir_ids(dir);
+  endfunction
+
+  // h2b reads: the data read slots plus the 9 reads queued on the way to the
+  // pack stage, capped where 24 KB in flight binds first
+  localparam int H2B_RDINFO_DEPTH = min_of(DATA_RD_SLOTS + 9, 64);
+  localparam int H2B_JOB_DEPTH = max_of(min_of(DATA_RD_SLOTS, 32), 4);
+  localparam int H2B_TRACK_DEPTH = 16;
+
+  // b2h writes: the data client's cap at the host write port plus 8 chunk
+  // ends and discards
+  localparam int DATA_WR_CAP = 56;
+  localparam int B2H_TRACK_DEPTH = min_of(HOST_WR_SLOTS, DATA_WR_CAP) + 8;
   localparam int BYTES_W = 10;
   localparam int CHARGE_W = 14;
   localparam int DEFICIT_W = 26;
   localparam int QUANTUM_W = 24;
   localparam int MIN_BURST_CHARGE = 256;
-  localparam int SEG_FIFO_DEPTH = 64;
 
   typedef logic [LID_W-1:0] lid_t;
   typedef logic [BYTES_W-1:0] bytes_t;

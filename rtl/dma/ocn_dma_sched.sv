@@ -53,9 +53,11 @@ module ocn_dma_sched
 
   localparam int FIDX_W = (FUNCS > 1) ? $clog2(FUNCS) : 1;
   localparam int DESC_W = $bits(desc_t);
+  localparam int IDX_W = id_index_width(IDS);
 
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
   typedef logic [FIDX_W-1:0] fidx_t;
+  typedef logic [IDX_W-1:0] idx_t;
 
   typedef enum logic [2:0] {
     SC_IDLE,
@@ -74,10 +76,10 @@ module ocn_dma_sched
   } append_t;
 
   // lists and deficits
-  tag_t                                head_r        [  FUNCS];
-  tag_t                                tail_r        [  FUNCS];
+  tag_t                                head_r        [FUNCS];
+  tag_t                                tail_r        [FUNCS];
   logic        [            FUNCS-1:0] nonempty_r;
-  deficit_t                            deficit_r     [  FUNCS];
+  deficit_t                            deficit_r     [FUNCS];
   fidx_t                               cur_r;
   logic                                cur_valid_r;
 
@@ -92,13 +94,13 @@ module ocn_dma_sched
   logic                                pop_lock;
 
   // chunk ids
-  logic        [          DIR_IDS-1:0] id_busy_r;
-  tag_t                                id_tag_r      [DIR_IDS];
-  func_t                               id_func_r     [DIR_IDS];
-  logic        [          DIR_IDS-1:0] id_more_r;
+  logic        [              IDS-1:0] id_busy_r;
+  tag_t                                id_tag_r      [  IDS];
+  func_t                               id_func_r     [  IDS];
+  logic        [              IDS-1:0] id_more_r;
   logic                                id_any;
   lid_t                                id_free;
-  logic        [          DIR_IDS-1:0] id_tag_hit;
+  logic        [              IDS-1:0] id_tag_hit;
 
   // pickers
   logic        [            FUNCS-1:0] drain_req;
@@ -132,11 +134,11 @@ module ocn_dma_sched
 
   // appends
   logic        [                  1:0] xl_push;
-  append_t                             xl_entry      [      2];
+  append_t                             xl_entry      [    2];
   logic        [                  1:0] xl_in_ready;
   logic        [                  1:0] xl_out_valid;
   logic        [                  1:0] xl_out_ready;
-  append_t                             xl_out        [      2];
+  append_t                             xl_out        [    2];
   logic                                app_valid;
   append_t                             app;
   logic                                app_blocked;
@@ -266,7 +268,7 @@ module ocn_dma_sched
     end
   end
 
-  for (genvar i = 0; i < DIR_IDS; i++) begin : g_id_hit
+  for (genvar i = 0; i < IDS; i++) begin : g_id_hit
     assign id_tag_hit[i] = id_busy_r[i] && id_tag_r[i] == pop_tag_r;
   end
 
@@ -352,14 +354,14 @@ module ocn_dma_sched
 
   ocn_ram_1r1w #(
       .WIDTH($bits(snap_t)),
-      .DEPTH(DIR_IDS)
+      .DEPTH(IDS)
   ) u_snap (
       .i_clk    (i_clk),
       .i_wr_en  (snap_wr),
-      .i_wr_addr(id_free),
+      .i_wr_addr(idx_t'(id_free)),
       .i_wr_data(snap_wr_data),
       .i_rd_en  (i_xl_valid[1]),
-      .i_rd_addr(i_xl_id[1]),
+      .i_rd_addr(idx_t'(i_xl_id[1])),
       .o_rd_data(snap_rd_data)
   );
 
@@ -438,10 +440,10 @@ module ocn_dma_sched
 
   // appends from translation and intake
   for (genvar e = 0; e < 2; e++) begin : g_xl
-    lid_t id;
+    idx_t id;
     logic valid;
     logic err;
-    assign id = (e == 1) ? t3_id_r : i_xl_id[e];
+    assign id = idx_t'((e == 1) ? t3_id_r : i_xl_id[e]);
     assign valid = (e == 1) ? t3_valid_r : i_xl_valid[e];
     assign err = (e == 1) ? t3_err_r : i_xl_err[e];
     assign xl_entry[e].tag = id_tag_r[id];
@@ -450,7 +452,7 @@ module ocn_dma_sched
 
     ocn_fifo #(
         .WIDTH($bits(append_t)),
-        .DEPTH(DIR_IDS)
+        .DEPTH(IDS)
     ) u_xl (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
@@ -545,7 +547,7 @@ module ocn_dma_sched
 
   // descriptors
   assign desc_wr = cut_wr || (cut_fire ? more : intake);
-  assign desc_wr_addr = cut_wr ? id_tag_r[t3_id_r] : (cut_fire ? pop_tag_r : i_in.tag);
+  assign desc_wr_addr = cut_wr ? id_tag_r[idx_t'(t3_id_r)] : (cut_fire ? pop_tag_r : i_in.tag);
   always_comb begin
     desc_wr_data = '0;
     if (cut_wr) begin
@@ -643,19 +645,19 @@ module ocn_dma_sched
       id_busy_r <= '0;
     end else begin
       if (i_id_free_valid) begin
-        id_busy_r[i_id_free_id] <= 1'b0;
+        id_busy_r[idx_t'(i_id_free_id)] <= 1'b0;
       end
       if (cut_fire) begin
-        id_busy_r[id_free] <= 1'b1;
+        id_busy_r[idx_t'(id_free)] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (cut_fire) begin
-      id_tag_r[id_free]  <= pop_tag_r;
-      id_func_r[id_free] <= desc_r.func;
-      id_more_r[id_free] <= more;
+      id_tag_r[idx_t'(id_free)]  <= pop_tag_r;
+      id_func_r[idx_t'(id_free)] <= desc_r.func;
+      id_more_r[idx_t'(id_free)] <= more;
     end
   end
 
@@ -663,7 +665,7 @@ module ocn_dma_sched
   always_comb begin
     ct_wr_data = '0;
     if (cut_wr) begin
-      ct_wr_data.tag = id_tag_r[t3_id_r];
+      ct_wr_data.tag = id_tag_r[idx_t'(t3_id_r)];
       ct_wr_data.func = t3_desc_r.func;
       ct_wr_data.buf_addr = t3_desc_r.buf_addr;
       ct_wr_data.host_len = t3_len_r;
@@ -684,14 +686,14 @@ module ocn_dma_sched
 
   ocn_ram_1r1w #(
       .WIDTH($bits(dchunk_t)),
-      .DEPTH(DIR_IDS)
+      .DEPTH(IDS)
   ) u_chunks (
       .i_clk    (i_clk),
       .i_wr_en  (ct_wr),
-      .i_wr_addr(cut_wr ? t3_id_r : id_free),
+      .i_wr_addr(idx_t'(cut_wr ? t3_id_r : id_free)),
       .i_wr_data(ct_wr_data),
       .i_rd_en  (i_ct_rd_en),
-      .i_rd_addr(i_ct_rd_id),
+      .i_rd_addr(idx_t'(i_ct_rd_id)),
       .o_rd_data(ct_rd_data)
   );
 
@@ -730,13 +732,15 @@ module ocn_dma_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) xl_push[1] |-> xl_in_ready[1])
   else $error("ocn_dma_sched: append queue overflow");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_id_free_valid |-> id_busy_r[i_id_free_id])
+      i_id_free_valid |-> 32'(i_id_free_id) < IDS && id_busy_r[idx_t'(i_id_free_id)])
   else $error("ocn_dma_sched: free of an idle chunk id");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cut_fire |-> 32'(id_free) < IDS)
   else $error("ocn_dma_sched: chunk id beyond the ids in use");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_xl_valid[0] |-> id_busy_r[i_xl_id[0]])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ct_rd_en |-> 32'(i_ct_rd_id) < IDS)
+  else $error("ocn_dma_sched: chunk table read beyond the ids in use");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_xl_valid[0] |-> 32'(i_xl_id[0]) < IDS && id_busy_r[idx_t'(i_xl_id[0])])
   else $error("ocn_dma_sched: translation of an idle chunk id");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_xl_valid[1] |-> id_busy_r[i_xl_id[1]])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_xl_valid[1] |-> 32'(i_xl_id[1]) < IDS && id_busy_r[idx_t'(i_xl_id[1])])
   else $error("ocn_dma_sched: translation of an idle chunk id");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       t2_valid_r && t2_cut_r |-> !t2_err_r && t2_len_r != '0 && t2_rest_r != '0 &&
