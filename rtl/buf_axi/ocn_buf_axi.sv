@@ -65,14 +65,12 @@ module ocn_buf_axi
 
   // Read data lands in a ring of beats reserved in request order. A burst is
   // named by the ring index of its first beat, so IDs stay unique while the
-  // ring is smaller than the ID space. Two full bursts cover the buffer's
-  // 12-cycle latency at one beat per cycle, and the write slots cover the
-  // same loop for bursts of one beat, so both use the low IDs only.
-  localparam int RING_W = 5;
-  localparam int RING = 2 ** RING_W;
+  // ring is smaller than the ID space.
+  localparam int RING = 2 ** BUF_ID_W;
+  localparam int RING_W = BUF_ID_W;
   localparam int RING_CNT_W = RING_W + 1;
-  localparam int WR_SLOT_W = 5;
-  localparam int WR_SLOTS = 2 ** WR_SLOT_W;
+  localparam int WR_SLOTS = 2 ** BUF_ID_W;
+  localparam int WR_SLOT_W = BUF_ID_W;
   localparam int WR_CNT_W = WR_SLOT_W + 1;
   localparam int OUT_DEPTH = 3;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
@@ -207,7 +205,7 @@ module ocn_buf_axi
       ring_free_r > RING_CNT_W'(rd_burst_len);
   assign rd_issue = rd_burst_valid && rd_burst_ready;
 
-  assign ar_in.id = BUF_ID_W'(ring_tail_r);
+  assign ar_in.id = ring_tail_r;
   assign ar_in.addr = rd_burst_addr;
   assign ar_in.len = rd_burst_len;
 
@@ -267,7 +265,7 @@ module ocn_buf_axi
     r_last_r <= i_buf_rlast;
   end
 
-  assign r_idx = ring_idx_t'(r_id_r) + ring_idx_t'(rcv_beat_r[ring_idx_t'(r_id_r)]);
+  assign r_idx = ring_idx_t'(r_id_r) + ring_idx_t'(rcv_beat_r[r_id_r]);
   assign r_word.err = r_err_r;
   assign r_word.data = r_data_r;
 
@@ -277,7 +275,7 @@ module ocn_buf_axi
         rcv_beat_r[id] <= '0;
       end
     end else if (r_valid_r) begin
-      rcv_beat_r[ring_idx_t'(r_id_r)] <= r_last_r ? '0 : rcv_beat_r[ring_idx_t'(r_id_r)] + 1'b1;
+      rcv_beat_r[r_id_r] <= r_last_r ? '0 : rcv_beat_r[r_id_r] + 1'b1;
     end
   end
 
@@ -301,7 +299,7 @@ module ocn_buf_axi
       for (int id = 0; id < RING; id++) begin
         if (rd_issue && ring_tail_r == ring_idx_t'(id)) begin
           id_busy_r[id] <= 1'b1;
-        end else if (r_valid_r && r_last_r && ring_idx_t'(r_id_r) == ring_idx_t'(id)) begin
+        end else if (r_valid_r && r_last_r && r_id_r == ring_idx_t'(id)) begin
           id_busy_r[id] <= 1'b0;
         end
         if (ring_valid_set[id]) begin
@@ -389,7 +387,7 @@ module ocn_buf_axi
   assign wr_burst_ready = aw_in_ready && w_order_ready && wr_count_r != WR_CNT_W'(WR_SLOTS);
   assign wr_issue = wr_burst_valid && wr_burst_ready;
 
-  assign aw_in.id = BUF_ID_W'(wr_head_r);
+  assign aw_in.id = wr_head_r;
   assign aw_in.addr = wr_burst_addr;
   assign aw_in.len = wr_burst_len;
 
@@ -515,7 +513,7 @@ module ocn_buf_axi
       wr_done_r <= '0;
     end else begin
       for (int slot = 0; slot < WR_SLOTS; slot++) begin
-        if (b_valid_r && wr_slot_t'(b_id_r) == wr_slot_t'(slot)) begin
+        if (b_valid_r && b_id_r == wr_slot_t'(slot)) begin
           wr_done_r[slot] <= 1'b1;
         end else if (retire && wr_tail_r == wr_slot_t'(slot)) begin
           wr_done_r[slot] <= 1'b0;
@@ -526,7 +524,7 @@ module ocn_buf_axi
 
   always_ff @(posedge i_clk) begin
     if (b_valid_r) begin
-      wr_err_r[wr_slot_t'(b_id_r)] <= b_err_r;
+      wr_err_r[b_id_r] <= b_err_r;
     end
   end
 
@@ -589,8 +587,7 @@ module ocn_buf_axi
   else $error("ocn_buf_axi: AW burst crosses 4 KB");
 
   // read ring
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      r_valid_r |-> 32'(r_id_r) < RING && id_busy_r[ring_idx_t'(r_id_r)])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_valid_r |-> id_busy_r[r_id_r])
   else $error("ocn_buf_axi: R beat for an ID not outstanding");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_valid_r |-> !ring_valid_r[r_idx])
   else $error("ocn_buf_axi: R beat overwrites an undelivered beat");
@@ -611,8 +608,7 @@ module ocn_buf_axi
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(w_order_count) <= W_ORDER_DEPTH)
   else $error("ocn_buf_axi: w order overflow");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      b_valid_r |-> 32'(b_id_r) < WR_SLOTS && !wr_done_r[wr_slot_t'(b_id_r)] &&
-      (WR_CNT_W'(wr_slot_t'(wr_slot_t'(b_id_r) - wr_tail_r)) < wr_count_r))
+      b_valid_r |-> !wr_done_r[b_id_r] && (WR_CNT_W'(wr_slot_t'(b_id_r - wr_tail_r)) < wr_count_r))
   else $error("ocn_buf_axi: B for a slot not outstanding");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_buf_b_valid && !i_buf_b_ready |=> o_buf_b_valid && $stable(
