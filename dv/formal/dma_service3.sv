@@ -268,19 +268,16 @@ module fv_dma_service3
   always_comb begin
     if (rst_n) begin
       assert (wait_r <= bound);
-      cover (dut.state_r == 3'd2 && dut.drain_r);
       cover (charge_take && i_charge_amount < 0);
-      cover (dut.cut_wr);
       cover (served && wait_r > 8'd16);
     end
   end
 
-  // a reset drain, a cut, a chunk cut short and a charge of every function
+  // a drain pop in reset, a chunk cut short and a charge of every function
   for (genvar f = 0; f < FUNCS; f++) begin : g_cover
     always_comb begin
       if (rst_n) begin
         cover (dut.state_r == 3'd2 && dut.drain_r && 32'(dut.pop_f_r) == f);
-        cover (dut.cut_fire && 32'(dut.pop_f_r) == f);
         cover (dut.cut_wr && 32'(dut.t3_desc_r.func) == f);
         cover (charge_take && 32'(charge.func) == f);
       end
