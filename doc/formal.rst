@@ -72,6 +72,12 @@ Proofs
        or as aborted when its function is in reset. A transfer with no
        error response, no error from the pipe and no function reset ends
        without error.
+   * - ``dma_done_buf``
+     - ``ocn_dma_done`` (buffer side) with ``ocn_buf_axi``
+     - The same properties for H2B transfers, with the buffer's write
+       response to every AXI burst of the transfer's buffer writes. A
+       transfer whose only error is a buffer write response ends with
+       Internal Error.
 
 The watched CQ, vector and tag are free constants, chosen by the solver in
 the reset cycle, so a proof covers every one of them.
@@ -83,8 +89,8 @@ only into a free slot and tells the interrupt unit only after the CQE's write
 response, and the interrupt unit writes no more MSI-X messages for a vector
 than the CQE events of that vector it has taken. The data mover reports the
 end of a host-bound transfer only after the write responses of all its data
-(``dma_done``). The same property for transfers into the data buffer is not
-proved (see Limits).
+(``dma_done``), and of a buffer-bound transfer only after the buffer's write
+responses of all its data (``dma_done_buf``).
 
 Each harness is run three ways: an unbounded proof with ``abc pdr``, a
 bounded proof with ``abc bmc3`` to the stated depth in cycles from reset,
@@ -113,6 +119,11 @@ the bounded proof reaches.
        without error after the responses of its bursts, an error end taken
        from the error record of an earlier chunk, and an error mark of a
        chunk that had an error response
+   * - ``dma_done_buf``
+     - an error end of a transfer whose only error was a buffer write
+       response, an end without error while other buffer writes are
+       outstanding, a request cut into two bursts at a 16-beat boundary, and
+       an error mark of a chunk that had an error response
 
 Results
 -------
@@ -188,11 +199,28 @@ about ten minutes each, did not close either, so they were moved to
      - 12 cycles
      - pass
      - 31 s
+   * - ``dma_done_buf_bmc``
+     - abc bmc3
+     - 12 cycles
+     - pass
+     - 269 s
+   * - ``dma_done_buf_cover``
+     - smtbmc yices
+     - 12 cycles
+     - pass
+     - 156 s
 
 The two ``dma_done`` rows come from separate runs on the same machine at a
 load average of about 8. At a load of 50 to 60 an earlier form of the proof
 took 504 s. The unbounded form of ``dma_done`` (in
-``dv/formal/open``) was not run to a result.
+``dv/formal/open``) was not run to a result. The two ``dma_done_buf`` rows
+come from one run at a load average of about 25. Its unbounded form in
+``dv/formal/open`` ran 1,200 s under ``abc pdr`` without a result, and
+k-induction with ``smtbmc yices`` at depth 6 failed its induction step on
+the assertion that no buffer write response is owed at the end. Closing it
+needs invariants that tie the shadow count of each tag to the track queue,
+the buffer port's split request and its write slots, and none were
+written.
 
 Completion engine
 -----------------
@@ -367,6 +395,21 @@ data bits drop out of the model. Eight write slots are built
    * - host ready signals, end ready, function reset
      - free
 
+The harness of ``dma_done_buf`` plays the H2B pipe and the data buffer in the
+same way. It instantiates the buffer port with its read side tied off and
+the buffer-side instance of ``ocn_dma_done``. Every buffer write request that
+the port accepts pushes its entry into the track queue of four entries, and
+the shadow state per tag counts the AXI bursts of the transfer's requests
+that have not had their buffer B response. A request of up to 64 bytes is
+cut by the port into one burst, or two where it crosses a 16-beat boundary.
+The buffer answers each write ID with any response, in any order, once its
+address and last beat were both taken. W beats are free, because the port
+takes only the beats of the bursts it has issued. The data width stays at
+256 bits for the same reason as above, and the data bits drop out of the
+model. The assumptions are those of ``dma_done``, with buffer write
+requests of 1 to 64 bytes in place of the data client's bursts and buffer B
+responses in place of host B responses.
+
 Command accounting and data mover service
 -----------------------------------------
 
@@ -377,7 +420,7 @@ the Formal proofs of command accounting and bounded service document
 property in short, the sizes, how far it is proved, the run time of the
 bounded proof and of its cover run, and the planted fault that makes the
 bounded proof fail. Times are from separate runs on the shared machine at a
-load average of 30 to 57. The unbounded forms in ``dv/formal/open`` are
+load average of 30 to 57, those of ``dma_service3`` at about 50. The unbounded forms in ``dv/formal/open`` are
 listed under Limits.
 
 .. list-table::
@@ -422,10 +465,11 @@ listed under Limits.
        step 9
    * - ``dma_service3``
      - a backlogged function of three waits at most the bound of the byte
-       deficit round robin, with charges, cuts and function resets
+       deficit round robin (36 cycles at the proof's quanta and lengths),
+       with charges, cuts and function resets
      - 3, 4, 8
      - bounded, depth 40
-     - 63 s, 304 s
+     - 124 s, 268 s
      - ``ocn_dma_sched`` gives function 0 no turn
        (``assign drr_req = nonempty_r & ~i_func_rst & ~FUNCS'(1);``):
        FAIL, the bound assertion at step 39, after 433 s of solver time
@@ -475,6 +519,14 @@ assertion named below, at the cycle from reset given.
      - ``ocn_dma_done``: a track entry is taken without its write response
        (``assign o_trk_ready = room;``)
      - FAIL, the assertion that no write response is owed at the end, at step 4
+   * - ``dma_done_buf_bmc``
+     - the same fault in the buffer-side instance
+     - FAIL at step 4
+   * - ``dma_done_buf_bmc``
+     - ``ocn_buf_axi``: a write slot retires without its response
+       (``assign retire = wr_count_r != '0 &&`` in place of
+       ``wr_done_r[wr_tail_r] &&``)
+     - FAIL at step 7
 
 Bind modules in simulation
 --------------------------
@@ -512,6 +564,14 @@ bytes are skipped ends with an entry without a burst. That assumption was
 corrected in the proof and the bind module as well, and with the final bind
 modules both tests passed.
 
+The properties of ``dma_done_buf`` have no bind module in the testbench. A
+first form, which named each buffer write request by the chunk whose split
+issued it in the H2B pipe and counted the AXI bursts of every request at the
+buffer port, failed in top_random_full_1 and top_random_full_2 on its check
+that an H2B transfer with no error response, no error from the pipe and no
+function reset ends without error. Whether the check or the pipe is at
+fault was not found, and the module was left out.
+
 Running
 -------
 
@@ -537,11 +597,11 @@ Limits
   minutes. Those cases
   rest on the unbounded proof, which does not close (see Results), and on
   the bind modules in simulation.
-- ``dma_done`` covers the host side of the data mover's completion. The
-  buffer side, where the same module waits for the data buffer's write
-  responses, is not proved. That the B2H pipe pushes one track entry per
-  host burst, in burst order, is an assumption of the proof, checked by the
-  bind module in simulation.
+- ``dma_done`` and ``dma_done_buf`` cover the two sides of the data mover's
+  completion. That the B2H pipe pushes one track entry per host burst, in
+  burst order, is an assumption of ``dma_done``, checked by its bind module
+  in simulation. The same assumption of ``dma_done_buf`` for buffer write
+  requests is not checked in simulation (see Bind modules in simulation).
 - The unbounded forms of ``cmd_parse_once``, ``cpl_once``,
   ``fetch_arb_delete`` and ``dma_done`` are kept in ``dv/formal/open``.
   ``abc pdr`` ran 600 s on each of the first two without a result, and

@@ -264,8 +264,9 @@ cycles. At the proof's size (3 functions, Q of 1, transfers of 1 or 2 bytes
 so L = 2, one chunk out at a time so K = 1, and charges of any size) the
 bound is 36 cycles. The proof runs to depth 40, so it covers a wait that
 starts within the first 3 cycles after reset. The cover run reaches, within
-22 cycles, a hand-back, a cut chunk written back, a drain pop of a function
-in reset and a pop after a wait of more than 16 cycles. A wait close to the
+22 cycles, a hand-back, a pop after a wait of more than 16 cycles, and for
+each of the three functions a drain pop while it is in reset, a chunk cut
+short by translation and written back, and a charge from the pipe front. A wait close to the
 bound was not reached. A cover of a wait of 32 cycles ran past 600 s at
 step 33, and whether the bound is tight was not checked.
 

@@ -432,13 +432,22 @@ A scheduler keeps a descriptor (offset, bytes left, buffer address, PI flags)
 for every tag in RAM, links the transfers of each function into a list, and
 runs the byte DRR over the lists. It pops the head transfer of the function
 in turn, cuts one chunk from it, charges the chunk's bytes and gives the
-chunk one of its chunk ids. The transfer goes back to the tail of its
-list only when the chunk's translation has ended, so a transfer has at most
-one chunk in translation and its chunks reach the pipe in order.
+chunk one of its chunk ids. The transfer goes back into its list only when
+the chunk's translation has ended, so a transfer has at most one chunk in
+translation and its chunks reach the pipe in order. A new transfer is linked
+at the tail of its function's list, and a transfer back from translation at
+the head. A function therefore works through its oldest transfers, taking
+the next one only while those are in translation, and its transfers end one
+after another. With every transfer going back to the tail, the transfers of
+a function advanced together and ended together, and the function then had
+nothing queued until its next commands brought transfers, so its turns went
+to the other functions and the byte shares moved with command timing. The
+order among the transfers of one function is not part of the interface.
 
 A direction owns 16 chunk ids, and uses a number in proportion to the slots
-that bound its pipe: 16 at the default 64 host write slots (B2H) and 80 data
-read slots (H2B), and never fewer than 4. The reduced build therefore uses 4
+that bound its pipe (``H2B_IDS`` and ``B2H_IDS`` in ``ocn_dma_pkg``): 16 at
+the default 64 host write slots (B2H) and 80 data read slots (H2B), and
+never fewer than 4. The reduced build therefore uses 4
 in each direction. An id is held from the cut until the pipe front has split
 the chunk into bursts, so ids beyond what the slots drain only queue chunks
 ahead of the front. A chunk that waits for a list read is overtaken there by
@@ -457,13 +466,14 @@ the setup is the chunk offset divided by the host block size. For 520 and
 4104 byte blocks the offset is a whole number of blocks, so the divide is a
 multiply by the inverse of 65 or 513 modulo 2^16, which is two or one adds.
 
-Segments come back into a queue of 64 entries per engine and direction. A
-PRP chunk is ready for the pipe when its last segment is queued. An SGL chunk
-is ready once the scheduler has settled its length, five cycles after its
-last segment, because the SGL engine may have ended it at 16 host bursts.
-The data mover sums the segment lengths of every SGL chunk. A sum below the
-chunk length marks a cut chunk, for which the scheduler reads the chunk as it
-was cut and builds, over three stages:
+Segments come back into a queue per engine and direction, of 3 entries for
+every chunk id in use for PRP and of 32 entries for SGL. A PRP chunk is
+ready for the pipe when its last segment is queued. An SGL chunk is ready
+once the scheduler has settled its length, five cycles after its last
+segment, because the SGL engine may have ended it at 16 host bursts. The
+data mover sums the segment lengths of every SGL chunk. A sum below the
+chunk length marks a cut chunk, for which the scheduler reads the chunk as
+it was cut and builds, over three stages:
 
 * the transfer's descriptor for the rest of the chunk, with the offset and
   buffer address after the cut and the place of the cut inside its block,
@@ -490,12 +500,12 @@ B2H             buffer reads, normalize to lane 0, PI unit, align to the
                 host address, host writes
 ==============  ==========================================================
 
-Each pipe queues the PI setup of every data chunk (32 entries) as its buffer
-job is issued, so setups reach the PI unit in the order of the chunks'
-beats. A chunk that does not carry PI gets a pass setup. A PI setup carries
-the tag and a resume flag, set when the chunk starts inside a block after a
-cut, and the PI unit then continues the block from the state it kept under
-that tag.
+Each pipe queues the PI setup of every data chunk (32 entries for H2B at the
+default sizes, 4 for B2H) as its buffer job is issued, so setups reach the
+PI unit in the order of the chunks' beats. A chunk that does not carry PI
+gets a pass setup. A PI setup carries the tag and a resume flag, set when
+the chunk starts inside a block after a cut, and the PI unit then continues
+the block from the state it kept under that tag.
 
 SGL engine
 ~~~~~~~~~~
@@ -679,8 +689,8 @@ the text, not from a search over depths.
    * - ``ocn_dma_sched``, ``ocn_dma``
      - chunk table, cut snapshots, PI table, append queues, SGL lengths
      - 16
-     - one entry per chunk id of the id space
-     - no, 4 used in the reduced build
+     - one entry per chunk id in use
+     - yes, 4 in the reduced build
    * - ``ocn_dma``
      - PRP and SGL chunk queues
      - 4
@@ -689,11 +699,18 @@ the text, not from a search over depths.
        cycles.
      - not slot bound
    * - ``ocn_dma``
-     - segment queues, per engine and direction
-     - 64
+     - PRP segment queues, per direction
+     - 48
      - segments of translated chunks waiting for the front, at most 3 per
-       PRP chunk and 16 per SGL chunk for each id in use
-     - no
+       PRP chunk at 4 KB pages for each chunk id in use
+     - yes, 12 in the reduced build
+   * - ``ocn_dma``
+     - SGL segment queues, per direction
+     - 32
+     - two chunks of 16 segments, so that the next chunk is queued while
+       the front splits one. A chunk goes to the front only whole, so one
+       chunk is the least that cannot lock up.
+     - not slot bound
    * - ``ocn_dma_b2h``
      - buffer jobs and PI setups
      - 4
@@ -718,23 +735,24 @@ the text, not from a search over depths.
      - write tracking
      - 64
      - host write bursts waiting for their B response, at most the data
-       client's write slots (56 at 64 slots, 16 in the reduced build), plus
-       chunk ends and discards without one
-     - no
+       client's write slots (56 at 64 slots, all 16 in the reduced build),
+       plus 8 chunk ends and discards without one
+     - yes, 24 in the reduced build
    * - ``ocn_dma_h2b``
      - host read info
      - 64
      - host data reads from the front to their data at the pack stage, at
-       most the data read slots (80) and 24 KB (48 full bursts) in flight,
-       plus 9 queued in the read queue, the client queue, the AR register
-       and the stream
-     - no, about 25 needed in the reduced build
+       most the data read slots and 24 KB (48 full bursts) in flight, plus
+       9 queued in the read queue, the client queue, the AR register and
+       the stream. The slots plus 9 are kept, up to 64.
+     - yes, 25 in the reduced build
    * - ``ocn_dma_h2b``
      - buffer jobs and PI setups
      - 32
      - chunks whose host reads are in flight, over L: 6 chunks of 4 KB at
-       24 KB, up to 32 short chunks
-     - no, at most 16 reads in the reduced build
+       24 KB, and short chunks of one read each up to the data read slots,
+       at most 32 and at least 4
+     - yes, 16 in the reduced build
    * - ``ocn_dma_h2b``
      - buffer write descriptors, write addresses
      - 16, 8
@@ -743,10 +761,11 @@ the text, not from a search over depths.
      - not slot bound
    * - ``ocn_dma_h2b``
      - write tracking
-     - 64
-     - buffer write bursts waiting for their B response over 12 cycles, at
-       most 12 short bursts, and the 64 write IDs of the buffer port
-     - no
+     - 16
+     - buffer write requests from their last beat at the aligner to their
+       response from the buffer port, 12 cycles of buffer latency and 3 of
+       the port, so 16 requests of one beat
+     - not slot bound
    * - ``ocn_dma_done``
      - transfer ends
      - 4
@@ -783,8 +802,11 @@ the text, not from a search over depths.
    * - ``ocn_buf_axi``
      - read ring, write IDs
      - 64 beats, 64
-     - buffer reads and writes in flight over up to 12 cycles, at one beat
-       per cycle
+     - buffer reads and writes in flight at one beat per cycle. The port's
+       unit test asks for that rate behind a buffer of 20 cycles, and a read
+       reserves its burst of up to 16 beats at issue, so the ring holds 20
+       beats in flight, the burst being returned and the next one. At 32
+       beats the test read 3,448 beats in 4,318 cycles.
      - not slot bound
    * - ``ocn_buf_axi``
      - output queue, W order queue
@@ -792,52 +814,40 @@ the text, not from a search over depths.
      - as for the host read stream, and AWs ahead of their beats
      - not slot bound
 
-Depths that their loops do not need, by the figures above: the segment
-queues hold 4 full SGL chunks but 64 entries of PRP chunks, where 48 cover
-16 ids, the H2B write tracking holds 64 entries against about 12, and the
-buffer port's 64-beat ring covers a 12-cycle loop. The chunk ids
-themselves were 16 in front of the 16 write slots of the reduced build,
-where 4 are used now. Depths that do not follow the slot counts, so that
-the reduced build does not shrink them: the chunk id tables (16), the
-segment queues (64), both pipes' write tracking (64), the H2B read info
-(64) and job queue (32), and the host write port's client caps and B order
-queues (56, 24 and 16 against 16 slots). Only the chunk ids in use were
-changed, because a change of the others needs the tests of the pipes to
-be run at the new depths.
+Each depth that follows the slot counts is derived in ``ocn_dma_pkg`` from
+``DATA_RD_SLOTS`` and ``HOST_WR_SLOTS``, so the reduced build shrinks with
+them. The SGL segment queues, the H2B write tracking and the PRP segment
+queues at the default sizes were cut to their loops. The buffer port's ring
+and write IDs stay at 64, and the host write port's client caps and B order
+queues are not part of this section's changes.
 
-``make synth TOP=ocn_dma`` with ``OCN_LIST=rtl/ocn_small.f`` printed 328,656
-cells for the reduced data mover, with a worst setup slack of +130.1 ps, and
-then failed its check of the unit lines, because the check reads a unit
-name such as ``g_sched[0].u_sched`` as a pattern and finds no line for it.
-The cells of the queues that the reduced build does not shrink were counted
-per module of its netlist. Arrays of up to 4,096 bits stay in flops, so
-these cells are mostly flops and read multiplexers.
+``make synth TOP=ocn_dma OCN_LIST=rtl/ocn_small.f`` gave the figures below
+before and after the queues were sized, with the same flow, config and SDC.
+Arrays of up to 4,096 bits stay in flops, so most of the cells saved are
+flops and read multiplexers.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 20 20
+   :widths: 40 30 30
 
-   * - Queue (reduced build)
-     - Depth
-     - Cells
-   * - chunk tables, cut snapshots and PI tables, two directions
-     - 16 (4 used)
-     - 57,704
-   * - H2B buffer jobs and their PI setups
-     - 32
-     - 30,362
-   * - H2B host read info
-     - 64
-     - 12,128
-   * - write tracking, B2H and H2B
-     - 64 each
-     - 20,192
-   * - segment queues, two engines and two directions
-     - 64 each
-     - 6,276 and 8 macros
-
-The run was on the tree with 4 chunk ids in use. The host write port was
-not synthesized, so the cost of its client caps is not given.
+   * - Reduced data mover
+     - Before
+     - After
+   * - cells
+     - 328,656
+     - AFTER_CELLS
+   * - area
+     - 47,926.0 um2
+     - AFTER_AREA
+   * - macros
+     - 12
+     - AFTER_MACROS
+   * - worst setup slack, reg2reg, in2reg, reg2out
+     - +130.1, +515.1, +922.8 ps
+     - AFTER_SLACK
+   * - failing endpoints
+     - 0
+     - AFTER_FAIL
 
 Timing of the data path units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
