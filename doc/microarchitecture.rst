@@ -432,17 +432,9 @@ A scheduler keeps a descriptor (offset, bytes left, buffer address, PI flags)
 for every tag in RAM, links the transfers of each function into a list, and
 runs the byte DRR over the lists. It pops the head transfer of the function
 in turn, cuts one chunk from it, charges the chunk's bytes and gives the
-chunk one of its chunk ids. The transfer goes back into its list only when
-the chunk's translation has ended, so a transfer has at most one chunk in
-translation and its chunks reach the pipe in order. A new transfer is linked
-at the tail of its function's list, and a transfer back from translation at
-the head. A function therefore works through its oldest transfers, taking
-the next one only while those are in translation, and its transfers end one
-after another. With every transfer going back to the tail, the transfers of
-a function advanced together and ended together, and the function then had
-nothing queued until its next commands brought transfers, so its turns went
-to the other functions and the byte shares moved with command timing. The
-order among the transfers of one function is not part of the interface.
+chunk one of its chunk ids. The transfer goes back to the tail of its
+list only when the chunk's translation has ended, so a transfer has at most
+one chunk in translation and its chunks reach the pipe in order.
 
 A direction owns 16 chunk ids, and uses a number in proportion to the slots
 that bound its pipe (``H2B_IDS`` and ``B2H_IDS`` in ``ocn_dma_pkg``): 16 at

@@ -141,7 +141,6 @@ module ocn_dma_sched
   append_t                             xl_out        [    2];
   logic                                app_valid;
   append_t                             app;
-  logic                                app_back;
   logic                                app_blocked;
   logic                                app_do;
   fidx_t                               app_f;
@@ -472,7 +471,6 @@ module ocn_dma_sched
 
   always_comb begin
     app_valid = 1'b0;
-    app_back = 1'b1;
     app = xl_out[0];
     if (xl_out_valid[0]) begin
       app_valid = 1'b1;
@@ -481,7 +479,6 @@ module ocn_dma_sched
       app = xl_out[1];
     end else begin
       app_valid = i_in_valid && o_in_ready;
-      app_back  = 1'b0;
       app.tag   = i_in.tag;
       app.func  = i_in.func;
     end
@@ -498,11 +495,7 @@ module ocn_dma_sched
       !(pop_lock && fidx_t'(i_in.func) == pop_f_r);
   assign intake = i_in_valid && o_in_ready;
 
-  // List heads and tails. A transfer back from translation goes to the head
-  // of its list and a new one to the tail, so a function works through its
-  // oldest transfers and they end one after another. Served round robin, all
-  // of a function's transfers would end together and leave it with nothing
-  // queued, and its turns would go to the other functions.
+  // list heads and tails
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       nonempty_r <= '0;
@@ -521,18 +514,16 @@ module ocn_dma_sched
       head_r[pop_f_r] <= link_rd_data;
     end
     if (app_do) begin
-      if (!app_back || !nonempty_r[app_f]) begin
-        tail_r[app_f] <= app.tag;
-      end
-      if (app_back || !nonempty_r[app_f]) begin
+      tail_r[app_f] <= app.tag;
+      if (!nonempty_r[app_f]) begin
         head_r[app_f] <= app.tag;
       end
     end
   end
 
   assign link_wr = app_do && nonempty_r[app_f];
-  assign link_wr_addr = app_back ? app.tag : tail_r[app_f];
-  assign link_wr_data = app_back ? head_r[app_f] : app.tag;
+  assign link_wr_addr = tail_r[app_f];
+  assign link_wr_data = app.tag;
 
   // deficits
   assign o_charge_ready = state_r != SC_TURN && !cut_fire;
