@@ -827,19 +827,29 @@ flops and read multiplexers.
      - After
    * - cells
      - 328,656
-     - AFTER_CELLS
+     - 292,852
    * - area
      - 47,926.0 um2
-     - AFTER_AREA
+     - 41,008.4 um2
    * - macros
      - 12
-     - AFTER_MACROS
+     - 4
    * - worst setup slack, reg2reg, in2reg, reg2out
      - +130.1, +515.1, +922.8 ps
-     - AFTER_SLACK
+     - +186.2, +753.3, +934.4 ps
    * - failing endpoints
      - 0
-     - AFTER_FAIL
+     - 0
+
+The run after the change was made with transfers back from translation
+linked at the head of their list, a change that was then taken back (see
+Data mover), so the scheduler of this tree differs from the one measured
+by the list update alone. The segment queues are now small enough to stay
+in flops: each SGL queue (32 entries) takes 19,030 cells and each PRP queue
+(12 entries) 8,716, where each took 1,571 cells and 2 macros at 64 entries.
+The other queues shrank as expected (the PI tables from 9,054 to 475 cells
+each, the schedulers from about 31,900 to about 15,400, the H2B pipe from
+129,997 to 100,253 and the B2H pipe from 93,603 to 87,160).
 
 Timing of the data path units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
