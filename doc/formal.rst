@@ -203,18 +203,18 @@ about ten minutes each, did not close either, so they were moved to
      - abc bmc3
      - 12 cycles
      - pass
-     - 269 s
+     - 176 s
    * - ``dma_done_buf_cover``
      - smtbmc yices
      - 12 cycles
      - pass
-     - 156 s
+     - 115 s
 
 The two ``dma_done`` rows come from separate runs on the same machine at a
 load average of about 8. At a load of 50 to 60 an earlier form of the proof
 took 504 s. The unbounded form of ``dma_done`` (in
 ``dv/formal/open``) was not run to a result. The two ``dma_done_buf`` rows
-come from one run at a load average of about 25. Its unbounded form in
+come from one run at a load average of about 50. Its unbounded form in
 ``dv/formal/open`` ran 1,200 s under ``abc pdr`` without a result, and
 k-induction with ``smtbmc yices`` at depth 6 failed its induction step on
 the assertion that no buffer write response is owed at the end. Closing it
