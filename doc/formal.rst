@@ -420,7 +420,7 @@ the Formal proofs of command accounting and bounded service document
 property in short, the sizes, how far it is proved, the run time of the
 bounded proof and of its cover run, and the planted fault that makes the
 bounded proof fail. Times are from separate runs on the shared machine at a
-load average of 30 to 57, those of ``dma_service3`` at about 50. The unbounded forms in ``dv/formal/open`` are
+load average of 30 to 57, those of ``dma_service3`` at about 40. The unbounded forms in ``dv/formal/open`` are
 listed under Limits.
 
 .. list-table::
@@ -469,7 +469,7 @@ listed under Limits.
        with charges, cuts and function resets
      - 3, 4, 8
      - bounded, depth 40
-     - 124 s, 268 s
+     - 62 s, 156 s
      - ``ocn_dma_sched`` gives function 0 no turn
        (``assign drr_req = nonempty_r & ~i_func_rst & ~FUNCS'(1);``):
        FAIL, the bound assertion at step 39, after 433 s of solver time
