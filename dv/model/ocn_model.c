@@ -1859,7 +1859,10 @@ void ocn_model_adm_cmd(long long cycle, const uint32_t *msg) {
       fns[f].flush_adm--;
     return;
   }
-  if (!fns[f].rdy && !fns[f].rdy_pending) fail(cycle, "admin command for func %d, which is not enabled", f);
+  /* a reset that cleared an enable still running leaves RDY clear, and commands parsed before its start
+     may still leave */
+  if (!fns[f].rdy && !fns[f].rdy_pending && !fns[f].crst && !fns[f].flr)
+    fail(cycle, "admin command for func %d, which is not enabled", f);
   if (!dispatch_in_reset_ok(cycle, f, fns[f].flush_adm))
     fail(cycle, "admin command for func %d after its reset started at %lld", f, fns[f].drain_start);
   sqe_bytes(msg, sqe);
