@@ -6,8 +6,8 @@ class tb_ocn_tests_order extends tb_ocn_tests_reset;
 
   function bit owns_order(string name);
     case (name)
-      "top_sq_delete_race", "top_reset_fetch_hold", "top_reset_edges", "top_double_errors",
-          "top_sgl_ahead_error":
+      "top_sq_delete_race", "top_reset_fetch_hold", "top_reset_list_hold", "top_reset_edges",
+          "top_double_errors", "top_sgl_ahead_error":
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -17,6 +17,7 @@ class tb_ocn_tests_order extends tb_ocn_tests_reset;
     case (name)
       "top_sq_delete_race": t_sq_delete_race();
       "top_reset_fetch_hold": t_reset_fetch_hold();
+      "top_reset_list_hold": t_reset_list_hold();
       "top_reset_edges": t_reset_edges();
       "top_double_errors": t_double_errors();
       "top_sgl_ahead_error": t_sgl_ahead_error();
@@ -200,6 +201,182 @@ class tb_ocn_tests_order extends tb_ocn_tests_reset;
       stream(0, 1, 1, 8, 4);
       stream(1, 1, 1, 8, 4);
     join
+    finish();
+  endtask
+
+  // tests: list reads queued at the host port when a reset starts
+
+  // a read of 16 KB from PRP1 offset 0x800, so its first chunk needs the list
+  function int prp_list_read(int func);
+    longint unsigned pages[$];
+    longint unsigned lists[$];
+    pages_for(32'h800, 16384, pages);
+    lists.push_back(list_page());
+    return post_rw(func, 1, 1'b0, pages, 32'h800, 32, lists, 1'b0);
+  endfunction
+
+  // a read of 4 KB through a Last Segment of four data blocks, so the first
+  // chunk waits for the segment read
+  function int sgl_segment_read(int func);
+    longint unsigned segment = list_page() + 64'h40;
+    longint unsigned page = data_page();
+    logic [511:0] s;
+    int cid = new_cid();
+    for (int k = 0; k < 4; k++) begin
+      logic [127:0] d = '0;
+      d[63:0] = page + 64'h400 * longint'(k);
+      d[95:64] = 32'h400;
+      for (int i = 0; i < 16; i++) env.host.sw_write(segment + 16 * longint'(k) + longint'(i), d[8*i+:8]);
+    end
+    s = sqe(8'h02, cid, 1, segment, {32'h3000_0000, 32'h40}, 32'(cid * 16), 0, 7, 1);
+    env.sw.post(func, 1, s, 1'b0);
+    return cid;
+  endfunction
+
+  function bit list_read(int func);
+    return env.host.vif.arvalid && int'(env.host.vif.aruser) == func &&
+        env.host.vif.araddr >= LIST_BASE && env.host.vif.araddr < LIST_BASE + 64'h1000_0000;
+  endfunction
+
+  // Reads of function 1 are held at the back end until ARREADY is low, then
+  // released, so their PRP list and SGL segment reads wait at the host port
+  // when the reset starts. At most two host reads of function 1 may have
+  // their AR handshake more than 8 cycles after the start.
+  task automatic hold_lists_and_reset(bit flr, output int late_lists, output int late_reads);
+    ctl_rc_e rc;
+    bit flr_done = 1'b0;
+    bit queued = 1'b0;
+    longint start_cycle;
+    int resets = events_of(1, EVT_RESET_DONE);
+    int count = 0;
+    int n = 0;
+    late_lists = 0;
+    late_reads = 0;
+
+    env.be.hold[1] = 1'b1;
+    for (int i = 0; i < 6; i++) begin
+      void'(prp_list_read(1));
+      count++;
+      if (i % 2 == 1) begin
+        void'(sgl_segment_read(1));
+        count++;
+      end
+    end
+    env.wait_op(env.sw.ring_sq(1, 1));
+    while (env.be.held.size() < count && !failed()) begin
+      @(posedge env.sys.clk);
+      if (++n > 20000) begin
+        tb_fail($sformatf("%0d of %0d commands of function 1 reached the back end", env.be.held.size(),
+                          count));
+        return;
+      end
+    end
+
+    env.host.ar_hold = 1'b1;
+    env.be.hold[1] = 1'b0;
+    env.be.release_held(1);
+    for (int i = 0; i < 400; i++) begin
+      @(posedge env.sys.clk);
+      if (list_read(1)) queued = 1'b1;
+    end
+    check(queued, "no list read of function 1 waited at the host port");
+
+    if (flr) begin
+      fork
+        begin
+          env.fw.ctl(CTL_FLR, 1, 0, 0, 0, rc);
+          flr_done = 1'b1;
+        end
+      join_none
+      @(posedge env.sys.clk);
+      while (env.fw.ctl_q.size() > 0) @(posedge env.sys.clk);
+      start_cycle = env.fw.last_ctl_cycle;
+    end else begin
+      tb_bar_op op = env.bar.write32(1, 32'h14, CC_DISABLE);
+      env.wait_op(op);
+      start_cycle = write_cycle(op);
+    end
+    forget(1);
+    env.cycles(200);
+    env.host.ar_hold = 1'b0;
+
+    while (!failed()) begin
+      @(posedge env.sys.clk);
+      if (env.host.vif.arvalid && env.host.vif.arready && env.cycle > start_cycle + 8 &&
+          int'(env.host.vif.aruser) == 1) begin
+        late_reads++;
+        if (list_read(1)) late_lists++;
+      end
+      if (flr ? flr_done : events_of(1, EVT_RESET_DONE) != resets) break;
+      if (env.cycle > start_cycle + 200000) begin
+        tb_fail($sformatf("the %s of function 1 did not end", flr ? "FLR" : "controller reset"));
+        return;
+      end
+    end
+    if (flr) check(rc == CR_OK, $sformatf("FLR answered %s", rc.name()));
+    check(late_reads <= 2, $sformatf(
+          "%0d host reads of function 1 issued after its %s started, %0d of them list reads, at most 2 may",
+          late_reads,
+          flr ? "FLR" : "controller reset",
+          late_lists
+          ));
+  endtask
+
+  // reads with lists and segments on function 1, each checked by the model
+  task automatic list_reads(int func, int count);
+    tb_cq c = cq_of(func, 1);
+    int base = c.consumed;
+    for (int i = 0; i < count; i++) begin
+      if (i % 3 == 2) void'(sgl_segment_read(func));
+      else void'(prp_list_read(func));
+    end
+    env.wait_op(env.sw.ring_sq(func, 1));
+    for (int n = 0; c.consumed - base < count && !failed(); n++) begin
+      @(posedge env.sys.clk);
+      if (n > 200000) begin
+        void'(ocn_model_pending());
+        tb_fail($sformatf("%0d of %0d reads of function %0d completed, waiting for: %s",
+                          c.consumed - base, count, func, ocn_model_pending_text()));
+        return;
+      end
+    end
+  endtask
+
+  task automatic t_reset_list_hold();
+    int late_lists[2];
+    int late_reads[2];
+    int earlier;
+    env.fw.stall_pct = 0;
+    split_funcs(2);
+    up(0);
+    up(1, 32, 32);
+    list_reads(1, 6);
+    env.wait_idle();
+
+    // function 0 streams reads and writes throughout, and its CQEs and data are checked by the model
+    stop[0] = 1'b0;
+    earlier = cq_of(0, 1).consumed;
+    fork
+      stream(0, 1, 1, 1000000, 4);
+    join_none
+
+    hold_lists_and_reset(1'b0, late_lists[0], late_reads[0]);
+    reenable(1);
+    namespace(1);
+    create_cq(1, 1, 32, 1);
+    create_sq(1, 1, 32, 1);
+    list_reads(1, 6);
+
+    hold_lists_and_reset(1'b1, late_lists[1], late_reads[1]);
+    up(1, 32, 32);
+    list_reads(1, 9);
+    stop[0] = 1'b1;
+    $display("measure: reads_after_reset_start controller_reset=%0d (list %0d) flr=%0d (list %0d) limit=2",
+             late_reads[0], late_lists[0], late_reads[1], late_lists[1]);
+    check(cq_of(0, 1).consumed - earlier > 20, $sformatf(
+          "function 0 completed only %0d commands through the resets of function 1",
+          cq_of(0, 1).consumed - earlier));
+    env.wait_idle();
     finish();
   endtask
 

@@ -762,6 +762,7 @@ class tb_ocn_tests_random extends tb_ocn_tests_traffic;
              nfunc, total);
     env.watchdog = 1_000_000;
     env.sw.default_poll = 16;
+    if ($test$plusargs("BAR_STRESS")) env.bar.set_stress(1'b1);
 
     foreach (order[i]) order[i] = i;
     for (int i = 63; i > 0; i--) begin

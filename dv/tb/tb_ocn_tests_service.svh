@@ -20,6 +20,9 @@ class tb_ocn_tests_service extends tb_ocn_tests_order;
   longint worst_wait[int];
   int bound_of[int];
   string over;
+  // last grant of the watched function and the gap before it, in cycles
+  longint victim_at;
+  longint victim_gap;
 
   function new(tb_ocn_env env);
     super.new(env);
@@ -27,7 +30,7 @@ class tb_ocn_tests_service extends tb_ocn_tests_order;
 
   function bit owns_service(string name);
     case (name)
-      "top_cq_head_unwritten", "top_fetch_service": return 1'b1;
+      "top_cq_head_unwritten", "top_fetch_service", "top_fetch_refill": return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -36,6 +39,7 @@ class tb_ocn_tests_service extends tb_ocn_tests_order;
     case (name)
       "top_cq_head_unwritten": t_cq_head_unwritten();
       "top_fetch_service": t_fetch_service();
+      "top_fetch_refill": t_fetch_refill();
       default: tb_fail($sformatf("unknown test \"%s\"", name));
     endcase
   endtask
@@ -174,6 +178,8 @@ class tb_ocn_tests_service extends tb_ocn_tests_order;
       end
       if (!watching) continue;
       if (r.func == victim) begin
+        if (victim_at >= 0) victim_gap = env.cycle - victim_at;
+        victim_at = env.cycle;
         if (gap_valid) begin
           longint sum = 0;
           foreach (others_since[g]) sum += others_since[g];
@@ -184,6 +190,21 @@ class tb_ocn_tests_service extends tb_ocn_tests_order;
         gap_valid = posted[victim] > fetched[victim];
       end else begin
         others_since[r.func] += sqes;
+      end
+    end
+  endfunction
+
+  // a function waits from 16 cycles after the doorbell that gave it entries, when the arbiter has it
+  function void track_waits();
+    foreach (waiting[g]) begin
+      if (posted[g] <= fetched[g]) begin
+        waiting[g] = 1'b0;
+        wait_from[g] = -1;
+      end else if (!waiting[g] && wait_from[g] < 0) begin
+        wait_from[g] = env.cycle + 16;
+      end else if (!waiting[g] && env.cycle >= wait_from[g]) begin
+        waiting[g] = 1'b1;
+        wait_sum[g] = 0;
       end
     end
   endfunction
@@ -317,18 +338,7 @@ class tb_ocn_tests_service extends tb_ocn_tests_order;
         gap_valid = 1'b1;
         others_since.delete();
       end
-      // a function waits from 16 cycles after the doorbell that gave it entries, when the arbiter has it
-      foreach (waiting[g]) begin
-        if (posted[g] == fetched[g]) begin
-          waiting[g] = 1'b0;
-          wait_from[g] = -1;
-        end else if (!waiting[g] && wait_from[g] < 0) begin
-          wait_from[g] = env.cycle + 16;
-        end else if (!waiting[g] && env.cycle >= wait_from[g]) begin
-          waiting[g] = 1'b1;
-          wait_sum[g] = 0;
-        end
-      end
+      track_waits();
       count_fetches();
       if (over != "") begin
         tb_fail(over);
@@ -360,6 +370,216 @@ class tb_ocn_tests_service extends tb_ocn_tests_order;
              f, fetched[f], worst_wait[f], bound_of[f]);
     check(comebacks > 20, $sformatf("function 2 came back only %0d times", comebacks));
     check(empty_rings > 20, $sformatf("function 3 rang only %0d tails with nothing left to fetch", empty_rings));
+    finish();
+  endtask
+
+  // tests: deficit refills held off by comebacks and empty grants
+
+  // until a random point in the last part of the watched function's gap
+  // between grants, where its next refill is likely to fall
+  task automatic before_refill(int lead);
+    longint seen = victim_at;
+    longint deadline;
+    int n = 0;
+    while (victim_at == seen && !stop_feed && !failed() && n < 20000) begin
+      @(posedge env.sys.clk);
+      n++;
+    end
+    deadline = env.cycle + victim_gap * longint'($urandom_range(100, 40)) / 100 - longint'(lead);
+    while (env.cycle < deadline && !stop_feed && !failed()) @(posedge env.sys.clk);
+  endtask
+
+  // SQ 1 kept backlogged with at most limit commands outstanding, so its tags never run out
+  task automatic feed_held(int func, int limit);
+    tb_cq c = cq_of(func, 1);
+    while (!stop_feed && !failed()) begin
+      int room = limit - int'(posted[func] - c.consumed);
+      if (room >= 8 && posted[func] - fetched[func] < 16) begin
+        repeat (room) void'(flush_cmd(func, 1, 1'b0));
+        env.wait_op(env.sw.ring_sq(func, 1));
+        posted[func] += room;
+      end else begin
+        @(posedge env.sys.clk);
+      end
+    end
+  endtask
+
+  // Once its last read has had time to return, so the function counts as
+  // idle again, up to 8 new SQEs at once or just before a refill.
+  task automatic come_back_refill(int func);
+    tb_cq c = cq_of(func, 1);
+    int settle = env.host.latency * (100 + env.host.jitter_pct) / 100 + 8;
+    while (!stop_feed && !failed()) begin
+      if (fetched[func] == posted[func] && posted[func] - c.consumed < 48) begin
+        int k = 1 + int'($urandom_range(7));
+        settle = env.host.latency * (100 + env.host.jitter_pct) / 100 + 8;
+        env.cycles(settle);
+        if ($urandom_range(1)) before_refill(20);
+        if (stop_feed) break;
+        repeat (k) void'(flush_cmd(func, 1, 1'b0));
+        env.wait_op(env.sw.ring_sq(func, 1));
+        posted[func] += k;
+        comebacks++;
+      end else begin
+        @(posedge env.sys.clk);
+      end
+    end
+  endtask
+
+  // a few new entries with their tail rung again while the read is out, then
+  // the same tail rung back to back or just before refills, so grants find
+  // nothing to fetch
+  task automatic empty_refill(int func);
+    tb_cq c = cq_of(func, 1);
+    while (!stop_feed && !failed()) begin
+      if (posted[func] - c.consumed < 8) begin
+        int k = int'($urandom_range(3));
+        if (k > 0) begin
+          repeat (k) void'(flush_cmd(func, 1, 1'b0));
+          env.wait_op(env.sw.ring_sq(func, 1));
+          posted[func] += k;
+          env.wait_op(env.sw.ring_sq(func, 1));
+          if (fetched[func] == posted[func]) empty_rings++;
+        end
+        if ($urandom_range(1)) begin
+          repeat (1 + int'($urandom_range(2))) begin
+            before_refill(12);
+            if (stop_feed) break;
+            if (fetched[func] == posted[func]) empty_rings++;
+            env.wait_op(env.sw.ring_sq(func, 1));
+          end
+        end else begin
+          repeat (8 + int'($urandom_range(24))) begin
+            if (stop_feed) break;
+            if (fetched[func] == posted[func]) empty_rings++;
+            env.wait_op(env.sw.ring_sq(func, 1));
+          end
+        end
+      end else begin
+        @(posedge env.sys.clk);
+      end
+    end
+  endtask
+
+  // the bound for every function while it waits, and between two grants of
+  // the watched one, until it has had wanted grants
+  task automatic watch_grants(int wanted, int bound);
+    int n = 0;
+    longint from = victim_grants;
+    while (victim_grants < from + wanted && !failed()) begin
+      longint sum = 0;
+      @(posedge env.sys.clk);
+      if (!watching && fetched[victim] > 0) begin
+        watching = 1'b1;
+        gap_valid = 1'b1;
+        others_since.delete();
+      end
+      track_waits();
+      count_fetches();
+      if (over != "") begin
+        tb_fail(over);
+        return;
+      end
+      if (posted[victim] <= fetched[victim]) gap_valid = 1'b0;
+      foreach (others_since[g]) sum += others_since[g];
+      if (gap_valid && sum > bound) begin
+        tb_fail($sformatf("function %0d waits with SQEs posted while the others got %0d SQEs since its last grant, bound %0d",
+                          victim, sum, bound));
+        return;
+      end
+      if (++n > 3_000_000) begin
+        tb_fail($sformatf("function %0d got only %0d grants in %0d cycles", victim,
+                          victim_grants - from, n));
+        return;
+      end
+    end
+  endtask
+
+  // Functions 0 (weight 1, bursts of 1) and 1 (weight 3, bursts of 8) stay
+  // backlogged. Function 2 (weight 8, bursts of 8), and function 4 (weight 5,
+  // bursts of 4) where the build has five functions, go idle and come back
+  // with up to 8 SQEs at once or just before function 0's next grant, where
+  // a refill falls. Function 3 (weight 6, bursts of 2) rings tails that add
+  // nothing, back to back, at the same points and while its reads are out.
+  // The run is repeated at the nominal host latency and at 48 cycles, where
+  // the comebacks are closer together.
+  task automatic t_fetch_refill();
+    int weight[5] = '{1, 3, 8, 6, 5};
+    int burst[5] = '{0, 3, 3, 1, 2};
+    int count = NUM_FUNC < 5 ? 4 : 5;
+    int io_tags = NUM_TAG - 6 * NUM_FUNC;
+    int reserve = io_tags / count < 128 ? io_tags / count : 128;
+    int limit = reserve - 2 < 96 ? reserve - 2 : 96;
+    int latency = env.host.latency;
+    int bound = 0;
+    longint worst_nominal;
+    env.set_stall(0);
+    victim = 0;
+    watching = 1'b0;
+    gap_valid = 1'b0;
+    stop_feed = 1'b0;
+    comebacks = 0;
+    empty_rings = 0;
+    worst_gap = 0;
+    victim_grants = 0;
+    victim_at = -1;
+    victim_gap = 200;
+    over = "";
+    split_funcs(count);
+    for (int f = 0; f < count; f++) begin
+      enable(f);
+      namespace(f);
+      create_cq(f, 1, f < 2 ? 1024 : 64, 1);
+      create_sq(f, 1, f < 2 ? 1024 : 64, 1);
+      msix_vector(f, 1, 1'b0);
+      cq_of(f, 1).poll_period = 16;
+      ctl_ok(CTL_FETCH_WEIGHT, f, 0, weight[f]);
+      ctl_ok(CTL_ARB, f, 0, burst[f]);
+      ctl_ok(CTL_FETCH_LIMIT, f, 0, FETCH_RD_SLOTS < 32 ? FETCH_RD_SLOTS : 32);
+      ctl_ok(CTL_TAG_PART, f, 0, longint'(reserve));
+      fetched[f] = 0;
+      posted[f] = 0;
+      waiting[f] = 1'b0;
+      wait_from[f] = -1;
+      wait_sum[f] = 0;
+      worst_wait[f] = 0;
+      if (f != victim) bound += weight[f] + 7;
+    end
+    for (int f = 0; f < count; f++) begin
+      bound_of[f] = 0;
+      for (int g = 0; g < count; g++) if (g != f) bound_of[f] += weight[g] + 7;
+    end
+    env.host.ar_log.delete();
+    env.host.log_ar = 1'b1;
+
+    fork
+      feed_held(0, limit);
+      feed_held(1, limit);
+      come_back_refill(2);
+      empty_refill(3);
+      if (count > 4) come_back_refill(4);
+    join_none
+
+    watch_grants(300, bound);
+    worst_nominal = worst_gap;
+    $display("tb: fetch refill: host latency %0d, %0d grants of function %0d, largest share of the others between two of them %0d SQEs, bound %0d",
+             env.host.latency, victim_grants, victim, worst_gap, bound);
+    env.host.latency = 48;
+    worst_gap = 0;
+    if (!failed()) watch_grants(1500, bound);
+    $display("tb: fetch refill: host latency %0d, %0d grants of function %0d, largest share of the others between two of them %0d SQEs, bound %0d",
+             env.host.latency, victim_grants, victim, worst_gap, bound);
+    stop_feed = 1'b1;
+    env.host.log_ar = 1'b0;
+    env.host.latency = latency;
+    $display("tb: fetch refill: %0d comebacks, %0d tails of function 3 rung with nothing left to fetch",
+             comebacks, empty_rings);
+    foreach (fetched[f])
+    $display("tb: fetch refill: function %0d fetched %0d SQEs, the others got at most %0d while it waited, bound %0d",
+             f, fetched[f], worst_wait[f], bound_of[f]);
+    check(comebacks > 100, $sformatf("only %0d comebacks", comebacks));
+    check(empty_rings > 100, $sformatf("function 3 rang only %0d tails with nothing left to fetch",
+                                       empty_rings));
     finish();
   endtask
 
