@@ -157,6 +157,29 @@ also be reached at the top level.
      - ``cov_tags_admin_all_held`` (a function holds all 6 admin tags)
      - top_tag_partition, fetch_arb
 
+Bounds checked by tests
+-----------------------
+
+Two bounds of the interface specification are checked by the tests that
+reach them rather than by a cover point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Bound
+     - Tests
+   * - While a function waits with SQEs rung and holds credits, the other
+       functions together get at most the sum over them of fetch weight + 7
+       SQEs before its next grant, with functions going idle and coming back
+       and tails rung that add no entry
+     - top_fetch_service, top_fetch_refill, small/top_fetch_refill
+   * - At most 2 host reads of a function have their AR handshake more than
+       8 cycles after its controller reset or FLR starts, with SQE fetch
+       reads, PRP list reads or SGL segment reads queued at the host port
+     - top_reset_fetch_hold, top_reset_list_hold, and the model in every
+       test
+
 Back-pressure
 -------------
 
