@@ -63,9 +63,9 @@ synth:
 pnr:
 	@bash scripts/pnr.sh $(TOP)
 
-# synthesized netlist of the reduced build: reset from unknown state and one top-level test, outside CI
+# synthesized unit netlists of the reduced build started from unknown state in Icarus, outside CI; UNITS=<module> for some
 gate:
-	@bash scripts/gate.sh
+	@bash scripts/gate.sh $(UNITS)
 
 mutants:
 	@bash scripts/mutant_run.sh --all

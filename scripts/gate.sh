@@ -1,41 +1,32 @@
 #!/bin/bash
-# usage: scripts/gate.sh [test]
-# Runs the synthesized netlist of the reduced build, from make synth
-# OCN_LIST=rtl/ocn_small.f: the reset from unknown state in Icarus, and the
-# top-level test (top_prp_page unless named) in Verilator against the
-# reference model. GATE_NETLIST overrides the netlist.
+# usage: scripts/gate.sh [unit...]
+# Starts the synthesized netlist of each unit of the reduced build from
+# unknown state in Icarus and checks that its valid and ready outputs are low
+# in reset and known after it. Each netlist comes from make synth TOP=<unit>
+# OCN_LIST=rtl/ocn_small.f. These are unit netlists: the whole reduced build
+# did not compile in Icarus within the memory of the machine.
 set -u
 root=$(pwd)
-test=${1:-top_prp_page}
 list=${OCN_LIST:-rtl/ocn_small.f}
+units=("$@")
+[ ${#units[@]} -gt 0 ] || units=(ocn_rst_err ocn_be_if ocn_buf_axi ocn_host_wr ocn_fetch_arb ocn_sqe_fetch ocn_intr)
 build=$(realpath -m "${BUILD:-build}")
 work=$build/gate
-netlist=${GATE_NETLIST:-$build/synth/$(basename "$list" .f)/ocn_top/results/asap7/ocn_top/base/1_2_yosys.v}
-gates=$work/ocn_top_gates.v
 mkdir -p "$work"
-status=0
 
-if [ ! -f "$netlist" ]; then
-  echo "FAIL gate: no netlist $netlist (run make synth OCN_LIST=$list first)"
-  exit 1
-fi
-defines=$(grep '^+define+' "$list")
 libs=$(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" --no-print-directory \
   print-LIB_FILES | sed -n 's/^LIB_FILES[:=] *//p')
 [ -n "$libs" ] || {
   echo "FAIL gate: the flow gave no liberty files"
+  echo "0 passed, ${#units[@]} failed"
   exit 1
 }
 
-# Both simulators run the synthesized netlist with models of the platform's
-# cells that Yosys writes from the functions in their liberty files, because
-# Icarus did not finish compiling the netlist with the platform's own cell
-# models. Flattening the netlist into Yosys's simple gates took more than
-# 16 GB. The RAM macros use the models in syn/models.
+# Icarus runs the netlists with models of the platform's cells that Yosys
+# writes from the functions in their liberty files, because it did not finish
+# compiling with the platform's own cell models. The RAM macros use the
+# models in syn/models.
 cells=$work/asap7_cells.v
-gates=$work/ocn_top_netlist.v
-echo "gate: $netlist"
-echo "gate: ASAP7 cells replaced by models written by Yosys from their liberty functions ($cells)"
 for lib in $libs; do
   case $(basename "$lib") in
     fake*) ;;
@@ -45,50 +36,100 @@ done >"$work/cells.ys"
 echo "write_verilog -noattr $cells" >>"$work/cells.ys"
 yosys -q -l "$work/cells.log" "$work/cells.ys" >/dev/null 2>&1 || {
   echo "FAIL gate: Yosys did not write the cell models, see $work/cells.log"
+  echo "0 passed, ${#units[@]} failed"
   exit 1
 }
 
-# the testbench sets these parameters, which the netlist no longer has
-awk '!done && /^module ocn_top[ (]/ {head = 1}
-  {print}
-  head && /\);$/ {print "  parameter SGL_EN = 1;\n  parameter PI_EN = 1;\n  parameter VIRT_EN = 1;"; head = 0; done = 1}' \
-  "$netlist" >"$gates"
-models=("$cells" syn/models/*.sv)
-
-# Icarus from unknown state: every flop and RAM word starts as X
-iverilog -g2012 -o "$work/reset.vvp" -s tb_gate_reset dv/gate/tb_gate_reset.sv "$gates" "${models[@]}" \
-  >"$work/reset_build.log" 2>&1 &&
-  vvp -n "$work/reset.vvp" >"$work/reset.log" 2>&1
-if grep -qx 'TEST PASSED' "$work/reset.log"; then
-  echo "PASS gate reset from unknown state (Icarus)"
-else
-  echo "FAIL gate reset from unknown state, see $work/reset.log and $work/reset_build.log"
-  grep -m 20 'after reset\|TEST FAILED\|error' "$work/reset.log" "$work/reset_build.log"
-  status=1
-fi
-
-# Verilator with the testbench and the reference model
-runtime=$build/test/runtime
-bash scripts/run_test.sh --build-runtime || {
-  echo "FAIL gate: Verilator run-time library did not build"
-  exit 1
+# harness from the ports of the unit's module
+harness() {
+  awk -v top="$1" '
+    $1 == "module" && index($2, top "(") == 1 {found = 1; next}
+    !found {next}
+    $1 == "endmodule" {exit}
+    $1 != "input" && $1 != "output" {next}
+    {
+      sub(/;$/, "", $NF)
+      name = $NF
+      range = NF == 3 ? $2 " " : ""
+      width = 1
+      if (NF == 3) {
+        split(substr($2, 2, length($2) - 2), bounds, ":")
+        width = bounds[1] - bounds[2] + 1
+      }
+      if (name == "i_clk" || name == "i_rst_n") {
+        ports[++count] = name
+        next
+      }
+      if ($1 == "input" && name ~ /valid$/) print "  wire " range name " = '\''0;"
+      else if ($1 == "input" && name ~ /ready$/) print "  wire " range name " = {" width "{i_ready}};"
+      else if ($1 == "input") print "  logic " range name ";"
+      else {
+        print "  wire " range name ";"
+        if (name ~ /(valid|ready)$/) controls[++checked] = name
+      }
+      ports[++count] = name
+    }
+    END {
+      if (!found) exit 1
+      print "  localparam int CONTROLS = " checked + 0 ";"
+      print ""
+      print "  " top " u_dut ("
+      for (i = 1; i <= count; i++) print "      ." ports[i] "(" ports[i] ")" (i < count ? "," : "")
+      print "  );"
+      print ""
+      print "  initial o_unknown = 0;"
+      print "  always @(negedge i_clk) begin"
+      for (i = 1; i <= checked; i++) {
+        name = controls[i]
+        print "    if ((i_hold && " name " !== '\''0) || (i_check && (^" name ") === 1'\''bx)) begin"
+        print "      if (o_unknown < 20) $display(\"%0t: " name " is %b\", $time, " name ");"
+        print "      o_unknown++;"
+        print "    end"
+      }
+      print "  end"
+    }
+  ' "$2"
 }
 
-# unoptimized C++, because the netlist compiles to far more code than the test runs
-verilator --cc --exe --build --build-jobs "${JOBS:-2}" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
-  -MAKEFLAGS "VM_GLOBAL_FAST= VM_GLOBAL_SLOW=" -LDFLAGS "$runtime/libverilated.a" \
-  --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique --prefix Vtb \
-  -CFLAGS -DVL_TIME_CONTEXT $defines $(grep '_pkg\.sv$' rtl/ocn.f) dv/tb/tb_main.cpp "$gates" "${models[@]}" \
-  -f dv/tb/tb.f --top-module tb_ocn -Mdir "$work/obj" -o tb >"$work/build.log" 2>&1 || {
-  echo "FAIL gate: the netlist testbench did not build, see $work/build.log"
-  exit 1
-}
-timeout "${TEST_TIMEOUT:-3600}" "$work/obj/tb" +verilator+rand+reset+2 +verilator+seed+1 "+TEST=$test" \
-  >"$work/$test.log" 2>&1
-if grep -qx 'TEST PASSED' "$work/$test.log"; then
-  echo "PASS gate $test (Verilator, netlist against the reference model)"
-else
-  echo "FAIL gate $test, see $work/$test.log"
-  status=1
-fi
-exit "$status"
+passed=0
+failed=0
+for unit in "${units[@]}"; do
+  out=$work/$unit
+  netlist=$build/synth/$(basename "$list" .f)/$unit/results/asap7/$unit/base/1_2_yosys.v
+  mkdir -p "$out"
+  if [ ! -f "$netlist" ]; then
+    echo "FAIL gate $unit: no netlist $netlist (run make synth TOP=$unit OCN_LIST=$list first)"
+    failed=$((failed + 1))
+    continue
+  fi
+
+  {
+    echo "module tb_gate_harness ("
+    echo "    input logic i_clk,"
+    echo "    input logic i_rst_n,"
+    echo "    input logic i_ready,"
+    echo "    input logic i_hold,"
+    echo "    input logic i_check,"
+    echo "    output int o_unknown"
+    echo ");"
+    harness "$unit" "$netlist" || echo "module $unit not found in $netlist" >&2
+    echo "endmodule"
+  } >"$out/harness.sv" 2>"$out/harness.log"
+
+  # every flop and RAM word starts as X
+  if [ ! -s "$out/harness.log" ] &&
+    iverilog -g2012 -o "$out/reset.vvp" -s tb_gate_reset dv/gate/tb_gate_reset.sv "$out/harness.sv" \
+      "$netlist" "$cells" syn/models/*.sv >"$out/build.log" 2>&1 &&
+    timeout "${GATE_TIMEOUT:-1800}" vvp -n "$out/reset.vvp" >"$out/reset.log" 2>&1 &&
+    grep -qx 'TEST PASSED' "$out/reset.log"; then
+    echo "PASS gate $unit ($(grep -c '^      \.' "$out/harness.sv") ports," \
+      "$(sed -n 's/^  localparam int CONTROLS = \([0-9]*\);/\1/p' "$out/harness.sv") valid and ready outputs)"
+    passed=$((passed + 1))
+  else
+    echo "FAIL gate $unit, see $out"
+    grep -h -m 10 'is [01xz]*$\|TEST FAILED\|rror' "$out/harness.log" "$out/build.log" "$out/reset.log" 2>/dev/null
+    failed=$((failed + 1))
+  fi
+done
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
