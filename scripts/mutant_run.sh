@@ -10,6 +10,7 @@ build=$(realpath -m "${BUILD:-build}")/mutants
 reference=$(realpath -m "${BUILD:-build}")/test
 export SEED TEST_TIMEOUT
 export RUNTIME=$reference/runtime
+export CCACHE_DIR=${CCACHE_DIR:-$(realpath -m "${BUILD:-build}")/ccache}
 
 names() {
   grep -v -e '^[[:space:]]*#' -e '^[[:space:]]*$' "$1" 2>/dev/null | awk '{print $1}'

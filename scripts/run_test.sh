@@ -24,9 +24,19 @@ options=(--timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique
 library=(verilated verilated_dpi verilated_threads verilated_timing verilated_random verilated_probdist)
 coverage=()
 if [ $coverage_on = 1 ]; then
-  options+=(--coverage-line --coverage-user)
+  options+=(--coverage-line --coverage-user dv/tb/tb_coverage.vlt)
   library+=(verilated_cov verilated_covergroup)
 fi
+
+# Compiled objects are kept by ccache, so mutant copies, which differ from the
+# clean tree in one line, recompile only the files that line changes.
+if command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$(realpath -m "${BUILD:-build}")/ccache}
+  export CCACHE_NOHASHDIR=1
+  export CCACHE_MAXSIZE=${CCACHE_MAXSIZE:-8G}
+fi
+TIMEFORMAT='%R s wall, %U s user, %S s system'
 
 build_runtime() {
   mkdir -p "$runtime"
@@ -65,8 +75,9 @@ case $1 in
     exit 1
   }
   rm -f "$build/$top/obj/tb"
-  verilator "${flags[@]}" --build-jobs "$jobs" --output-groups 8 -f dv/tb/tb.f \
-    --top-module "${TOP_TB:-tb_ocn}" -Mdir "$build/$top/obj" -o tb >"$build/$top/build.log" 2>&1
+  { time verilator "${flags[@]}" --build-jobs "$jobs" --output-groups 8 -f dv/tb/tb.f \
+    --top-module "${TOP_TB:-tb_ocn}" -Mdir "$build/$top/obj" -o tb >"$build/$top/build.log" 2>&1; } \
+    2>"$build/$top/build.time"
   exit
   ;;
 esac
@@ -74,7 +85,7 @@ esac
 name=$1
 out=$build/$name
 mkdir -p "$out"
-rm -f "$out/result" "$out/run.log" "$out/coverage.dat"
+rm -f "$out/result" "$out/run.log" "$out/run.time" "$out/coverage.dat"
 [ $coverage_on = 1 ] && coverage=("+verilator+coverage+file+$out/coverage.dat")
 
 finish() {
@@ -90,8 +101,10 @@ finish() {
 # unit tests build their own binary, top-level tests share one
 if [ -f "dv/unit/$name/tb.f" ]; then
   build_runtime || finish "build error, see $runtime/build.log"
-  verilator "${flags[@]}" --output-groups 2 -f "dv/unit/$name/tb.f" --top-module "tb_$name" \
-    -Mdir "$out/obj" -o tb >"$out/build.log" 2>&1 || finish "build error, see $out/build.log"
+  # small files, so a mutant copy recompiles only those its line changes
+  { time verilator "${flags[@]}" --output-split 5000 -f "dv/unit/$name/tb.f" --top-module "tb_$name" \
+    -Mdir "$out/obj" -o tb >"$out/build.log" 2>&1; } 2>"$out/build.time" ||
+    finish "build error, see $out/build.log"
   binary=$out/obj/tb
   plusargs=()
 else
@@ -108,8 +121,8 @@ fi
 limit=${SIM_LIMIT:-$(awk -v name="$name" '$1 == name {print $2}' dv/tb/tests.list)}
 [ -n "$limit" ] && plusargs+=("+SIM_LIMIT=$limit")
 
-timeout "${TEST_TIMEOUT:-1800}" "$binary" +verilator+rand+reset+2 "+verilator+seed+$seed" \
-  "${plusargs[@]}" "${coverage[@]}" >"$out/run.log" 2>&1
+{ time timeout "${TEST_TIMEOUT:-1800}" "$binary" +verilator+rand+reset+2 "+verilator+seed+$seed" \
+  "${plusargs[@]}" "${coverage[@]}" >"$out/run.log" 2>&1; } 2>"$out/run.time"
 status=$?
 
 if [ $status -eq 0 ] && grep -qx 'TEST PASSED' "$out/run.log"; then

@@ -17,22 +17,24 @@ for list in dv/unit/*/tb.f; do
   units+=("$size $(basename "$(dirname "$list")")")
 done
 mapfile -t units < <(printf '%s\n' "${units[@]}" | sort -nr | awk '{print $2}')
-mapfile -t tops < <(names dv/tb/tests.list)
+# top-level tests by their watchdog time, which follows their length, so the
+# reduced and lean runs at the end of the list do not finish last
+mapfile -t tops < <(grep -v -e '^[[:space:]]*#' -e '^[[:space:]]*$' dv/tb/tests.list |
+  awk '{print ($2 == "" ? "inf" : $2), NR, $1}' | sort -k1,1gr -k2,2n | awk '{print $3}')
 tests=("${units[@]}" "${tops[@]}")
 
 mkdir -p "$build"
+touch "$build/start"
 bash scripts/run_test.sh --build-runtime
 
-# One queue of JOBS slots: the top-level build, the unit tests, the lean and
-# reduced builds, then the top-level tests, which wait for their build.
-variants=()
-for variant in lean small; do
-  printf '%s\n' "${tops[@]}" | grep -q "^$variant/" && variants+=("--build-$variant")
+# One queue of JOBS slots: the three top-level builds, the unit tests while
+# they finish, then the top-level tests, which wait for their build.
+builds=()
+[ ${#tops[@]} -gt 0 ] && builds+=(--build-top)
+for variant in small lean; do
+  printf '%s\n' "${tops[@]}" | grep -q "^$variant/" && builds+=("--build-$variant")
 done
-{
-  [ ${#tops[@]} -gt 0 ] && echo --build-top
-  printf '%s\n' "${units[@]}" "${variants[@]}" "${tops[@]}"
-} | xargs -r -P "${JOBS:-2}" -I{} bash scripts/run_test.sh {}
+printf '%s\n' "${builds[@]}" "${units[@]}" "${tops[@]}" | xargs -r -P "${JOBS:-2}" -I{} bash scripts/run_test.sh {}
 
 # reference model on its own cases
 out=$build/model_cases
@@ -69,5 +71,10 @@ echo "known issues: ${#listed_failing[@]} failing as listed${listed_failing[*]:+
 if [ ${#listed_passing[@]} -gt 0 ]; then
   echo "listed as known issues but passed: ${listed_passing[*]}"
 fi
+# processor time of the builds and runs that this call made
+for kind in build run; do
+  find "$build" -name "$kind.time" -newer "$build/start" -exec cat {} + |
+    awk -v kind="$kind" '{cpu += $4 + $7; count++} END {printf "%s processor time: %d s in %d %ss\n", kind, cpu, count, kind}'
+done
 echo "$passed passed, $failed failed"
 [ $failed -eq 0 ]
