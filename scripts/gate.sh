@@ -9,7 +9,7 @@ set -u
 root=$(pwd)
 list=${OCN_LIST:-rtl/ocn_small.f}
 units=("$@")
-[ ${#units[@]} -gt 0 ] || units=(ocn_rst_err ocn_be_if ocn_buf_axi ocn_host_wr ocn_fetch_arb ocn_sqe_fetch ocn_intr)
+[ ${#units[@]} -gt 0 ] || units=(ocn_rst_err ocn_be_if ocn_buf_axi ocn_host_wr ocn_fetch_arb ocn_sqe_fetch ocn_intr ocn_fw_if)
 build=$(realpath -m "${BUILD:-build}")
 work=$build/gate
 mkdir -p "$work"
