@@ -101,8 +101,12 @@ finish() {
 # unit tests build their own binary, top-level tests share one
 if [ -f "dv/unit/$name/tb.f" ]; then
   build_runtime || finish "build error, see $runtime/build.log"
-  # small files, so a mutant copy recompiles only those its line changes
-  { time verilator "${flags[@]}" --output-split 5000 -f "dv/unit/$name/tb.f" --top-module "tb_$name" \
+  # Without coverage, as in the mutant copies, the C++ is split into small
+  # files, so a copy recompiles only those its line changes. Coverage builds
+  # keep two groups, because the split layout gave buf_axi another random run.
+  layout=(--output-groups 2)
+  [ $coverage_on = 0 ] && layout=(--output-split 5000)
+  { time verilator "${flags[@]}" "${layout[@]}" -f "dv/unit/$name/tb.f" --top-module "tb_$name" \
     -Mdir "$out/obj" -o tb >"$out/build.log" 2>&1; } 2>"$out/build.time" ||
     finish "build error, see $out/build.log"
   binary=$out/obj/tb
