@@ -102,8 +102,8 @@ finish() {
 if [ -f "dv/unit/$name/tb.f" ]; then
   build_runtime || finish "build error, see $runtime/build.log"
   # Without coverage, as in the mutant copies, the C++ is split into small
-  # files, so a copy recompiles only those its line changes. Coverage builds
-  # keep two groups, because the split layout gave buf_axi another random run.
+  # files, so a copy recompiles only those its line changes. Coverage builds,
+  # which no copy shares, keep two groups.
   layout=(--output-groups 2)
   [ $coverage_on = 0 ] && layout=(--output-split 5000)
   { time verilator "${flags[@]}" "${layout[@]}" -f "dv/unit/$name/tb.f" --top-module "tb_$name" \
