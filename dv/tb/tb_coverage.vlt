@@ -2,6 +2,5 @@
 
 // Line and branch coverage is counted on the RTL only, so the unit
 // testbenches are built without it. Their cover properties still count. The
-// top-level testbench keeps it, because leaving it out saves little there and
-// changes the random initial state of its runs.
+// top-level testbench keeps it, because leaving it out saved little there.
 coverage_off -file "dv/unit/*"
