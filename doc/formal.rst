@@ -589,7 +589,8 @@ assumption that an invalidate never meets a completion request for the
 same CQ is checked there as well. That the watched CQ is created once is a
 restriction of the unbounded proof and is not checked in simulation. With
 both modules compiled in (coverage on, seed 1), top_flr, top_reset_parked,
-top_cq_shared, top_random_1 and top_random_3 passed.
+top_cq_shared, top_random_1, top_random_2, top_random_3 and
+top_random_full_1 to top_random_full_3 passed.
 
 Running
 -------
