@@ -282,3 +282,50 @@ exist yet.
        reset: 2 issued and 20 dropped, and a reset of one function under
        traffic from all), and the host monitor's limit of 2 reads of any
        client after a reset starts, in every top-level test
+   * - 24
+     - With WREADY held low and the CQE of slot 2 past its AW handshake only,
+       a CQ head doorbell of 3 was taken, because the head was checked
+       against the tail the completion engine had decided. The host cannot
+       have seen that entry.
+     - minor
+     - ocn_cpl checks a head against the oldest CQE of the CQ whose beat the
+       host W channel has not taken (o_cqe_w_sent from ocn_host_wr), and a
+       head past it is an invalid doorbell, raised as EVT_CQ_DB_INVALID with
+       the head kept.
+     - top_cq_head_unwritten, cpl (unsent heads on two CQs), cpl_once_head_bmc
+       and cpl_once_head_cover
+   * - 25
+     - The tag pool offered a free tag and accepted an allocation while
+       i_rst_n was low.
+     - minor
+     - Both are gated by i_rst_n and asserted low in reset.
+     - tag_pool (every ready and valid through reset), top_reset_parked,
+       small/top_reset_parked, top_flr
+   * - 26
+     - A back-end completion naming tag 97 was seen at the tag pool's input
+       before tag 97 was allocated in top_fetch_drr. The allocation waited
+       in the parser's output queue while the tag pool held it off for output
+       room. The intake lets no message pass a waiting allocation, so the
+       design was right and the check was in the wrong place.
+     - none
+     - The check sits at the tag pool's pipeline entry, bound into every
+       top-level test.
+     - top_fetch_drr, top_random_1 to 3, top_random_full_1 and 2
+   * - 27
+     - At 8 host write slots the MSI-X client's cap of 16 wrapped to 0, so no
+       MSI-X write could be issued, and at the reduced build's 16 slots the
+       data and CQE caps of 56 and 24 exceeded the slots.
+     - major at 8 slots
+     - The caps are seven eighths, three eighths and a quarter of the write
+       slots, and fewer than 8 slots are refused at elaboration.
+     - host_wr (slots held per client against its cap), top_throughput,
+       top_coalescing, top_msix, small/top_coalescing
+   * - 28
+     - The reduced build's data mover kept the queue depths of the default
+       build, 330,714 cells at 4 functions and 16 write slots.
+     - minor
+     - The depths that follow the slot counts or the chunk ids in use are
+       derived from them, and the SGL segment queues and the H2B write
+       tracking were cut to their loops.
+     - make synth TOP=ocn_dma OCN_LIST=rtl/ocn_small.f (292,852 cells),
+       top_throughput, top_fairness, top_dma_drr, small/top_dma_drr
