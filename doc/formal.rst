@@ -512,6 +512,16 @@ listed under Limits.
      - ``ocn_cpl`` writes the CQE of a function in reset
        (``if (1'b0) begin`` for ``if (in_reset) begin``): FAIL, the assertion
        that a request whose function stays in reset gets no CQE, at step 8
+   * - ``cpl_once_head``
+     - a CQ head doorbell past the oldest CQE of its CQ whose beat the host
+       W channel has not taken is refused and raised as an invalid doorbell,
+       with the head kept, on one watched CQ
+     - 1, 4, 8
+     - bounded, depth 13, and a cover run of 13 steps
+     - 1,269 s, 261 s, at a machine load of 40 to 65
+     - the CQ head check of ``ocn_cpl`` against the decided tail was not
+       run as a proof fault. The unit test cpl fails on a copy with the old
+       rule (event info 00262004, expected 00272004)
    * - ``fetch_arb_delete``
      - no grant of an SQ after its idle report for a delete, none out at
        that report, one grant out per SQ

@@ -110,7 +110,13 @@ every tag the proof shows that a completion request gives at most one CQE,
 on the CQ of the request, and at most one release, posted after that CQE or
 discarded without one. A discard happens only when the function was in
 reset at some cycle after the request, and a request whose function stays
-in reset gets no CQE.
+in reset gets no CQE. The host write port's sent report is a free pulse
+for a W beat already taken, at most 2 beats are held, and a B response comes
+only after its beat is sent. Under the CQ head rule the first replayed
+completion appears at step 13, so the cover run goes to 16 steps while the
+bounded proof stays at 13, which no longer reaches a replayed completion.
+``cpl_once_head`` builds the same harness with the tag properties left out
+and checks the CQ head rule on one watched CQ.
 
 ``fetch_arb_delete`` covers the whole fetch arbiter. Doorbells arrive for
 any existing SQ, including one being deleted, grants are answered by grant
