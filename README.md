@@ -89,6 +89,7 @@ function is used.
 | CQ shared by three SQs filling while the host lags one slot | top_cq_shared |
 | MSI-X delivery, masking and PBA | top_msix |
 | Doorbell beyond the queue size ignored and raised as an event | top_db_range |
+| CQ head doorbell past a CQE whose beat the host W channel has not taken, refused and raised as an event with the head kept | top_cq_head_unwritten |
 | Completion sent right behind its transfer request | top_cpl_behind_xfer |
 | Hardware reset in mid-traffic and at idle, access in the first cycle after each | top_hw_reset |
 | Host read error on data, reported as Data Transfer Error | top_host_error |
@@ -138,6 +139,7 @@ With two or more functions:
 | Weighted round robin classes charged by SQEs fetched | top_wrr_charge |
 | Tag partition with shared overflow and cap, a stalled function starving only itself, admin-only tags | top_tag_partition |
 | SQE fetch reads held at the host port by ARREADY when a controller reset or FLR starts, at most 2 issued after it (the host monitor counts the reads of every client after a reset in every test) | top_reset_fetch_hold |
+| PRP list and SGL segment reads held at the host port by ARREADY when a controller reset or FLR starts, at most 2 reads of the function issued after it, the other function unaffected and the function usable again | top_reset_list_hold |
 | FLR offered around the end of a controller reset, and a BAR write in the first cycle after an FLR response followed by a controller reset | top_reset_edges |
 | All 4,096 tags held over 64 functions, the next I/O and admin command refused by their credits, then every command released at once | top_tag_full_depth |
 | Data mover deficit round robin in bytes by DMA weight, both directions | top_dma_drr |
@@ -172,25 +174,33 @@ last two cycles of a controller reset, and regs absorbs into an FLR a
 controller reset request raised during it.
 
 make formal runs SymbiYosys on single units at four I/O queues and eight
-tags (doc/formal.rst and doc/formal_fetch.rst). Two properties are proved
-unbounded: the interrupt unit writes no more MSI-X messages for a vector
-than it has taken CQE events for it, and the fetch engine passes no SQE of
-an SQ behind its delete marker. The others hold as bounded proofs from
-reset, each with the depth given: the completion engine writes CQEs in slot
-order and never into a full CQ, and tells the interrupt unit only after a
-CQE's write response (13 cycles), the tag pool holds a completion while its
-transfer is with the data mover (15) and gives one completion per allocated
-tag (12), the parser takes one tag and gives at most one command per SQE
-(15), the completion engine makes at most one CQE and one release per
-completion request (13), the fetch arbiter grants no SQ after its delete is
-reported idle (12), and the data mover ends a host-bound transfer only after
-the write responses of all its bursts and carries an error response to its
-status (12). Bounded service is proved for the fetch arbiter at two
-functions (30 cycles) and for the data mover's byte deficit round robin at
-two functions (30 cycles) and at three functions with charges, cuts and
-resets (40 cycles). Every property and assumption is also bound into the
-top-level testbench as a concurrent assertion, so an assumption that the
-rest of the design breaks fails a test.
+tags (doc/formal.rst and doc/formal_fetch.rst). Three properties are proved
+unbounded: the completion engine writes CQEs in slot order and never into a
+full CQ (cpl_tail, by k-induction with the auxiliary invariants that it
+needs, for one watched CQ created once), the interrupt unit writes no more
+MSI-X messages for a vector than it has taken CQE events for it, and the
+fetch engine passes no SQE of an SQ behind its delete marker. The others
+hold as bounded proofs from reset, each with the depth given: the
+completion engine tells the interrupt unit only after a CQE's write
+response (13 cycles), the tag pool holds a completion while its transfer is
+with the data mover (15) and gives one completion per allocated tag, with
+the completion context written at allocation (12), the parser takes one tag
+and gives at most one command per SQE (15), the completion engine makes at
+most one CQE and one release per completion request (13) and refuses a CQ
+head past a CQE whose beat is not yet sent (13), the fetch arbiter grants
+no SQ after its delete is reported idle (12), and the data mover ends a
+host-bound transfer only after the write responses of all its bursts and a
+buffer-bound transfer only after the buffer's write responses, and carries
+an error response to its status (12 each). Bounded service is proved for
+the fetch arbiter at two functions (30 cycles) and for the data mover's
+byte deficit round robin at two functions (30 cycles) and at three
+functions with charges, cuts and resets (40 cycles, with a cover run that
+reaches a reset, a cut and a charge of each function). tag_order also
+closes unbounded, but in 1,260 s, over the 600 s limit of make formal, so
+it runs in make formal-open. Every property and assumption is also bound
+into the top-level testbench as a concurrent assertion, except those of
+the buffer-side data mover proof (see Known issues), so an assumption that
+the rest of the design breaks fails a test.
 
 ## Measured results
 
@@ -378,14 +388,30 @@ in2reg and +881.6 ps reg2out after resizing, and no failing endpoint.
 | u_rst_err | 2,140 | 286.4 | 0 |
 | u_db_track | 114 | 41.6 | 0 |
 
-The data mover is 43% of the reduced build. doc/microarchitecture.rst (Queue
-depths of the data path) gives every queue of the data mover, the host ports
-and the buffer port its depth and the loop it covers. Only the number of
-chunk ids in use now follows the slot counts. The other depths are fixed and
-were not cut. make synth TOP=ocn_dma OCN_LIST=rtl/ocn_small.f on the data
-mover branch gave 328,656 cells and +130.1 ps, and then failed its report
-check, which took generate brackets in unit names as patterns and now
-matches them literally.
+The data mover was 43% of the reduced build. doc/microarchitecture.rst
+(Queue depths of the data path) gives every queue of the data mover, the
+host ports and the buffer port its depth and the loop it covers. The depths
+that follow the slot counts or the chunk ids in use are now derived from
+them, and the SGL segment queues and the H2B write tracking were cut to
+their loops. The buffer port's ring stays at 64 beats, because its unit
+test asks for one beat per cycle behind a 20-cycle buffer, which 32 beats
+did not give.
+
+| make synth TOP=ocn_dma OCN_LIST=rtl/ocn_small.f | Before (commit f444732) | After |
+|---|---|---|
+| cells | 328,656 | 292,852 |
+| area | 47,926.0 um2 | 41,008.4 um2 |
+| macros | 12 | 4 |
+| worst setup slack, reg2reg, in2reg, reg2out | +130.1 ps, +515.1 ps, +922.8 ps | +186.2 ps, +753.3 ps, +934.4 ps |
+| failing endpoints | 0 | 0 |
+
+The after run was made on the data mover change with one further change to
+the scheduler's list order, which was then taken out (see Known issues), so
+the cells of the final tree differ from it in the scheduler's list update
+only. The smaller segment queues fell under the 4,096-bit limit of the RAM
+wrappers and are now flops, about 19,000 cells for each SGL queue and
+8,700 for each PRP queue, where each was about 1,600 cells and two macros
+before. The whole reduced build has not been synthesized again.
 
 ### RAM macros
 
@@ -451,15 +477,29 @@ hold left at macro data pins after 2,465 hold buffers. The second, with
 syn/pnr_repair.tcl, passed after its detailed routing was resumed from its
 global route. The other units have not been laid out.
 
-make gate has not completed. It now compiles the synthesized netlist of the
-reduced build with behavioural models of the platform's cells that Yosys
-writes from their liberty functions, and the RAM models in syn/models, so
-that Icarus and Verilator read the hierarchical netlist as it is. Flattening
-the netlist into Yosys's simple gates instead took more than 16 GB and was
-stopped. On the ocn_be_if netlist Icarus compiles the modelled netlist in
-2 s. On the 774,741-cell reduced build the Icarus compile was stopped after
-14 minutes at 7.9 GB, so neither the reset check from unknown state nor the
-Verilator top-level test of the netlist has a result.
+make gate synthesizes units of the reduced build on their own (make synth
+TOP=<unit> OCN_LIST=rtl/ocn_small.f), writes a harness from each netlist's
+ports and runs it in Icarus from unknown state, with valid inputs held low,
+ready inputs following the reset and data inputs left unknown. Every valid
+and ready output must be low from the third reset cycle and known for 64
+cycles after the reset. The check fails on copies of the ocn_rst_err and
+ocn_be_if netlists whose reset pins are tied high. Eight units pass:
+
+| make gate UNITS= | Cells | Result |
+|---|---|---|
+| ocn_rst_err | 2,117 | pass |
+| ocn_be_if | 9,029 | pass |
+| ocn_host_wr | 11,062 | pass |
+| ocn_buf_axi | 13,928 | pass |
+| ocn_fetch_arb | 15,982 | pass |
+| ocn_sqe_fetch | 18,657 | pass |
+| ocn_intr | 21,844 | pass |
+| ocn_fw_if | 36,152 | pass |
+
+These are unit netlists, run before the last changes to the completion
+engine, the tag pool, the host write port and the data mover. The whole
+reduced build did not compile in Icarus (stopped at 7.9 GB after 14
+minutes), and no netlist has run a top-level test (see Known issues).
 
 ## Build and test
 
@@ -479,23 +519,28 @@ the targets below and closes with one line `N passed, N failed`.
 | make model | the two Murphi models in dv/murphi (outside CI; needs the rumur package) |
 | make synth | synthesis of the full-size default build for ASAP7 in the stock OpenROAD flow, then OpenSTA at 533 MHz at the slow corner (outside CI; needs the flow in FLOW_HOME) |
 | make pnr | the stock OpenROAD flow for ASAP7 from synthesis to the final report on the reduced build, or on one unit at reduced sizes with TOP=<module>, then its routing, router DRC and slack figures at both corners (outside CI) |
-| make gate | the synthesized netlist of the reduced build (make synth OCN_LIST=rtl/ocn_small.f) through reset from unknown state (Icarus) and in one top-level test against the reference model (Verilator), outside CI |
+| make gate | synthesized unit netlists of the reduced build through reset from unknown state (Icarus), UNITS=<module> for some, outside CI |
 
 make test runs its builds and tests in one queue of JOBS slots (JOBS is the
-number of cores unless set). The top-level build goes first, then the unit
-tests with the largest sources first, then the lean and reduced builds and
-the top-level tests, which wait for their build. A test named lean/TEST or
-small/TEST runs TEST on the lean or the reduced build. dv/tb/tests.list is
-kept in order of run time, longest first. The Verilator run-time library is
-compiled once per build folder and linked into every testbench. Generated
-C++ is compiled at -O1 and code that Verilator marks as run once at -O0, in
-8 groups for the top level and in 2 for a unit testbench. Tracing is off
-and random initial state stays on. Every build counts Verilator's line,
-branch and user coverage points (toggle coverage is off), so each test
-leaves build/test/NAME/coverage.dat, and make coverage, run after make
-test, only merges and checks these files. The mutant runs
-build without coverage (COVERAGE=0). make lint and make elab check their
-three file lists side by side.
+number of cores unless set). The three top-level builds go first, then the
+unit tests with the largest sources first, then the top-level tests in
+falling order of their watchdog time, each waiting for its build. A test
+named lean/TEST or small/TEST runs TEST on the lean or the reduced build.
+The Verilator run-time library is compiled once per build folder and linked
+into every testbench. Generated C++ is compiled at -O1 and code that
+Verilator marks as run once at -O0, in 8 groups for the top level and in 2
+for a unit testbench, and a unit testbench built without coverage, as in the
+mutant copies, is split into files of 5,000 statements. ccache, which
+.ci/run installs, keeps the objects in build/ccache, so a mutant copy
+recompiles only the files that its line changes. Tracing is off and random
+initial state stays on. Every build counts Verilator's line, branch and user
+coverage points in rtl/ (toggle coverage is off, and the unit testbenches'
+own lines are left out by dv/tb/tb_coverage.vlt), so each test leaves
+build/test/NAME/coverage.dat, and make coverage, run after make test, only
+merges and checks these files. Every build and run leaves its wall and
+processor time beside its log (build.time, run.time), and make test prints
+the totals. The mutant runs build without coverage (COVERAGE=0). make lint
+and make elab check their three file lists side by side.
 
 A top-level test with a second column in dv/tb/tests.list fails as a watchdog
 once its run passes that simulated time, which is three times that of its
