@@ -664,12 +664,14 @@ any AR issue and does not need AR room, so a host that holds ARREADY low
 does not hold the drain.
 
 ``ocn_host_wr`` shares its write slots among its clients. Data may hold
-seven eighths of them, CQEs three eighths and MSI-X writes a quarter, which
-is 56, 24 and 16 of the 64 slots of the default build and 14, 6 and 4 of
-the 16 of the reduced build. At least 8 slots are required. CQE and MSI-X
-bursts are served first, but at most 4 of them go ahead of a data AW that
-is waiting. Each CQE beat taken on the W channel is reported to the
-completion engine on ``cqe_w_sent``.
+seven eighths of them, CQEs 24 and MSI-X writes 16, or every slot when there
+are fewer, which is 56, 24 and 16 of the 64 slots of the default build and
+14, 16 and 16 of the 16 of the reduced build. A CQE cap scaled down with
+the slots (6 of 16) held CQE writes back so long that their tags were
+missing for whole Arbitration Bursts (small/top_arb_burst). At least 8
+slots are required. CQE and MSI-X bursts are served first, but at most 4
+of them go ahead of a data AW that is waiting. Each CQE beat taken on the
+W channel is reported to the completion engine on ``cqe_w_sent``.
 
 ``ocn_buf_axi`` issues bursts of at most 16 beats that end on 512-byte
 boundaries, and holds read data in a 64-beat ring.
@@ -822,13 +824,13 @@ the text, not from a search over depths.
      - 24
      - CQE writes over L, one every 28 cycles at 667 cycles, against one
        CQE per 130 cycles for 4 KB commands at the throughput target
-     - yes, 6 in the reduced build
+     - cut to the slot count, 16 in the reduced build
    * - ``ocn_host_wr``
      - MSI-X cap and B order queue
      - 16
      - MSI-X writes over L, one every 42 cycles at 667 cycles, and at most
        one per CQE before coalescing
-     - yes, 4 in the reduced build
+     - cut to the slot count, 16 in the reduced build
    * - ``ocn_host_wr``
      - W order queue
      - 16

@@ -70,9 +70,10 @@ module ocn_host_wr
   localparam int SLOTS = HOST_WR_SLOTS;
   localparam int SLOT_W = $clog2(SLOTS);
 
-  // Clients, with a cap on the slots each may hold. The caps follow the slot
-  // count (56, 24 and 16 of 64), so data always leaves an eighth of the slots
-  // to CQEs and MSI-X writes, and those two never hold more than five eighths.
+  // Clients, with a cap on the slots each may hold. Data always leaves an
+  // eighth of the slots to CQEs and MSI-X writes. Their caps of 24 and 16 are
+  // cut only to the slot count, because a CQE write held back keeps its tag,
+  // which the fetch arbiter then lacks for whole bursts.
   localparam int CLIENTS = 3;
   localparam int CL_DATA = 0;
   localparam int CL_CQE = 1;
@@ -80,7 +81,9 @@ module ocn_host_wr
   localparam int CLIENT_W = 2;
   localparam int CAP_W = $clog2(SLOTS + 1);
   localparam int MIN_SLOTS = 8;
-  localparam int CLIENT_CAP[CLIENTS] = '{SLOTS - SLOTS / 8, SLOTS * 3 / 8, SLOTS / 4};
+  localparam int CLIENT_CAP[CLIENTS] = '{
+      SLOTS - SLOTS / 8, (SLOTS < 24) ? SLOTS : 24, (SLOTS < 16) ? SLOTS : 16
+  };
 
   // data goes ahead of waiting CQE and MSI-X writes after this many of them
   localparam int SMALL_RUN = 4;

@@ -261,13 +261,13 @@ module tb_host_wr;
     for (int f = 0; f < FUNCS; f++) idle_cnt[f] = 0;
   endtask
 
-  // slots a client may hold, from the write slot count: seven eighths for
-  // data, three eighths for CQEs, a quarter for MSI-X
+  // slots a client may hold: seven eighths of the slots for data, and for
+  // CQEs and MSI-X writes 24 and 16 or every slot when there are fewer
   function automatic int client_cap(int client);
     case (client)
-      CL_DATA: return HOST_WR_SLOTS * 7 / 8;
-      CL_CQE: return HOST_WR_SLOTS * 3 / 8;
-      default: return HOST_WR_SLOTS / 4;
+      CL_DATA: return HOST_WR_SLOTS - HOST_WR_SLOTS / 8;
+      CL_CQE: return (HOST_WR_SLOTS < 24) ? HOST_WR_SLOTS : 24;
+      default: return (HOST_WR_SLOTS < 16) ? HOST_WR_SLOTS : 16;
     endcase
   endfunction
 
