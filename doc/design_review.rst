@@ -316,10 +316,15 @@ exist yet.
        MSI-X write could be issued, and at the reduced build's 16 slots the
        data and CQE caps of 56 and 24 exceeded the slots.
      - major at 8 slots
-     - The caps are seven eighths, three eighths and a quarter of the write
-       slots, and fewer than 8 slots are refused at elaboration.
+     - Data may hold seven eighths of the write slots, and CQEs and MSI-X
+       writes 24 and 16 or every slot when there are fewer. Fewer than 8
+       slots are refused at elaboration. A first fix that scaled all three
+       caps cut the reduced build's CQE cap to 6, which kept tags from whole
+       Arbitration Bursts, so the CQE and MSI-X caps are cut only to the
+       slot count.
      - host_wr (slots held per client against its cap), top_throughput,
-       top_coalescing, top_msix, small/top_coalescing
+       top_coalescing, top_msix, small/top_coalescing, small/top_msix,
+       small/top_arb_burst
    * - 28
      - The reduced build's data mover kept the queue depths of the default
        build, 330,714 cells at 4 functions and 16 write slots.
