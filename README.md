@@ -646,19 +646,6 @@ or measured, or a weakness found by a test or by reading the RTL.
   bound of the sum over the other functions of their fetch weight plus 7
   SQEs at four functions and passes (at most 14 SQEs against 35), and the
   service proof covers two functions with quanta and bursts of at most 2.
-- top_cq_head_unwritten fails. It rings a CQ head that covers a CQE whose
-  write the block has decided but not yet sent on the host W channel, and
-  expects the CQ head doorbell event and the head kept, as the reference
-  model does. The completion engine checks a head against its own tail,
-  which counts CQEs not yet written, so it takes the doorbell. A check
-  against the CQEs sent on the host port (a flag from ocn_host_wr's W
-  skid) was made and passed the cpl unit test and the top-level tests, but
-  was not merged, because the completion count proof (cpl_once_cover) then
-  missed two of its cover points and there was no time to mend its harness.
-- The tag pool holds its allocation ready and its free tag valid high while
-  i_rst_n is low. The parser sends nothing in reset, so nothing is taken. A
-  fix that gates both and asserts them low was not merged with the
-  completion engine's change.
 - The tag pool tells a tag allocated since reset from one that is not by an
   allocation mark that relies on allocation order, and its state RAM is not
   cleared by reset. An earlier form of the tag pool's bind module failed
@@ -668,8 +655,9 @@ or measured, or a weakness found by a test or by reading the RTL.
   allocation and the command in the same cycle, the allocation waits in the
   parser's two-entry output while the tag pool holds it off for output
   room, and the back end can answer first. The tag pool's intake lets no
-  message pass a waiting allocation. A check at the pipeline's entry was
-  made with the unmerged completion change.
+  message pass a waiting allocation, and the check now sits at the
+  pipeline's entry in every top-level test. That it can fail was not shown:
+  a planted fault was caught first by an intake assertion.
 - Top-level tests that need more than the reduced sizes do not run on the
   reduced build: top_ns_isolation (nsidx 10), top_abort_busy and
   top_coalescing_sweep (9 I/O queues of one function), top_fetch_drr,
@@ -678,48 +666,52 @@ or measured, or a weakness found by a test or by reading the RTL.
   top_fetch_service (functions above 3), and top_fairness,
   top_light_latency_reads, top_light_latency_writes, top_wrr and
   top_throughput, whose targets are stated for the default sizes.
-- top_dma_drr is sensitive to command timing. The byte deficit round robin
-  cuts chunks exactly by weight, but a transfer goes back to the tail of its
-  function's list after each chunk, so all transfers of a function advance
-  together and finish at about the same time. The faster function then has
-  nothing queued until the host sends new commands, and its turns go to the
-  other function. With the unmerged arbiter changes the share of function 1
-  rose to 0.3717 and failed. Putting a transfer back at the head of its list
-  after its chunk gave 0.3354 and 0.3290 there, but was not merged.
 - By reading the RTL, NUM_NS must be a power of two, because the parser
   reads the namespace table at the low bits of NSID - 1 before its range
   check, and the list and fetch read slot counts must sit on boundaries of
   their own size, because the reorder RAM takes its bank address from the
   low bits of the host read ID. ocn_top checks both at elaboration.
-- By reading the RTL, ocn_host_wr keeps its per-client write caps (56 for
-  data, 24 for CQEs, 16 for MSI-X) whatever the number of write slots. In
-  the reduced build's 16 slots two caps exceed the slots, and with 8 slots
-  the MSI-X cap would wrap to 0 and no MSI-X write would be issued. No test
-  builds fewer than 16 slots.
-- Place and route has passed on two units only, ocn_host_wr and
-  ocn_rst_db_track (see Place and route). ocn_be_if stopped in clock tree
-  synthesis at the flow's hold buffer cap, which syn/pnr_repair.tcl now
-  raises, and has not been run again to the end. ocn_intr was in detailed
-  routing when this tree was committed. The other units at reduced sizes
-  have not been laid out.
-- make gate has no result. The Icarus compile of the reduced build's
-  netlist was stopped after 14 minutes at 7.9 GB, and the Verilator
-  top-level test of the netlist was not reached.
+- Place and route has passed on four units at reduced sizes, ocn_host_wr,
+  ocn_rst_db_track, ocn_rst_err and ocn_be_if (see Place and route). The
+  other units have not been laid out, and ocn_dma, at 292,852 cells, would
+  need its submodules laid out one by one.
+- make gate checks eight unit netlists of the reduced build through reset
+  from unknown state, not the whole netlist, whose Icarus compile was
+  stopped at 7.9 GB. No netlist has run a top-level test in Verilator. A
+  harness that runs top_prp_page with one unit's netlist in place of its RTL
+  was begun and has no result.
 - The latest full-size make synth is of commit f444732, which meets 533 MHz
   at the slow corner with +81.9 ps (reg2reg) and no failing endpoint.
   Before placement the flow builds no buffer tree, so the figures are
   without wire load and without buffering of nets into macro pins.
-- ocn_fetch_arb takes 274,175 cells of the full-size design for its ready
+- ocn_fetch_arb takes 275,736 cells of the full-size design for its ready
   lists and credit checks. A list unit that keeps the per-SQ ready state and
   the list ends in RAM behind a three-stage pipeline took the arbiter to
-  189,097 cells in make synth TOP=ocn_fetch_arb with +176.8 ps and kept
-  every measured target, but it was not merged, because on the integrated
-  tree the arbiter delete proof failed and the cause was not found in time.
-- The reduced build does not shrink with its sizes. The data mover is 43% of
-  it, and of its queues only the number of chunk ids in use follows the slot
-  counts. The other depths are fixed (doc/microarchitecture.rst, Queue
-  depths of the data path). The RAM wrappers keep arrays of up to 4,096
-  bits in flops.
+  192,022 cells (the list unit from 107,947 to 23,165) in make synth
+  TOP=ocn_fetch_arb with +225.8 ps reg2reg and +446.8 ps in2reg, but it is
+  not merged. With the selector change of the arbiter it failed 13
+  top-level tests on the selector's refund check, because it returns a
+  grant done's credits a cycle later than that check expects, and
+  top_throughput on a host write issued 9 cycles after its function's
+  controller reset started, whose cause was not found.
+- The reduced build has not been synthesized whole since its data mover
+  depths were sized to the slot counts. The data mover alone went from
+  328,656 to 292,852 cells, and about 49,000 more would go if its segment
+  queues were kept as RAM macros, which they fell below the size of.
+- The data mover's byte deficit round robin puts a transfer back at the
+  tail of its function's list after each chunk, so a function's transfers
+  finish together and its turns then go to the other function.
+  top_dma_drr passes with a read share of 0.3557 against 1/3 plus or minus
+  0.03. Putting a returning transfer at the head of its list gave 0.3285 to
+  0.3355 over seeds 1 to 3 but made top_random_full_3 fail on a transfer
+  done status (0x4006 against 0x4004 for tag 166), whose cause was not
+  found, so it is not merged.
+- dma_done_buf, the buffer-side proof of the data mover's completion, has no
+  bind module in the testbench. A first form failed in top_random_full_1
+  and 2 on its check that an H2B transfer without an error response ends
+  without error, and whether the check or the pipe is wrong was not found.
+  Its unbounded form did not close (abc pdr 1,200 s, k-induction at depth 6
+  failed its step).
 - The two-core CI time is far above the half hour aimed at and close to the
   120-minute limit. One .ci/run of commit 4178226 on a fresh clone with an
   empty HOME, pinned to two cores with JOBS=2 while the other six cores ran
@@ -730,24 +722,22 @@ or measured, or a weakness found by a test or by reading the RTL.
   1,800 s) and make coverage then missed its data. No cut of the run time
   was made, and this tree has more tests, proofs and mutants than the
   measured one. The run was not repeated on a quiet machine.
-- Five unbounded proofs do not close and are kept out of make formal
-  (dv/formal/open, run by make formal-open): cpl_tail, tag_order,
-  tag_pool_once, fetch_arb_service and dma_service. The auxiliary
-  invariants that k-induction needs have not been added. The unbounded
-  forms of cmd_parse_once, cpl_once, fetch_arb_delete and dma_done did not
-  close in 600 s or were not run. The bounded completion proof does not
-  reach a CQ tail wrap, a park list replay or a park list flush.
-- The first invariant is composed from bounded parts, and three steps rest
-  on no proof (doc/formal_fetch.rst): that the fetch engine reads only for
-  grants, sends its delete marker only after the idle report and carries
-  the bound CQ, that the tag pool passes the completion context from
-  allocation to the completion request, and that every request is
-  eventually answered and released. dma_done proves the host side of the
-  data mover's completion only, not the buffer side.
-- The host read port's drop of list and data reads of a function in reset
-  is reached by the host_rd unit test, and at the top level only by
-  small/top_shutdown, which drops data reads. No top-level test drops a list
-  read.
+- tag_pool_once does not close unbounded (k-induction at depth 3 undecided
+  after 1,500 s with each solver, abc pdr at frame 11 after 1,200 s) and is
+  kept bounded at 12 cycles. tag_order closes unbounded in 1,260 s, over the
+  600 s limit of make formal, and runs in make formal-open. The unbounded
+  cpl_tail proof creates its watched CQ only once and assumes that a CQ
+  invalidate never meets a completion request for that CQ in one cycle,
+  which tb_ocn_props_cpl_tail checks in every top-level test. The unbounded
+  forms of cmd_parse_once, cpl_once, fetch_arb_delete and dma_done are kept
+  in dv/formal/open. cpl_once_bmc at 13 cycles no longer reaches a replayed
+  completion since the CQ head rule, and depth 14 did not finish.
+- The first invariant is composed in doc/formal_fetch.rst with two steps
+  that rest on no proof: that the fetch engine reads only for grants, sends
+  its delete marker only after the idle report and carries the bound CQ,
+  and that every request is eventually answered and released. The step
+  that the tag pool passes the completion context from allocation to the
+  completion request is now proved to 12 cycles.
 - The interface specification does not say in which cycle an invalid
   doorbell's event counts as raised, so the reference model accepts an
   event dropped while its type was disarmed when the rearm request comes
@@ -755,19 +745,17 @@ or measured, or a weakness found by a test or by reading the RTL.
 - The reference model allows at most 8 host writes of a function to have
   their AW handshake more than 8 cycles after its reset starts, the writes
   that can be queued at the host port, but the interface specification
-  states no such number.
+  states no such number. Nor does it bound the start of a controller reset
+  when several functions clear CC.EN in the same cycles, where the model
+  takes 8 cycles for each.
 - The BAR0 driver's stress mode is used by top_bar_stress and top_random_1
-  to 3. top_random_full stays in the default mode, because with stress mode
-  seed 3 failed on a limit of the reference model, which took a controller
-  reset to start at the CC write's handshake and refused an AER dispatched
-  5 cycles later, which the specification allows.
-- make test-seeds has not been run on this tree. On the tree before the
-  abort fix 44 of 50 seeds passed. Seed 50 failed on a limit of the
-  reference model for an I/O command dispatched in the cycle its function's
-  CTL_FLR was accepted, which the model now accepts within the 8 cycles the
-  specification gives. Seed 33 failed on the arbiter proof assumption
-  above. Seeds 33 and 50 passed on the tree with the model change and the
-  new draws of top_random_full, before the data mover changes were merged.
+  to 3. top_random_full stays in the default mode (stress mode is its
+  +BAR_STRESS option): in stress mode seeds 1, 2, 3 and 5 passed and seed 6
+  failed on the fetch arbiter's service assumption that a pick finds its SQ
+  at the list head, after an FLR and a controller reset of function 21. The
+  model limit that kept it in the default mode before (an AER dispatched
+  within the 8 cycles after a controller reset started at the CC write) is
+  fixed.
 - When a write error response and another error of the same transfer lie
   in one write burst or the 128 bytes after it, the interface specification
   (Transfer errors) leaves free which status is recorded, because the data
