@@ -2118,12 +2118,37 @@ Arbitration and credits
 Fetch is granted in two levels.
 
 Across functions the arbiter runs deficit round robin in commands. Each
-function's quantum is its fetch weight, and every SQE fetched, admin or
-I/O, is charged to its function. With every function backlogged and none
-short of credits, each gets SQEs in proportion to its weight. The limit of
+function keeps a deficit in SQEs, and every SQE fetched, admin or I/O, is
+charged to its function. A grant is charged its full size when it is made,
+and the SQEs it did not fetch are refunded when the fetch engine reports
+it, except that every grant keeps a charge of at least one SQE. This holds
+also for a grant that fetches nothing, such as one whose SQ was deleted
+before the grant was issued or one of a function whose SQE fetch read
+failed. Only a function with a positive deficit is granted, and among those
+that hold credits for a grant the one granted least recently goes first. A
+grant may take the deficit below zero, by at most 7 SQEs.
+
+When no function that holds credits has a positive deficit and no grant is
+in service (made and not yet reported by the fetch engine), every deficit is
+refilled. A deficit of zero or less gets the fetch weight added and is
+raised to at least 1, and a positive deficit is kept, lowered to the fetch
+weight if it is above it. A function that goes idle keeps its deficit, so it
+comes back with what it had left and never with a fresh weight. With every
+function backlogged and none short of credits, each gets SQEs in proportion
+to its weight when the weight is at least its grant size. A function whose
+weight is below its grant size gets one grant in each refill. The limit of
 32 SQE reads for all functions together is not a credit of any one
 function, so when it paces the grants they still follow the fetch
 weights.
+
+While a function is backlogged (an SQ of it has entries not yet fetched)
+and holds credits for a grant, the other functions together are granted at
+most the sum over them of (fetch weight + 7) SQEs before its next grant. An
+SQE counts as granted when its grant fetches it, and the same sum also
+bounds the number of grants to the other functions, those that fetch
+nothing included. The bound holds while the fetch weights stay unchanged. A
+cycle in which no function holds credits for a grant, as while all 32 SQE
+reads are out, does not end the wait.
 
 Within a function, CC.AMS selects the NVMe arbitration. The admin SQ is
 always served first. With round robin, the I/O SQs that have entries are
