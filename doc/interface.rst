@@ -2119,21 +2119,23 @@ Fetch is granted in two levels.
 
 Across functions the arbiter runs deficit round robin in commands. Each
 function keeps a deficit in SQEs, and every SQE fetched, admin or I/O, is
-charged to its function. A grant is charged its full size when it is made,
-and the SQEs it did not fetch are refunded when the fetch engine reports
-it, except that every grant keeps a charge of at least one SQE. This holds
-also for a grant that fetches nothing, such as one whose SQ was deleted
-before the grant was issued or one of a function whose SQE fetch read
-failed. Only a function with a positive deficit is granted, and among those
-that hold credits for a grant the one granted least recently goes first. A
-grant may take the deficit below zero, by at most 7 SQEs.
+charged to its function. A grant is charged its full size when it is made.
+The SQEs it did not fetch, as the fetch engine reports them, are handed back
+at the next refill, so until then every grant counts its full size. This
+holds also for a grant that fetches nothing, such as one whose SQ was
+deleted before the grant was issued or one of a function whose SQE fetch
+read failed. Only a function with a positive deficit is granted, and among
+those that hold credits for a grant the one granted least recently goes
+first. A grant may take the deficit below zero, by at most 7 SQEs.
 
 When no function that holds credits has a positive deficit and no grant is
 in service (made and not yet reported by the fetch engine), every deficit is
-refilled. A deficit of zero or less gets the fetch weight added and is
+refilled. The SQEs handed back are added first. Then a deficit of zero or
+less gets the fetch weight added and is
 raised to at least 1, and a positive deficit is kept, lowered to the fetch
-weight if it is above it. A function that goes idle keeps its deficit, so it
-comes back with what it had left and never with a fresh weight. With every
+weight if it is above it. A function that goes idle keeps its deficit and
+takes part in every refill, so it comes back with what it had after the last
+refill and never with a fresh weight of its own. With every
 function backlogged and none short of credits, each gets SQEs in proportion
 to its weight when the weight is at least its grant size. A function whose
 weight is below its grant size gets one grant in each refill. The limit of
