@@ -2,11 +2,12 @@ module fv_fetch_arb_service
   import ocn_pkg::*;
   import ocn_fetch_arb_pkg::*;
 #(
-    parameter int FUNCS = 2,
+    parameter int FUNCS = NUM_FUNC,
     parameter int QUANTUM_MAX = 2,
-    parameter int BURST_MAX = 2,
+    parameter int AB_MAX = 1,
     parameter int LIMIT = 1,
-    parameter int BOUND = 20
+    // 0 keeps the weighted class lists empty
+    parameter bit CLASSES = 1'b1
 ) (
     input logic i_clk,
 
@@ -18,7 +19,6 @@ module fv_fetch_arb_service
     input logic      [FUNCS-1:0][3:0] i_tag_res,
     input logic      [FUNCS-1:0]      i_adm_room,
     input logic      [FUNCS-1:0]      i_slot_room,
-    input logic      [FUNCS-1:0]      i_reading,
     input tag_cnt_t                   i_ovf_free,
     input slot_cnt_t                  i_slots_used,
     input logic      [      4:0]      i_adm_oq_used,
@@ -28,10 +28,12 @@ module fv_fetch_arb_service
     input func_t i_refund_func,
     input list_t i_refund_list,
     input fcnt_t i_refund_count,
+    input logic  i_service,
 
-    input logic  i_hold,
-    input logic  i_done_valid,
-    input func_t i_done_func,
+    input logic        i_hold,
+    input logic        i_done_valid,
+    input func_t       i_done_func,
+    input logic  [1:0] i_done_entry,
 
     input logic  [FUNCS-1:0][1:0] i_quantum_seed,
     input logic  [FUNCS-1:0][1:0] i_ab_seed,
@@ -39,12 +41,21 @@ module fv_fetch_arb_service
     input func_t                  i_watch_seed
 );
 
-  localparam int OWED_W = 8;
-  localparam int FLIGHT_W = 4;
+  localparam int COUNT_W = 8;
 
-  logic  rst_n = 1'b0;
-  logic  pick_valid;
+  logic rst_n = 1'b0;
+  logic pick_valid;
   pick_t pick;
+  logic [FUNCS-1:0][LISTS-1:0] list_nonempty;
+
+  always_comb begin
+    list_nonempty = i_list_nonempty;
+    if (!CLASSES) begin
+      for (int f = 0; f < FUNCS; f++) begin
+        list_nonempty[f][LIST_LOW:LIST_HIGH] = '0;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) rst_n <= 1'b1;
 
@@ -82,12 +93,11 @@ module fv_fetch_arb_service
       .i_rst_n        (rst_n),
       .i_cfg          (cfg),
       .i_func_rst     (i_func_rst),
-      .i_list_nonempty(i_list_nonempty),
+      .i_list_nonempty(list_nonempty),
       .i_tag_cap      (i_tag_cap),
       .i_tag_res      (i_tag_res),
       .i_adm_room     (i_adm_room),
       .i_slot_room    (i_slot_room),
-      .i_reading      (i_reading),
       .i_ovf_free     (i_ovf_free),
       .i_slots_used   (i_slots_used),
       .i_adm_oq_used  (i_adm_oq_used),
@@ -96,70 +106,119 @@ module fv_fetch_arb_service
       .i_refund_func  (i_refund_func),
       .i_refund_list  (i_refund_list),
       .i_refund_count (i_refund_count),
+      .i_service      (i_service),
       .i_hold         (i_hold),
       .o_pick_valid   (pick_valid),
       .o_pick         (pick)
   );
 
-  // shadow state
-  logic [FUNCS-1:0] backlog_r;
-  logic [OWED_W-1:0] owed_r[FUNCS];
-  logic [7:0] wait_r;
-  logic served;
-  logic waiting;
+  // Grants out, each with its count and whether it was made in the watched
+  // function's window. A grant done may answer any grant out of its function,
+  // because a pop that finds its list changed answers the last pick at once.
+  logic                ent_valid_r  [FUNCS][LIMIT];
+  fcnt_t               ent_count_r  [FUNCS][LIMIT];
+  logic                ent_window_r [FUNCS][LIMIT];
+  logic  [  FUNCS-1:0] busy;
+  logic  [  FUNCS-1:0] full_prev_r;
+  logic  [  FUNCS-1:0] done_prev_r;
+  logic  [  FUNCS-1:0] idle_seen_r;
 
-  always_ff @(posedge i_clk) begin
-    for (int f = 0; f < FUNCS; f++) begin
-      backlog_r[f] <= (|i_list_nonempty[f]) || i_reading[f];
-    end
-  end
+  // the watched function's window
+  logic                open;
+  logic                restart;
+  logic                served;
+  logic  [COUNT_W-1:0] sqes_r;
+  logic  [COUNT_W-1:0] grants_r;
+  logic  [COUNT_W-1:0] bound;
+  logic                whole_refund;
+  logic                comeback;
 
-  // grants in flight and their refundable SQEs, each grant at most one short
-  logic [FLIGHT_W-1:0] flight_r[FUNCS];
-  logic [FLIGHT_W-1:0] flight_prev_r[FUNCS];
-  logic [FUNCS-1:0] done_r;
-  logic [FUNCS-1:0] done_late_r;
+  assign served = pick_valid && pick.func == watch_r;
+  assign open = dut.elig_r[watch_r] || busy[watch_r] || done_prev_r[watch_r] || dut.elig_r == '0;
+  assign restart = !open || served;
 
-  for (genvar f = 0; f < FUNCS; f++) begin : g_owed
-    logic picked;
-    logic done;
-    logic [OWED_W:0] sum;
-    logic [OWED_W:0] cap;
-    logic [FLIGHT_W-1:0] flight_nxt;
-
-    assign picked = pick_valid && pick.func == func_t'(f);
-    assign done = i_done_valid && i_done_func == func_t'(f);
-    assign flight_nxt = flight_r[f] + FLIGHT_W'(picked) - FLIGHT_W'(done);
-    assign sum = (OWED_W + 1)'(owed_r[f]) +
-        (picked ? (OWED_W + 1)'(pick.count) : '0) -
-        ((i_refund_valid && i_refund_func == func_t'(f)) ? (OWED_W + 1)'(i_refund_count) : '0);
-    assign cap = (OWED_W + 1)'(8 * flight_nxt);
-
-    always_ff @(posedge i_clk) begin
-      if (!rst_n) begin
-        owed_r[f] <= '0;
-        flight_r[f] <= '0;
-        done_r[f] <= 1'b0;
-        done_late_r[f] <= 1'b0;
-        flight_prev_r[f] <= '0;
-      end else begin
-        flight_prev_r[f] <= flight_r[f];
-        done_r[f] <= done;
-        done_late_r[f] <= done_r[f];
-        owed_r[f] <= (sum > cap) ? OWED_W'(cap) : OWED_W'(sum);
-        flight_r[f] <= flight_nxt;
+  always_comb begin
+    bound = '0;
+    for (int g = 0; g < FUNCS; g++) begin
+      if (func_t'(g) != watch_r) begin
+        bound = bound + COUNT_W'(quantum_r[g]) + COUNT_W'((1 << ab_r[g]) - 1);
       end
     end
   end
 
-  assign served  = pick_valid && pick.func == watch_r;
-  assign waiting = dut.elig_r[watch_r];
+  for (genvar f = 0; f < FUNCS; f++) begin : g_grant
+    logic picked;
+    logic done;
+    logic [$clog2(LIMIT+1)-1:0] free_index;
+    logic free_any;
+
+    assign picked = pick_valid && pick.func == func_t'(f);
+    assign done   = i_done_valid && i_done_func == func_t'(f);
+
+    always_comb begin
+      free_any = 1'b0;
+      free_index = '0;
+      busy[f] = 1'b0;
+      for (int e = LIMIT - 1; e >= 0; e--) begin
+        if (!ent_valid_r[f][e]) begin
+          free_any   = 1'b1;
+          free_index = ($clog2(LIMIT + 1))'(e);
+        end
+        busy[f] = busy[f] || ent_valid_r[f][e];
+      end
+    end
+
+    always_comb begin
+      if (rst_n && picked) begin
+        assert (free_any);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!rst_n) begin
+        full_prev_r[f] <= 1'b0;
+        done_prev_r[f] <= 1'b0;
+        idle_seen_r[f] <= 1'b0;
+        for (int e = 0; e < LIMIT; e++) begin
+          ent_valid_r[f][e]  <= 1'b0;
+          ent_window_r[f][e] <= 1'b0;
+          ent_count_r[f][e]  <= '0;
+        end
+      end else begin
+        full_prev_r[f] <= !free_any;
+        done_prev_r[f] <= done;
+        idle_seen_r[f] <= !restart && (idle_seen_r[f] || (!busy[f] && list_nonempty[f] == '0));
+        for (int e = 0; e < LIMIT; e++) begin
+          if (restart) begin
+            ent_window_r[f][e] <= 1'b0;
+          end
+          if (done && 32'(i_done_entry) == e) begin
+            ent_valid_r[f][e] <= 1'b0;
+          end
+        end
+        if (picked) begin
+          ent_valid_r[f][free_index]  <= 1'b1;
+          ent_count_r[f][free_index]  <= pick.count;
+          ent_window_r[f][free_index] <= !restart;
+        end
+      end
+    end
+  end
+
+  // SQEs fetched and grants made for the other functions in the window
+  assign whole_refund = i_refund_valid && i_refund_func != watch_r &&
+      ent_window_r[i_done_func][i_done_entry] && i_refund_count == ent_count_r[i_done_func][i_done_entry];
+  assign comeback = pick_valid && pick.func != watch_r && idle_seen_r[pick.func] && !restart;
 
   always_ff @(posedge i_clk) begin
-    if (!rst_n || served || !waiting) begin
-      wait_r <= '0;
-    end else if (!i_hold && wait_r != '1) begin
-      wait_r <= wait_r + 1'b1;
+    if (!rst_n || restart) begin
+      sqes_r   <= '0;
+      grants_r <= '0;
+    end else begin
+      sqes_r <= sqes_r + ((pick_valid && !served) ? COUNT_W'(pick.count) : '0) -
+          ((i_refund_valid && i_refund_func != watch_r && ent_window_r[i_done_func][i_done_entry]) ?
+          COUNT_W'(i_refund_count) : '0);
+      grants_r <= grants_r + COUNT_W'(pick_valid && !served);
     end
   end
 
@@ -167,36 +226,41 @@ module fv_fetch_arb_service
   always_comb begin
     if (rst_n) begin
       assume (32'(watch_r) < FUNCS);
-      assume (!(i_refund_valid && 32'(i_refund_func) >= FUNCS));
-      assume (!(i_done_valid && 32'(i_done_func) >= FUNCS));
+      assume (!(i_done_valid && (32'(i_done_func) >= FUNCS || 32'(i_done_entry) >= LIMIT)));
       assume (!i_refund_valid || (i_done_valid && i_done_func == i_refund_func));
+      if (i_done_valid && 32'(i_done_func) < FUNCS && 32'(i_done_entry) < LIMIT) begin
+        assume (ent_valid_r[i_done_func][i_done_entry]);
+        if (i_refund_valid) begin
+          assume (i_refund_count <= ent_count_r[i_done_func][i_done_entry]);
+        end
+      end
+      assume (busy == '0 || i_service);
       for (int f = 0; f < FUNCS; f++) begin
         assume (quantum_r[f] != '0 && 32'(quantum_r[f]) <= QUANTUM_MAX);
-        assume ((1 << ab_r[f]) <= BURST_MAX);
-        // the credit unit registers its slot count before reading and room
-        if (flight_prev_r[f] >= FLIGHT_W'(LIMIT)) begin
+        assume (32'(ab_r[f]) <= AB_MAX);
+        // the credit unit registers its slot count before the slot room
+        if (full_prev_r[f]) begin
           assume (!i_slot_room[f]);
-        end
-        if (flight_prev_r[f] != '0 || done_r[f] || done_late_r[f]) begin
-          assume (i_reading[f]);
-        end
-        if (i_done_valid && i_done_func == func_t'(f)) begin
-          assume (flight_r[f] != '0);
-        end
-        if (i_refund_valid && i_refund_func == func_t'(f)) begin
-          assume (OWED_W'(i_refund_count) <= owed_r[f]);
-        end
-        if (pick_valid && pick.func == func_t'(f)) begin
-          assume (backlog_r[f]);
         end
       end
     end
   end
 
-  // property
+  // properties
   always_comb begin
     if (rst_n) begin
-      assert (wait_r <= 8'(BOUND));
+      assert (sqes_r <= bound);
+      assert (grants_r <= bound);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      cover (comeback && sqes_r != '0);
+      cover (whole_refund && grants_r != '0);
+      cover (dut.apply_r && !restart && sqes_r != '0);
+      cover (sqes_r == bound);
+      cover (served && grants_r >= COUNT_W'(FUNCS));
     end
   end
 

@@ -93,7 +93,7 @@ module ocn_fetch_arb
   logic        [      FUNCS-1:0][      3:0] tag_res;
   logic        [      FUNCS-1:0]            adm_room;
   logic        [      FUNCS-1:0]            slot_room;
-  logic        [      FUNCS-1:0]            reading;
+  logic                                     service;
   tag_cnt_t                                 ovf_free;
   slot_cnt_t                                slots_used;
   logic        [            4:0]            adm_oq_used;
@@ -175,7 +175,6 @@ module ocn_fetch_arb
       .i_tag_res      (tag_res),
       .i_adm_room     (adm_room),
       .i_slot_room    (slot_room),
-      .i_reading      (reading),
       .i_ovf_free     (ovf_free),
       .i_slots_used   (slots_used),
       .i_adm_oq_used  (adm_oq_used),
@@ -184,10 +183,14 @@ module ocn_fetch_arb
       .i_refund_func  (ret.func),
       .i_refund_list  (ret_list),
       .i_refund_count (ret.count),
+      .i_service      (service),
       .i_hold         (hold),
       .o_pick_valid   (pick_valid),
       .o_pick         (pick)
   );
+
+  // grants between pop and grant done hold off the deficit refill
+  assign service = pop_pending || !(&o_func_idle);
 
   ocn_fetch_arb_list #(
       .FUNCS(FUNCS)
@@ -242,7 +245,7 @@ module ocn_fetch_arb
       .o_tag_res              (tag_res),
       .o_adm_room             (adm_room),
       .o_slot_room            (slot_room),
-      .o_reading              (reading),
+      .o_reading              (),
       .o_credit_idle          (o_credit_idle),
       .o_ovf_free             (ovf_free),
       .o_slots_used           (slots_used),

@@ -19,7 +19,6 @@ module ocn_fetch_arb_sel
     input logic      [FUNCS-1:0][3:0] i_tag_res,
     input logic      [FUNCS-1:0]      i_adm_room,
     input logic      [FUNCS-1:0]      i_slot_room,
-    input logic      [FUNCS-1:0]      i_reading,
     input tag_cnt_t                   i_ovf_free,
     input slot_cnt_t                  i_slots_used,
     input logic      [      4:0]      i_adm_oq_used,
@@ -30,6 +29,9 @@ module ocn_fetch_arb_sel
     input func_t i_refund_func,
     input list_t i_refund_list,
     input fcnt_t i_refund_count,
+
+    // a pop or a granted SQ has not had its grant done yet
+    input logic i_service,
 
     // no pick while the grant queue may fill or settings settle
     input logic i_hold,
@@ -48,21 +50,27 @@ module ocn_fetch_arb_sel
 
   // candidate stage
   logic          [   FUNCS-1:0]               elig_r;
-  logic          [   FUNCS-1:0]               backlog_r;
   pick_t                                      cand_r         [FUNCS];
 
   // pick stage
   logic          [   FUNCS-1:0]               lock;
   logic          [   FUNCS-1:0]               positive;
   logic          [   FUNCS-1:0]               pick_req;
+  logic          [   FUNCS-1:0]               pick_win;
   logic          [  FIDX_W-1:0]               pick_index;
   logic                                       pick_any;
   logic                                       pick_slot;
   logic                                       pick_go;
+  logic                                       busy;
+  logic          [   FUNCS-1:0]               handed_back;
   logic                                       refill_go;
   logic                                       pick_valid_r;
   pick_t                                      pick_r;
   logic                                       refill_r;
+  logic                                       apply_r;
+
+  // least recently granted order, bit g of row f set when g goes before f
+  logic          [   FUNCS-1:0]               before_r       [FUNCS];
 
   // refunds, applied a cycle after they arrive
   logic          [   FUNCS-1:0]               refund_hit_r;
@@ -72,6 +80,8 @@ module ocn_fetch_arb_sel
   // per-function arbitration state
   logic          [         1:0]               lock_r         [FUNCS];
   deficit_t                                   deficit_r      [FUNCS];
+  deficit_t                                   back_r         [FUNCS];
+  deficit_t                                   total_r        [FUNCS];
   class_credit_t [WCLASSES-1:0]               class_credit_r [FUNCS];
   logic          [   FUNCS-1:0][WCLASSES-1:0] class_ready;
 
@@ -153,19 +163,14 @@ module ocn_fetch_arb_sel
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         elig_r[f] <= 1'b0;
-        backlog_r[f] <= 1'b0;
       end else begin
         elig_r[f] <= elig && !i_func_rst[f];
-        backlog_r[f] <= ((|nonempty) || i_reading[f]) && !i_func_rst[f];
       end
     end
 
     always_ff @(posedge i_clk) begin
       cand_r[f] <= cand;
     end
-
-    assign lock[f] = lock_r[f] != '0;
-    assign positive[f] = deficit_r[f] > 0;
 
 `ifndef SYNTHESIS
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -174,42 +179,54 @@ module ocn_fetch_arb_sel
 `endif
   end
 
-  // Deficit round robin across functions. A function that was picked in the
-  // last three cycles is locked, because its candidate does not show that
-  // pick yet. A locked function with deficit left holds off the refill. A
-  // function with reads out counts as backlogged, so its deficit survives a
-  // refill that comes while every one of its SQs is in service.
-  assign pick_req = elig_r & positive & ~lock;
-  assign pick_slot = !pick_valid_r && !refill_r;
-  assign pick_go = pick_slot && !i_hold && pick_any;
-  assign refill_go = pick_slot && !pick_any && |(elig_r & ~lock) &&
-      !(|((elig_r | (lock & backlog_r)) & positive));
+  // Deficit round robin across functions, one grant a turn, the least
+  // recently granted function first. A function picked in the last three
+  // cycles is locked, because its candidate does not show that pick yet.
+  assign pick_req  = elig_r & positive & ~lock;
+  assign pick_slot = !pick_valid_r && !refill_r && !apply_r;
+  assign pick_go   = pick_slot && !i_hold && pick_any;
+  assign pick_any  = |pick_req;
 
-  // the library picker needs at least two requesters
-  if (FUNCS > 1) begin : g_func_pick
-    ocn_rr_pick #(
-        .N(FUNCS)
-    ) u_func_pick (
-        .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_req    (pick_req),
-        .i_advance(pick_go),
-        .o_valid  (pick_any),
-        .o_grant  (),
-        .o_index  (pick_index)
-    );
-  end else begin : g_one_func
-    assign pick_any   = pick_req[0];
-    assign pick_index = '0;
+  for (genvar f = 0; f < FUNCS; f++) begin : g_age
+    assign pick_win[f] = pick_req[f] && !(|(before_r[f] & pick_req));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        before_r[f] <= FUNCS'((64'd1 << f) - 64'd1);
+      end else if (pick_go && pick_win[f]) begin
+        before_r[f] <= ~(FUNCS'(1) << f);
+      end else if (pick_go) begin
+        before_r[f] <= before_r[f] & ~pick_win;
+      end
+    end
   end
+
+  always_comb begin
+    pick_index = '0;
+    for (int f = 0; f < FUNCS; f++) begin
+      if (pick_win[f]) begin
+        pick_index = pick_index | FIDX_W'(f);
+      end
+    end
+  end
+
+  // Refill only once every grant has its grant done and its refund has
+  // landed, so no refund arrives after the refill for a charge made before
+  // it. A function with a grant out therefore also holds off the refill.
+  // Once every deficit is positive and nothing is handed back, a refill
+  // changes nothing, so none is made and an idle block takes a new SQ at once.
+  assign busy = pick_valid_r || (|lock) || i_service || (|refund_hit_r);
+  assign refill_go = pick_slot && !busy && !(|(elig_r & positive)) && (|(~positive | handed_back));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pick_valid_r <= 1'b0;
       refill_r <= 1'b0;
+      apply_r <= 1'b0;
     end else begin
       pick_valid_r <= pick_go;
       refill_r <= refill_go;
+      apply_r <= refill_r;
     end
   end
 
@@ -243,27 +260,56 @@ module ocn_fetch_arb_sel
     logic [3:0] take;
     logic [3:0] refund;
     deficit_t quantum;
+    deficit_t deficit_refill;
 
     assign hit = pick_valid_r && pick_r.func == func_t'(f);
     assign take = hit ? 4'(pick_r.count) : 4'd0;
     assign refund = refund_hit_r[f] ? 4'(refund_count_r) : 4'd0;
-    assign quantum = (refill_r && !positive[f]) ? deficit_t'({2'b00, i_cfg[f].quantum}) : '0;
+    assign quantum = deficit_t'({2'b00, i_cfg[f].quantum});
 
-    // An idle function holds exactly its quantum, so new work is picked at
-    // once instead of waiting for a refill, and no credit builds up.
+    // The refill adds the weight to a deficit of zero or less and raises it to
+    // at least 1, and lowers a positive one to the weight.
+    always_comb begin
+      if (total_r[f] > 0) begin
+        deficit_refill = (total_r[f] > quantum) ? quantum : total_r[f];
+      end else if (total_r[f] <= -quantum) begin
+        deficit_refill = deficit_t'(1);
+      end else begin
+        deficit_refill = total_r[f] + quantum;
+      end
+    end
+
+    // Refunds are kept apart until the refill, so a deficit only falls during
+    // a round, and a grant that fetches nothing still ends its function's turn.
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         lock_r[f] <= '0;
-        deficit_r[f] <= deficit_t'(1);
+        deficit_r[f] <= '0;
+        back_r[f] <= '0;
       end else begin
         lock_r[f] <= hit ? 2'd2 : (lock[f] ? lock_r[f] - 1'b1 : 2'd0);
-        if (!backlog_r[f]) begin
-          deficit_r[f] <= deficit_t'({2'b00, i_cfg[f].quantum});
-        end else begin
-          deficit_r[f] <= deficit_r[f] - deficit_t'({1'b0, take}) + deficit_t'({1'b0, refund}) + quantum;
-        end
+        deficit_r[f] <= apply_r ? deficit_refill : deficit_r[f] - deficit_t'({1'b0, take});
+        back_r[f] <= refill_r ? '0 : back_r[f] + deficit_t'({1'b0, refund});
       end
     end
+
+    always_ff @(posedge i_clk) begin
+      if (refill_r) begin
+        total_r[f] <= deficit_r[f] + back_r[f];
+      end
+    end
+
+    assign lock[f] = lock_r[f] != '0;
+    assign positive[f] = deficit_r[f] > 0;
+    assign handed_back[f] = back_r[f] != '0;
+
+`ifndef SYNTHESIS
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        deficit_r[f] >= -deficit_t'(MAX_FETCH_SQES - 1) && deficit_r[f] <= deficit_t'(16'hFFFF))
+    else $error("ocn_fetch_arb_sel: deficit out of range");
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) back_r[f] >= 0)
+    else $error("ocn_fetch_arb_sel: refund store negative");
+`endif
 
     // Class credit is charged the granted count at the pick and refunded the
     // unfetched SQEs at the grant done, so a class pays for what it fetched.
@@ -342,6 +388,13 @@ module ocn_fetch_arb_sel
   else $error("ocn_fetch_arb_sel: picks in back-to-back cycles");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_go |-> elig_r[pick_index] && !lock[pick_index])
   else $error("ocn_fetch_arb_sel: pick of a function that is not eligible");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_any |-> $onehot(pick_win))
+  else $error("ocn_fetch_arb_sel: no single oldest requester");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_refund_valid |-> i_service)
+  else $error("ocn_fetch_arb_sel: refund with no grant in service");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      refill_r || apply_r |-> !pick_valid_r && refund_hit_r == '0)
+  else $error("ocn_fetch_arb_sel: deficit changed during a refill");
 `endif
 
 endmodule

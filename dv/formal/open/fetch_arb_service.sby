@@ -6,7 +6,7 @@ aigsmt none
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS -D OCN_NUM_FUNC=2 -D OCN_NUM_IOQ=4 -D OCN_NUM_VEC=4 -D OCN_NUM_NS=4 -D OCN_NUM_TAG=16 ocn_pkg.sv ocn_fetch_arb_pkg.sv ocn_rr_pick.sv ocn_fetch_arb_sel.sv fetch_arb_service.sv --top fv_fetch_arb_service
+read_slang -D SYNTHESIS -D OCN_NUM_FUNC=2 -D OCN_NUM_IOQ=4 -D OCN_NUM_VEC=4 -D OCN_NUM_NS=4 -D OCN_NUM_TAG=16 ocn_pkg.sv ocn_fetch_arb_pkg.sv ocn_fetch_arb_sel.sv fetch_arb_service.sv --top fv_fetch_arb_service
 prep -top fv_fetch_arb_service
 flatten
 memory_map
@@ -21,6 +21,5 @@ opt_clean -purge
 [files]
 rtl/pkg/ocn_pkg.sv
 rtl/fetch_arb/ocn_fetch_arb_pkg.sv
-rtl/lib/ocn_rr_pick.sv
 rtl/fetch_arb/ocn_fetch_arb_sel.sv
 dv/formal/fetch_arb_service.sv
