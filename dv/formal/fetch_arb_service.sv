@@ -87,7 +87,8 @@ module fv_fetch_arb_service
   end
 
   ocn_fetch_arb_sel #(
-      .FUNCS(FUNCS)
+      .FUNCS    (FUNCS),
+      .QUANTUM_W($clog2(QUANTUM_MAX + 1))
   ) dut (
       .i_clk          (i_clk),
       .i_rst_n        (rst_n),

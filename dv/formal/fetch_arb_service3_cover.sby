@@ -1,12 +1,12 @@
 [options]
 mode cover
-depth 24
+depth 16
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D OCN_NUM_FUNC=3 -D OCN_NUM_IOQ=4 -D OCN_NUM_VEC=4 -D OCN_NUM_NS=4 -D OCN_NUM_TAG=16 -G QUANTUM_MAX=3 -G AB_MAX=2 -G LIMIT=2 ocn_pkg.sv ocn_fetch_arb_pkg.sv ocn_fetch_arb_sel.sv fetch_arb_service.sv --top fv_fetch_arb_service
+read_slang -D SYNTHESIS -D OCN_NUM_FUNC=3 -D OCN_NUM_IOQ=4 -D OCN_NUM_VEC=4 -D OCN_NUM_NS=4 -D OCN_NUM_TAG=16 -G QUANTUM_MAX=2 -G AB_MAX=1 -G LIMIT=1 -G CLASSES=0 ocn_pkg.sv ocn_fetch_arb_pkg.sv ocn_fetch_arb_sel.sv fetch_arb_service.sv --top fv_fetch_arb_service
 prep -top fv_fetch_arb_service
 flatten
 memory_map

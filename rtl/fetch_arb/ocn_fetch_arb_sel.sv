@@ -2,7 +2,9 @@ module ocn_fetch_arb_sel
   import ocn_pkg::*;
   import ocn_fetch_arb_pkg::*;
 #(
-    parameter int FUNCS = NUM_FUNC
+    parameter int FUNCS = NUM_FUNC,
+    // low bits of the fetch quantum in use, fewer only in small proofs
+    parameter int QUANTUM_W = 16
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -44,9 +46,12 @@ module ocn_fetch_arb_sel
   localparam int WCLASSES = 3;
   localparam int WEIGHT_W = 9;
   localparam int CLASS_CREDIT_W = 12;
+  // a deficit of -7 to the quantum, and up to the quantum plus 7 handed back
+  localparam int DEFICIT_BITS = (QUANTUM_W + 2 > 5) ? QUANTUM_W + 2 : 5;
 
   typedef logic [WEIGHT_W-1:0] weight_t;
   typedef logic signed [CLASS_CREDIT_W-1:0] class_credit_t;
+  typedef logic signed [DEFICIT_BITS-1:0] func_deficit_t;
 
   // candidate stage
   logic          [   FUNCS-1:0]               elig_r;
@@ -79,9 +84,9 @@ module ocn_fetch_arb_sel
 
   // per-function arbitration state
   logic          [         1:0]               lock_r         [FUNCS];
-  deficit_t                                   deficit_r      [FUNCS];
-  deficit_t                                   back_r         [FUNCS];
-  deficit_t                                   total_r        [FUNCS];
+  func_deficit_t                              deficit_r      [FUNCS];
+  func_deficit_t                              back_r         [FUNCS];
+  func_deficit_t                              total_r        [FUNCS];
   class_credit_t [WCLASSES-1:0]               class_credit_r [FUNCS];
   logic          [   FUNCS-1:0][WCLASSES-1:0] class_ready;
 
@@ -259,13 +264,13 @@ module ocn_fetch_arb_sel
     logic hit;
     logic [3:0] take;
     logic [3:0] refund;
-    deficit_t quantum;
-    deficit_t deficit_refill;
+    func_deficit_t quantum;
+    func_deficit_t deficit_refill;
 
     assign hit = pick_valid_r && pick_r.func == func_t'(f);
     assign take = hit ? 4'(pick_r.count) : 4'd0;
     assign refund = refund_hit_r[f] ? 4'(refund_count_r) : 4'd0;
-    assign quantum = deficit_t'({2'b00, i_cfg[f].quantum});
+    assign quantum = func_deficit_t'({2'b00, i_cfg[f].quantum[QUANTUM_W-1:0]});
 
     // The refill adds the weight to a deficit of zero or less and raises it to
     // at least 1, and lowers a positive one to the weight.
@@ -273,7 +278,7 @@ module ocn_fetch_arb_sel
       if (total_r[f] > 0) begin
         deficit_refill = (total_r[f] > quantum) ? quantum : total_r[f];
       end else if (total_r[f] <= -quantum) begin
-        deficit_refill = deficit_t'(1);
+        deficit_refill = func_deficit_t'(1);
       end else begin
         deficit_refill = total_r[f] + quantum;
       end
@@ -288,8 +293,8 @@ module ocn_fetch_arb_sel
         back_r[f] <= '0;
       end else begin
         lock_r[f] <= hit ? 2'd2 : (lock[f] ? lock_r[f] - 1'b1 : 2'd0);
-        deficit_r[f] <= apply_r ? deficit_refill : deficit_r[f] - deficit_t'({1'b0, take});
-        back_r[f] <= refill_r ? '0 : back_r[f] + deficit_t'({1'b0, refund});
+        deficit_r[f] <= apply_r ? deficit_refill : deficit_r[f] - func_deficit_t'({1'b0, take});
+        back_r[f] <= refill_r ? '0 : back_r[f] + func_deficit_t'({1'b0, refund});
       end
     end
 
@@ -305,7 +310,8 @@ module ocn_fetch_arb_sel
 
 `ifndef SYNTHESIS
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        deficit_r[f] >= -deficit_t'(MAX_FETCH_SQES - 1) && deficit_r[f] <= deficit_t'(16'hFFFF))
+        deficit_r[f] >= -func_deficit_t'(MAX_FETCH_SQES - 1) &&
+        deficit_r[f] < func_deficit_t'(1 << QUANTUM_W))
     else $error("ocn_fetch_arb_sel: deficit out of range");
     assert property (@(posedge i_clk) disable iff (!i_rst_n) back_r[f] >= 0)
     else $error("ocn_fetch_arb_sel: refund store negative");
