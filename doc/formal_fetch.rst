@@ -25,18 +25,19 @@ Sizes
 The proofs use the package defines, with four I/O queues and eight tags
 unless a table says otherwise.
 
-=====================  =====  ======  ======  ===========================
-Proof                  FUNC   IOQ     TAG     Unit under proof
-=====================  =====  ======  ======  ===========================
-``fetch_emit_order``   1      4       8       ``ocn_sqe_fetch_emit``
-``tag_pool_once``      1      4       8       ``ocn_tag_pool``
-``fetch_arb_service``  2      4       16      ``ocn_fetch_arb_sel``
-``dma_service``        2      4       8       ``ocn_dma_sched``
-``cmd_parse_once``     2      4       8       ``ocn_cmd_parse``
-``cpl_once``           1      4       8       ``ocn_cpl``
-``fetch_arb_delete``   1      4       8       ``ocn_fetch_arb``
-``dma_service3``       3      4       8       ``ocn_dma_sched``
-=====================  =====  ======  ======  ===========================
+======================  =====  ======  ======  ===========================
+Proof                   FUNC   IOQ     TAG     Unit under proof
+======================  =====  ======  ======  ===========================
+``fetch_emit_order``    1      4       8       ``ocn_sqe_fetch_emit``
+``tag_pool_once``       1      4       8       ``ocn_tag_pool``
+``fetch_arb_service``   2      4       16      ``ocn_fetch_arb_sel``
+``fetch_arb_service3``  3      4       16      ``ocn_fetch_arb_sel``
+``dma_service``         2      4       8       ``ocn_dma_sched``
+``cmd_parse_once``      2      4       8       ``ocn_cmd_parse``
+``cpl_once``            1      4       8       ``ocn_cpl``
+``fetch_arb_delete``    1      4       8       ``ocn_fetch_arb``
+``dma_service3``        3      4       8       ``ocn_dma_sched``
+======================  =====  ======  ======  ===========================
 
 The tag pool keeps 6 admin-only tags per function, so eight tags hold one
 function. The fetch arbiter needs two functions to show service against a
@@ -195,25 +196,53 @@ Bounded service
 Fetch arbiter
 ~~~~~~~~~~~~~
 
-``ocn_fetch_arb_sel`` runs deficit round robin in SQEs across functions. A
-function is eligible when it has an SQ queued and holds the credits for a
-grant. The proof counts, for one watched function, the cycles in which it is
-eligible, is not picked and the grant queue does not hold picks back. The
-count restarts at a pick of the function and whenever it is not eligible.
-The wait of function f is at most
+``ocn_fetch_arb_sel`` runs deficit round robin in SQEs across functions,
+one grant a turn, with the least recently granted function first. Refunds
+of unfetched SQEs are held apart and added at the next refill, and the
+refill waits until no grant is in service. The proof follows one watched
+function f through a window. The window is open while f is eligible (an SQ
+queued and the credits for a grant), while f has a grant out or had its
+grant done in the previous cycle, and while no function is eligible. It
+restarts at a pick of f and whenever it is not open. Over the window the
+harness counts the grants made to the other functions and the SQEs they
+fetched, which is the SQEs granted less the refunds of those grants. Both
+counts stay at or below
 
 .. math::
 
-   B_f = 4 \sum_{g \ne f} \big( Q_g + (A_g - 1) L_g \big) + 8
+   S_f = \sum_{g \ne f} \big( Q_g + A_g - 1 \big)
 
-cycles, where Q is the fetch quantum in SQEs, A the largest grant (the
-Arbitration Burst, at most 8) and L the fetch-read limit of the other
-function. A pick takes at least 4 cycles of the same function, so the sum is
-the most SQE charges another function can place ahead of f before a refill.
-A grant refunds at most A − 1 unfetched SQEs when its grant done returns, and
-at most L grants of a function are out at once. The constant 8 covers the
-refill and f's own pick. At the proof's size (2 functions, Q at most 2, A at
-most 2, L of 1) the bound is 20 cycles.
+where Q is the fetch quantum in SQEs and A the largest grant (the
+Arbitration Burst, at most 8). This is the bound of the specification
+(section Arbitration and credits), whose 7 is A − 1 at a burst of 8. Another
+function is granted at most its deficit, which never exceeds Q, plus one
+grant's overshoot before the refill that f waits for. After that refill f
+goes before every function granted since f was last granted, so another
+function gets at most one more grant, and only if it had none before the
+refill. A grant charges at least one SQE in its round, because its refund
+waits for the refill, so the count of grants obeys the same bound. The
+count of grants also bounds the wait of f in cycles once the time that a
+grant spends in service is bounded, which the fetch engine sets and the
+proof leaves free.
+
+The bound is proved at two sizes, with Q at most 2, A at most 2 and at most
+one grant out per function. At two functions (``fetch_arb_service_bmc``,
+with class weights of 0 or 1) S is at most 3. At three functions
+(``fetch_arb_service3_bmc``) S is at most 6, and the weighted class lists
+stay empty, so no class credit limits a function and the proof reaches
+depth 20 within the time limit. At both sizes a function can go idle with
+deficit left and come back, and a grant can fetch nothing and refund its
+whole charge. These are the two cases that an earlier selector got wrong. It
+gave an idle function a fresh quantum at once, and it put refunds straight
+back into the deficit, so a function whose grants fetched nothing kept its
+deficit positive and held off the refill. ``fetch_arb_service3_cover``
+reaches, within 14 steps, both cases inside an open window, a refill inside
+a window, a count of SQEs equal to the bound, and a pick of the watched
+function after three grants to the others.
+
+The small proofs build the selector with a quantum of two bits
+(``QUANTUM_W``), which narrows its deficit registers to 5 bits. The
+deficit arithmetic is the same at every width.
 
 Data mover
 ~~~~~~~~~~
@@ -291,17 +320,15 @@ Proof                  Assumption
                        the free list.
 ``fetch_arb_service``  Settings are fixed after reset, and every quantum is at
                        least 1.
-``fetch_arb_service``  A function is picked only while it has an SQ queued or a
-                       read out.
-``fetch_arb_service``  A refund is at most the SQEs granted and not yet
-                       refunded, and a pick always finds its SQ at the list
-                       head. A grant may fetch nothing and refund its whole
-                       charge.
-``fetch_arb_service``  A function shows reading from two cycles after each pick
-                       until two cycles after its grant done, and shows no slot
-                       room from the cycle after it reaches its fetch-read limit
-                       of grants out, because the credit unit registers both
-                       from its slot count.
+``fetch_arb_service``  A grant done answers a grant of its function that is out,
+                       and refunds at most that grant's SQEs. A pop that finds
+                       its list changed is such an answer to the pick of the
+                       cycle before, with its whole count refunded.
+``fetch_arb_service``  While any grant is out, the list unit shows a grant in
+                       service.
+``fetch_arb_service``  A function shows no slot room from the cycle after it
+                       reaches its fetch-read limit of grants out, because the
+                       credit unit registers its slot count before the room.
 ``dma_service``        Quanta are fixed after reset and at least 1.
 ``dma_service``        No transfer arrives for a tag that still has a transfer in
                        the scheduler.
@@ -338,7 +365,8 @@ Besides these assumptions, the harnesses leave out parts of the input space.
 error marks, no SGL chunk cut short and no PI transfer, and every transfer is
 1 byte long. ``tag_pool_once`` has no queue
 create broadcast and no lookup traffic. ``fetch_arb_service`` fixes the class
-weights at 0 or 1. ``dma_service3`` keeps one chunk out at a time, every
+weights at 0 or 1 and has no settings change, and ``fetch_arb_service3``
+also keeps the class lists empty. ``dma_service3`` keeps one chunk out at a time, every
 quantum at 1 and every transfer at 1 or 2 bytes, and has no error marks and
 no PI transfer. ``cpl_once`` labels each completion by a CID equal to its
 tag. ``fetch_arb_delete`` takes only SQ broadcasts, for the one function.
@@ -352,17 +380,19 @@ shared eight-core machine under a load of 20 to 27, where
 ``fetch_emit_order`` took 80 s of CPU time. Depth 50 did not finish in 180 s
 for either bounded service proof.
 
-=========================  ==========  ==================  ==========  =======
-Proof                      Engine      Kind                Result      Time
-=========================  ==========  ==================  ==========  =======
-``fetch_emit_order``       abc pdr     unbounded           pass        227 s
-``tag_pool_once``          abc pdr     unbounded           open        900 s
-``tag_pool_once_bmc``      abc bmc3    bounded, depth 12   pass        10 s
-``fetch_arb_service``      abc pdr     unbounded           open        1,200 s
-``fetch_arb_service_bmc``  abc bmc3    bounded, depth 30   pass        8 s
-``dma_service``            abc pdr     unbounded           open        1,200 s
-``dma_service_bmc``        abc bmc3    bounded, depth 30   pass        9 s
-=========================  ==========  ==================  ==========  =======
+============================  ============  =================  ======  =======
+Proof                         Engine        Kind               Result  Time
+============================  ============  =================  ======  =======
+``fetch_emit_order``          abc pdr       unbounded          pass    227 s
+``tag_pool_once``             abc pdr       unbounded          open    900 s
+``tag_pool_once_bmc``         abc bmc3      bounded, depth 12  pass    10 s
+``fetch_arb_service``         abc pdr       unbounded          open    1,300 s
+``fetch_arb_service_bmc``     abc bmc3      bounded, depth 30  pass    100 s
+``fetch_arb_service3_bmc``    abc bmc3      bounded, depth 20  pass    283 s
+``fetch_arb_service3_cover``  smtbmc yices  cover, depth 16    pass    65 s
+``dma_service``               abc pdr       unbounded          open    1,200 s
+``dma_service_bmc``           abc bmc3      bounded, depth 30  pass    9 s
+============================  ============  =================  ======  =======
 
 An open proof is one that the engine had neither proved nor refuted when it
 was stopped at the time given. The three open proofs are kept in
@@ -371,9 +401,18 @@ with ``smtbmc yices`` at depth 30 was also tried on each and found an
 induction counterexample, so each needs further invariants. Their bounded
 versions are what ``make formal`` runs and what this document claims. Depth 12 lets about four tags pass through allocation,
 completion and release. Depth 30 covers a wait that starts within the first
-10 cycles after reset for the arbiter (bound 20) and within the first 8
-cycles for the data mover (bound 22). Whether the bounds are tight was not
+8 cycles for the data mover (bound 22). Whether that bound is tight was not
 checked.
+
+The three fetch arbiter runs were made at a load of 30 to 45. The open
+``fetch_arb_service`` row is for the three-function harness with the class
+lists free, a quantum of up to 3, grants of up to 4 and two grants out per
+function, on which ``abc pdr`` ran about 1,300 s without a result. The
+bounded three-function proof took 250 s to reach depth 19 at the sizes of
+the table, and each further step about doubles the time. The bound of the
+arbiter is tight at these sizes, because the cover run reaches a count of
+SQEs equal to it. The two planted faults below make the three-function
+proof fail at steps 11 and 13, well inside its depth.
 
 The results and planted faults of ``cmd_parse_once``, ``cpl_once``,
 ``fetch_arb_delete`` and ``dma_service3`` are given in the Formal
@@ -385,22 +424,25 @@ Deliberate test bugs
 Each proof was shown to fail on a copy of the tree with a one-line fault in
 the unit. These are deliberate test bugs and are not part of the design.
 
-=========================  ==================================================  ===============
-Proof                      Fault                                               Fails at
-=========================  ==================================================  ===============
-``fetch_emit_order``       ``o_entry_ready`` of ``ocn_sqe_fetch_emit`` taken   step 5
-                           at the first SQE of a read (``sqe_go``) instead of
-                           its last (``read_end``)
-``tag_pool_once_bmc``      a completion of a tag with no active transfer in    step 9
-                           ``ocn_tag_step`` leaves the phase dispatched
-                           instead of done, so a second completion is taken
-``fetch_arb_service_bmc``  the refill condition of ``ocn_fetch_arb_sel``       step 28
-                           counts every backlogged function with deficit
-                           left, locked or not
-``dma_service_bmc``        ``cur_go`` of ``ocn_dma_sched`` ignores the         step 26
-                           deficit, so a function keeps its turn while it has
-                           transfers
-=========================  ==================================================  ===============
+==========================  ==================================================  ===============
+Proof                       Fault                                               Fails at
+==========================  ==================================================  ===============
+``fetch_emit_order``        ``o_entry_ready`` of ``ocn_sqe_fetch_emit`` taken   step 5
+                            at the first SQE of a read (``sqe_go``) instead of
+                            its last (``read_end``)
+``tag_pool_once_bmc``       a completion of a tag with no active transfer in    step 9
+                            ``ocn_tag_step`` leaves the phase dispatched
+                            instead of done, so a second completion is taken
+``fetch_arb_service3_bmc``  ``ocn_fetch_arb_sel`` gives a function that is      step 11
+                            neither eligible nor locked its whole quantum
+                            (the earlier idle rule)
+``fetch_arb_service3_bmc``  ``ocn_fetch_arb_sel`` adds each refund to the       step 13
+                            deficit at once as well as to the store handed
+                            back at the refill
+``dma_service_bmc``         ``cur_go`` of ``ocn_dma_sched`` ignores the         step 26
+                            deficit, so a function keeps its turn while it has
+                            transfers
+==========================  ==================================================  ===============
 
 Simulation
 ----------
@@ -425,18 +467,13 @@ The check of the tag pool's allocation order reads a queue, so it is an
 immediate assertion in the bind module's clocked block.
 
 In a run of the whole of ``make test`` with the bind modules compiled in,
-two assumptions of ``fetch_arb_service`` failed, so the proof does not
-cover these cases:
-
-- A pick always finds its SQ at the list head. An SQ deleted between pick
-  and grant returns the pick's fetch slot instead (top_sq_delete_race, and
-  seed 33 of top_random_full).
-- A function shows reading from two cycles after each pick until two cycles
-  after its grant done. A function whose SQE fetch read fails stops
-  fetching with a grant out (top_fetch_error and small/top_fetch_error).
-
-These tests are listed as known issues. A third assumption, that every
-grant fetches at least one SQE, failed in top_random_full, where an SQ
-whose doorbell added no entry is granted and fetches nothing. It was
-removed: the proof now lets a refund return the whole charge, and it still
-holds to depth 30. Every other assumption and property held in that run.
+two assumptions of an earlier form of ``fetch_arb_service`` failed: that a
+pick always finds its SQ at the list head (an SQ deleted between pick and
+grant, in top_sq_delete_race and seed 33 of top_random_full), and that a
+function shows reading while it has a grant out (a function whose SQE fetch
+read failed, in top_fetch_error and small/top_fetch_error). The selector
+no longer reads the reading state, and a pop that finds its list changed is
+now taken as a grant done that refunds the whole grant, so both cases lie
+inside the assumptions above. ``tb_ocn_props_fetch`` checks them, and the
+window bound with the largest grant of each function, in every top-level
+test.
