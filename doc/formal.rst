@@ -370,8 +370,8 @@ data bits drop out of the model. Eight write slots are built
 Command accounting and data mover service
 -----------------------------------------
 
-Four more proofs carry steps of the first invariant and the bounded service
-of the data mover. Their harnesses, assumptions and bounds are described in
+Five more proofs carry steps of the first invariant and the bounded service
+of the data mover and the fetch arbiter. Their harnesses, assumptions and bounds are described in
 the Formal proofs of command accounting and bounded service document
 (sections Command accounting and Bounded service). Each row below gives the
 property in short, the sizes, how far it is proved, the run time of the
@@ -431,6 +431,18 @@ listed under Limits.
        FAIL, the bound assertion at step 39, after 433 s of solver time
        in a run with a 1,500 s limit (it ran past 600 s once). The fault of
        ``dma_service_bmc`` passes to depth 40 in 157 s.
+   * - ``fetch_arb_service3``
+     - while a watched function of three waits, the others together get at
+       most the sum of their quantum plus largest grant less one in SQEs
+       fetched and in grants, with idle functions coming back and grants
+       that fetch nothing
+     - 3, 4, 16
+     - bounded, depth 20
+     - 283 s, 65 s
+     - ``ocn_fetch_arb_sel`` gives a function that is neither eligible nor
+       locked its whole quantum (``deficit_r[f] <= apply_r ? deficit_refill
+       : (!elig_r[f] && !lock[f]) ? quantum : ...``): FAIL, the window bound
+       at step 11
 
 Deliberate test bugs
 --------------------
