@@ -215,11 +215,11 @@ module ocn_fetch_arb_sel
     end
   end
 
-  // Refill only once every grant has its grant done and its refund has
-  // landed, so no refund arrives after the refill for a charge made before
-  // it. A function with a grant out therefore also holds off the refill.
-  // Once every deficit is positive and nothing is handed back, a refill
-  // changes nothing, so none is made and an idle block takes a new SQ at once.
+  // Refill only once no grant is in service, so a function whose one SQ is
+  // in service cannot miss its turn while the others are refilled twice, and
+  // every refund of the round is handed back at the refill. Once every
+  // deficit is positive and nothing is handed back, a refill changes
+  // nothing, so none is made and an idle arbiter takes a new SQ at once.
   assign busy = pick_valid_r || (|lock) || i_service || (|refund_hit_r);
   assign refill_go = pick_slot && !busy && !(|(elig_r & positive)) && (|(~positive | handed_back));
 
