@@ -67,6 +67,7 @@ module ocn_fetch_arb_sel
   logic                                       pick_slot;
   logic                                       pick_go;
   logic                                       busy;
+  logic          [         1:0]               service_r;
   logic          [   FUNCS-1:0]               handed_back;
   logic                                       refill_go;
   logic                                       pick_valid_r;
@@ -220,7 +221,9 @@ module ocn_fetch_arb_sel
   // every refund of the round is handed back at the refill. Once every
   // deficit is positive and nothing is handed back, a refill changes
   // nothing, so none is made and an idle arbiter takes a new SQ at once.
-  assign busy = pick_valid_r || (|lock) || i_service || (|refund_hit_r);
+  // An SQ requeued by its grant done shows as eligible two cycles after the
+  // service ends, so the refill waits that long to find its function there.
+  assign busy = pick_valid_r || (|lock) || i_service || (|service_r) || (|refund_hit_r);
   assign refill_go = pick_slot && !busy && !(|(elig_r & positive)) && (|(~positive | handed_back));
 
   always_ff @(posedge i_clk) begin
@@ -228,10 +231,12 @@ module ocn_fetch_arb_sel
       pick_valid_r <= 1'b0;
       refill_r <= 1'b0;
       apply_r <= 1'b0;
+      service_r <= '0;
     end else begin
       pick_valid_r <= pick_go;
       refill_r <= refill_go;
       apply_r <= refill_r;
+      service_r <= {service_r[0], i_service};
     end
   end
 

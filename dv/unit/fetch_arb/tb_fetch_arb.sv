@@ -1423,6 +1423,9 @@ module tb_fetch_arb;
         while (grants_out[q] != 0) tick();
       end
     end
+    // the reset manager walks the queues only once the arbiter reports the
+    // function idle, because a grant done taken here may wait behind pops
+    while (!func_idle[f]) tick();
     tick(10);
     for (int i = 0; i < live.size(); i++) begin
       if (func_m[live[i]] == f) bcast(QB_SQ_INVALIDATE, live[i]);
