@@ -438,7 +438,7 @@ listed under Limits.
        that fetch nothing
      - 3, 4, 16
      - bounded, depth 20
-     - 283 s, 65 s
+     - 295 s, 99 s
      - ``ocn_fetch_arb_sel`` gives a function that is neither eligible nor
        locked its whole quantum (``deficit_r[f] <= apply_r ? deficit_refill
        : (!elig_r[f] && !lock[f]) ? quantum : ...``): FAIL, the window bound

@@ -387,9 +387,9 @@ Proof                         Engine        Kind               Result  Time
 ``tag_pool_once``             abc pdr       unbounded          open    900 s
 ``tag_pool_once_bmc``         abc bmc3      bounded, depth 12  pass    10 s
 ``fetch_arb_service``         abc pdr       unbounded          open    1,300 s
-``fetch_arb_service_bmc``     abc bmc3      bounded, depth 30  pass    100 s
-``fetch_arb_service3_bmc``    abc bmc3      bounded, depth 20  pass    283 s
-``fetch_arb_service3_cover``  smtbmc yices  cover, depth 16    pass    65 s
+``fetch_arb_service_bmc``     abc bmc3      bounded, depth 30  pass    195 s
+``fetch_arb_service3_bmc``    abc bmc3      bounded, depth 20  pass    295 s
+``fetch_arb_service3_cover``  smtbmc yices  cover, depth 16    pass    99 s
 ``dma_service``               abc pdr       unbounded          open    1,200 s
 ``dma_service_bmc``           abc bmc3      bounded, depth 30  pass    9 s
 ============================  ============  =================  ======  =======
@@ -404,7 +404,7 @@ completion and release. Depth 30 covers a wait that starts within the first
 8 cycles for the data mover (bound 22). Whether that bound is tight was not
 checked.
 
-The three fetch arbiter runs were made at a load of 30 to 45. The open
+The three fetch arbiter runs were made at a load of 45 to 55. The open
 ``fetch_arb_service`` row is for the three-function harness with the class
 lists free, a quantum of up to 3, grants of up to 4 and two grants out per
 function, on which ``abc pdr`` ran about 1,300 s without a result. The
