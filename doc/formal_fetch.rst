@@ -196,17 +196,18 @@ Bounded service
 Fetch arbiter
 ~~~~~~~~~~~~~
 
-``ocn_fetch_arb_sel`` runs deficit round robin in SQEs across functions,
-one grant a turn, with the least recently granted function first. Refunds
-of unfetched SQEs are held apart and added at the next refill, and the
-refill waits until no grant is in service. The proof follows one watched
-function f through a window. The window is open while f is eligible (an SQ
-queued and the credits for a grant), while f has a grant out or had its
-grant done in the previous cycle, and while no function is eligible. It
-restarts at a pick of f and whenever it is not open. Over the window the
-harness counts the grants made to the other functions and the SQEs they
-fetched, which is the SQEs granted less the refunds of those grants. Both
-counts stay at or below
+``ocn_fetch_arb_sel`` runs deficit round robin in SQEs across functions, one
+grant a turn, with the least recently granted function first. Refunds of
+unfetched SQEs are held apart and added at the next refill, and the refill
+waits until no grant is in service. While no function is eligible, a
+function with SQs queued and deficit left also holds it off. The proof
+follows one watched function f through a window. The window is open while f
+is eligible (an SQ queued and the credits for a grant), while f has a grant
+out or had its grant done in the previous cycle, and while no function is
+eligible. It restarts at a pick of f and whenever it is not open. Over the
+window the harness counts the grants made to the other functions and the
+SQEs they fetched, which is the SQEs granted less the refunds of those
+grants. Both counts stay at or below
 
 .. math::
 

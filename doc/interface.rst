@@ -2131,16 +2131,18 @@ first. A grant may take the deficit below zero, by at most 7 SQEs.
 When no function that holds credits has a positive deficit and no grant is
 in service (made and not yet reported by the fetch engine), every deficit is
 refilled. The SQEs handed back are added first. Then a deficit of zero or
-less gets the fetch weight added and is
-raised to at least 1, and a positive deficit is kept, lowered to the fetch
-weight if it is above it. A function that goes idle keeps its deficit and
-takes part in every refill, so it comes back with what it had after the last
-refill and never with a fresh weight of its own. With every
-function backlogged and none short of credits, each gets SQEs in proportion
-to its weight when the weight is at least its grant size. A function whose
-weight is below its grant size gets one grant in each refill. The limit of
-32 SQE reads for all functions together is not a credit of any one
-function, so when it paces the grants they still follow the fetch
+less gets the fetch weight added and is raised to at least 1, and a positive
+deficit is kept, lowered to the fetch weight if it is above it. While no
+function holds credits, as while the command queue of the back end is full,
+a backlogged function with a positive deficit also holds off the refill,
+because such a stall holds it back as well as the others. A function that
+goes idle keeps its deficit and takes part in every refill, so it comes back
+with what it had after the last refill and never with a fresh weight of its
+own. With every function backlogged and none short of credits, each gets
+SQEs in proportion to its weight when the weight is at least its grant size.
+A function whose weight is below its grant size gets one grant in each
+refill. The limit of 32 SQE reads for all functions together is not a credit
+of any one function, so when it paces the grants they still follow the fetch
 weights.
 
 While a function is backlogged (an SQ of it has entries not yet fetched)

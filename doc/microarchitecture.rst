@@ -301,13 +301,16 @@ Fetch arbiter and SQE fetch
 
 An admin grant always takes its tag from the admin-only pool of 6 per
 function. An I/O grant is sized to the credits available. The arbiter picks
-at most every other cycle, and one function at most once every 4 cycles. For
-DRR a function with fetch reads outstanding counts as backlogged.
+at most every other cycle, and one function at most once every 4 cycles. The
+DRR refill waits until no grant is in service, and while no function can
+be granted it also waits for every function with SQs queued to have used up
+its deficit.
 
 Under weighted round robin each class of a function keeps a signed credit in
 SQEs. A grant is charged its full count at the pick, and the SQEs it did not
 fetch are refunded when its grant done returns, one cycle after the list
-unit reports it, to both the class credit and the function's deficit.
+unit reports it, to the class credit. The function's deficit gets them
+back at its next refill.
 Classes with an SQ queued and credit left are served high first. When no
 queued class has credit left, every class gets its weight (HPW + 1, MPW + 1
 or LPW + 1) added in one step,

@@ -55,6 +55,7 @@ module ocn_fetch_arb_sel
 
   // candidate stage
   logic          [   FUNCS-1:0]               elig_r;
+  logic          [   FUNCS-1:0]               queued_r;
   pick_t                                      cand_r         [FUNCS];
 
   // pick stage
@@ -67,6 +68,7 @@ module ocn_fetch_arb_sel
   logic                                       pick_slot;
   logic                                       pick_go;
   logic                                       busy;
+  logic          [   FUNCS-1:0]               holding;
   logic          [         1:0]               service_r;
   logic          [   FUNCS-1:0]               handed_back;
   logic                                       refill_go;
@@ -168,9 +170,11 @@ module ocn_fetch_arb_sel
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        elig_r[f] <= 1'b0;
+        elig_r[f]   <= 1'b0;
+        queued_r[f] <= 1'b0;
       end else begin
-        elig_r[f] <= elig && !i_func_rst[f];
+        elig_r[f]   <= elig && !i_func_rst[f];
+        queued_r[f] <= (|nonempty) && !i_func_rst[f];
       end
     end
 
@@ -223,8 +227,13 @@ module ocn_fetch_arb_sel
   // nothing, so none is made and an idle arbiter takes a new SQ at once.
   // An SQ requeued by its grant done shows as eligible two cycles after the
   // service ends, so the refill waits that long to find its function there.
+  // While no function is eligible, a function with SQs queued and deficit
+  // left also holds off the refill. A stall of a shared room (back-end
+  // queue, read slots) blocks every function alike, and a refill then would
+  // put the others ahead of it.
   assign busy = pick_valid_r || (|lock) || i_service || (|service_r) || (|refund_hit_r);
-  assign refill_go = pick_slot && !busy && !(|(elig_r & positive)) && (|(~positive | handed_back));
+  assign holding = (elig_r == '0) ? queued_r : elig_r;
+  assign refill_go = pick_slot && !busy && !(|(holding & positive)) && (|(~positive | handed_back));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

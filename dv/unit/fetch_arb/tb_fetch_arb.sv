@@ -448,9 +448,12 @@ module tb_fetch_arb;
     end
 
     // a function whose grants all have their done reads idle soon after
+    // Cycles with a queue broadcast offered are not counted, because the list
+    // unit takes pops and broadcasts ahead of a grant done, and a run of
+    // broadcasts between pops can hold the last done back past the window.
     for (int f = 0; f < FUNCS; f++) begin
-      if (grants_out_f[f] == 0) idle_quiet[f]++;
-      else idle_quiet[f] = 0;
+      if (grants_out_f[f] != 0) idle_quiet[f] = 0;
+      else if (!qb_valid) idle_quiet[f]++;
       if (idle_quiet[f] > 20 && !func_idle[f] && !grant_valid)
         fail($sformatf("function %0d not idle with no grant out", f));
     end
