@@ -334,3 +334,46 @@ exist yet.
        tracking were cut to their loops.
      - make synth TOP=ocn_dma OCN_LIST=rtl/ocn_small.f (292,852 cells),
        top_throughput, top_fairness, top_dma_drr, small/top_dma_drr
+   * - 29
+     - Three functions. A, at fetch weight 1 with no deficit left, waits for
+       the refill, while C goes idle and comes back again and again and gets
+       its whole quantum each time, so C is granted without limit before A's
+       next grant.
+     - major
+     - A function keeps its deficit while idle, and the refill waits until
+       no function that holds credits has deficit left and no grant is in
+       service.
+     - fetch_arb_service3_bmc (the earlier idle rule planted on a copy fails
+       at step 11), top_fetch_service, top_fetch_refill
+   * - 30
+     - The SQE fetch read of function B failed (CSTS.CFS). Its SQs are still
+       granted and fetch nothing, and each grant done refunded the whole
+       charge, so B's deficit never ran out and A's refill never came.
+     - major
+     - The SQEs a grant did not fetch are handed back only at the next
+       refill, and every grant keeps a charge of at least one SQE.
+     - fetch_arb_service3_bmc (refunds added at once planted on a copy fails
+       at step 13), top_fetch_error, small/top_fetch_error
+   * - 31
+     - An SQ deleted between pick and grant, or a function after an SQE
+       fetch read error, fell outside the service proof's assumptions, which
+       the bind module checks in every test, so top_sq_delete_race and
+       top_fetch_error failed.
+     - minor
+     - The specification states both cases. A pop that finds its list
+       changed answers the pick as a grant done refunding the whole grant,
+       and the assumption that a function shows reading with a grant out is
+       replaced by checks of grant dones and refunds.
+     - top_sq_delete_race, top_fetch_error, small/top_fetch_error,
+       top_random_full_33
+   * - 32
+     - Fetch weights 1, 2 and 4 with bursts of 1. A shared stall (the
+       back-end command queue or the 32 SQE reads) leaves no function
+       eligible, the refill fires, and functions 1 and 2 get a fresh
+       quantum while function 3 still holds deficit, so the shares move to
+       0.252, 0.326 and 0.422.
+     - major
+     - While no function is eligible, a function with SQs queued and
+       deficit left holds off the refill.
+     - top_fetch_drr (0.1430, 0.2860 and 0.5710), top_arb_burst,
+       small/top_arb_burst
