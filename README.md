@@ -193,7 +193,10 @@ no SQ after its delete is reported idle (12), and the data mover ends a
 host-bound transfer only after the write responses of all its bursts and a
 buffer-bound transfer only after the buffer's write responses, and carries
 an error response to its status (12 each). Bounded service is proved for
-the fetch arbiter at two functions (30 cycles) and for the data mover's
+the fetch arbiter at two functions (30 cycles) and at three functions (20
+cycles, with a cover run that reaches a whole grant refunded, an idle
+function coming back and a count equal to the bound), both in SQEs and
+grants with quanta and bursts of at most 2, and for the data mover's
 byte deficit round robin at two functions (30 cycles) and at three
 functions with charges, cuts and resets (40 cycles, with a cover run that
 reaches a reset, a cut and a charge of each function). tag_order also
