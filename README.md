@@ -712,16 +712,22 @@ or measured, or a weakness found by a test or by reading the RTL.
   without error, and whether the check or the pipe is wrong was not found.
   Its unbounded form did not close (abc pdr 1,200 s, k-induction at depth 6
   failed its step).
-- The two-core CI time is far above the half hour aimed at and close to the
-  120-minute limit. One .ci/run of commit 4178226 on a fresh clone with an
-  empty HOME, pinned to two cores with JOBS=2 while the other six cores ran
-  builds at a load of 30 to 50, took 6,344 s: make lint 28 s, make test
-  4,156 s, make elab 107 s, make coverage 19 s, make formal 108 s and make
-  mutants-ci 1,922 s. It closed with 197 passed, 2 failed, because
-  top_cq_wrap reached the 600 s wall-time backstop of a test run (now
-  1,800 s) and make coverage then missed its data. No cut of the run time
-  was made, and this tree has more tests, proofs and mutants than the
-  measured one. The run was not repeated on a quiet machine.
+- The two-core time of .ci/run has not been measured since the changes to
+  cut it. One .ci/run of commit 4178226 pinned to two cores with JOBS=2,
+  while the other six cores ran builds at a load of 30 to 50, took 6,344 s
+  (make test 4,156 s, make mutants-ci 1,922 s), far above the half hour
+  aimed at and close to the 120-minute limit. Since then ccache keeps the
+  compiled objects, so mutant copies recompile only what their line
+  changes, make test queues the three top-level builds first and the
+  top-level tests longest first, and the unit testbenches are built
+  without line coverage of their own lines. On samples pinned to two cores
+  at a load of 40 to 58, seven mutant runs took 177 s of CPU time against
+  371 s before, with the same kills, and the sqe_fetch unit build 56 s
+  against 90 s. The whole suite has more tests and proofs than the measured
+  run, and nothing was cut from it.
+- The buf_axi unit test follows another random run since its testbench is
+  built without line coverage of its own lines. It still passes and hits
+  the same RTL points.
 - tag_pool_once does not close unbounded (k-induction at depth 3 undecided
   after 1,500 s with each solver, abc pdr at frame 11 after 1,200 s) and is
   kept bounded at 12 cycles. tag_order closes unbounded in 1,260 s, over the
