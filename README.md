@@ -124,7 +124,7 @@ function is used.
 | PI types 1 to 3, 512 and 4096-byte blocks, PRACT 0 and 1 in both directions, each PRCHK bit, blocks spanning pages and split between SGL chunks, injected guard, application tag and reference tag errors | top_pi_formats |
 | SGL commands and PI formats taken or refused as SGL_EN and PI_EN give, in the default and the lean build | top_sgl_pi_switches, lean/top_sgl_pi_switches |
 | Lean build: enable, PRP read and write | lean/top_enable, lean/top_prp_page |
-| Reduced build: the tests above that fit its 4 functions, 8 queues, 16 vectors and 8 namespaces, among them enable, admin and I/O queues, PRP page, list and chain, CQ wrap and shared CQ, MSI-X, coalescing, controller reset, FLR, abort, SGL, PI and random traffic on three seeds (46 pass, 1 listed as known issue) | small/TEST in dv/tb/tests.list |
+| Reduced build: the tests above that fit its 4 functions, 8 queues, 16 vectors and 8 namespaces, among them enable, admin and I/O queues, PRP page, list and chain, CQ wrap and shared CQ, MSI-X, coalescing, controller reset, FLR, abort, SGL, PI and random traffic on three seeds (48 tests, all passing) | small/TEST in dv/tb/tests.list |
 
 With two or more functions:
 
@@ -217,15 +217,15 @@ data byte and interrupt of them is checked against the reference model.
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Unloaded doorbell-to-dispatch latency, host latency 533 cycles | at most 581 cycles | 568 cycles | make test (top_latency) |
-| Host data bytes of a PRP function against a one-byte-SGL function at equal weight, 30,000 cycles | the share in doc/interface.rst (Transfers) | 451,584 against 1,648 bytes (99.6%) | make test (top_sgl_fairness) |
-| Host data bytes of a PRP function at four times the quantum of a 128-byte-SGL function, 30,000 cycles | at least 615,936 by the charge in doc/interface.rst (Transfers) | 717,952 against 104,064 bytes | make test (top_sgl_fairness) |
+| Host data bytes of a PRP function against a one-byte-SGL function at equal weight, 30,000 cycles | the share in doc/interface.rst (Transfers) | 452,032 against 1,648 bytes (99.6%) | make test (top_sgl_fairness) |
+| Host data bytes of a PRP function at four times the quantum of a 128-byte-SGL function, 30,000 cycles | at least 572,088 by the charge in doc/interface.rst (Transfers) | 725,952 against 98,583 bytes | make test (top_sgl_fairness) |
 | 4 KB random reads, one function, 64 SQs at depth 32: host W channel busy | at least 90% | 100.0% | make test (top_throughput) |
 | the same: cycles per completed command | at most 142 | 129.9 | make test (top_throughput) |
-| Light function doorbell to dispatch, 99.9th percentile, another function saturating reads | at most 1,133 cycles | 696 cycles | make test (top_light_latency_reads) |
-| the same, another function saturating writes | at most 1,133 cycles | 841 cycles | make test (top_light_latency_writes) |
-| Host data bytes per function, eight functions at equal DMA weight, four with 4 KB and four with 128 KB reads, 200,000 cycles | 12.5% plus or minus 1.5% each | 12.3% to 12.7% | make test (top_fairness) |
-| Weighted round robin classes over 20,000 SQEs, weights 4, 2 and 1, share over weight share | 0.98 to 1.02 | high 1.001, medium 0.999, low 1.000 | make test (top_wrr) |
-| Line and branch coverage of rtl/, over every test that passed | at least 90% of each | 97.7% of lines (1,209 of 1,237), 98.4% of branches (1,913 of 1,944) | make coverage |
+| Light function doorbell to dispatch, 99.9th percentile, another function saturating reads | at most 1,133 cycles | 701 cycles | make test (top_light_latency_reads) |
+| the same, another function saturating writes | at most 1,133 cycles | 835 cycles | make test (top_light_latency_writes) |
+| Host data bytes per function, eight functions at equal DMA weight, four with 4 KB and four with 128 KB reads, 200,000 cycles | 12.5% plus or minus 1.5% each | 12.2% to 12.7% | make test (top_fairness) |
+| Weighted round robin classes over 20,000 SQEs, weights 4, 2 and 1, share over weight share | 0.98 to 1.02 | high 1.000, medium 1.000, low 0.999 | make test (top_wrr) |
+| Line and branch coverage of rtl/, over every test that passed | at least 90% of each | 97.8% of lines (1,229 of 1,257), 98.4% of branches (1,935 of 1,966) | make coverage |
 | Cover points of doc/test_plan.rst hit, same run | all 114 | 114 | make coverage |
 
 The throughput window is 40,000 cycles after 10,000 of warm-up. The
@@ -699,8 +699,8 @@ or measured, or a weakness found by a test or by reading the RTL.
 - The data mover's byte deficit round robin puts a transfer back at the
   tail of its function's list after each chunk, so a function's transfers
   finish together and its turns then go to the other function.
-  top_dma_drr passes with a read share of 0.3557 against 1/3 plus or minus
-  0.03. Putting a returning transfer at the head of its list gave 0.3285 to
+  top_dma_drr passes with shares of 0.3415 (reads) and 0.3495 (writes)
+  against 1/3 plus or minus 0.03. Putting a returning transfer at the head of its list gave 0.3285 to
   0.3355 over seeds 1 to 3 but made top_random_full_3 fail on a transfer
   done status (0x4006 against 0x4004 for tag 166), whose cause was not
   found, so it is not merged.
