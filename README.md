@@ -479,7 +479,9 @@ first attempt on ocn_be_if ran with the flow's default buffer cap, before
 syn/pnr_repair.tcl, and stopped in clock tree synthesis with -19.4 ps of
 hold left at macro data pins after 2,465 hold buffers. The second, with
 syn/pnr_repair.tcl, passed after its detailed routing was resumed from its
-global route. The other units have not been laid out.
+global route. ocn_buf_axi was in detailed routing when this tree was
+committed, at a third of its first iteration after 90 minutes, and the
+other units have not been laid out.
 
 make gate synthesizes units of the reduced build on their own (make synth
 TOP=<unit> OCN_LIST=rtl/ocn_small.f), writes a harness from each netlist's
