@@ -559,17 +559,19 @@ two-core run.
 .ci/run prints the wall and CPU time of each target. The figures below are
 from one .ci/run of this tree, less its last README, document and
 known-issue edits, on a fresh clone with an empty HOME, on the eight-core
-machine with JOBS left at the core count, while other builds ran beside it.
+machine with JOBS=4, while a second .ci/run of the tree without the fetch
+arbiter's selector change ran beside it for its first 36 minutes and make
+test-seeds ran at low priority.
 
 | Target | Wall time | CPU time (user and system) |
 |---|---|---|
-| make lint | 52 s | 46 s |
-| make test (144 passed, 4 listed as known issues) | 1,894 s | 7,959 s |
-| make elab | 65 s | 139 s |
-| make coverage | 19 s | 19 s |
-| make formal (21 proofs) | 85 s | 441 s |
-| make mutants-ci (48 killed, 2 proved equivalent, 2 waived) | 748 s | 5,013 s |
-| whole .ci/run, closing with 224 passed, 0 failed | 47.8 min | 227.0 min |
+| make lint | 41 s | 48 s |
+| make test (151 passed, none listed as known issues) | 2,477 s | 8,789 s |
+| make elab | 73 s | 153 s |
+| make coverage | 15 s | 14 s |
+| make formal (28 proofs) | 197 s | 689 s |
+| make mutants-ci (47 killed, 2 proved equivalent, 2 waived) | 1,031 s | 3,849 s |
+| whole .ci/run, closing with 237 passed, 0 failed | 63.9 min | 225.7 min |
 
 The two-core time of .ci/run is far above the half hour aimed at (see
 Known issues).
@@ -797,5 +799,4 @@ or measured, or a weakness found by a test or by reading the RTL.
   reasons in dv/mutants/waivers.txt. Mutants m037 and m049 survive their
   unit tests and are proved equivalent by eqy (dv/mutants/m037.eqy and
   m049.eqy), which the mutant run repeats. m049's proof splits ocn_sqe_fetch
-  into about 4,800 partitions and took 10.5 minutes of CPU time. The table
-  holds 52 rows, 26 of them on data lines.
+  into about 4,800 partitions and took 10.5 minutes of CPU time.
