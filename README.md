@@ -148,21 +148,21 @@ With two or more functions:
 | Constrained-random traffic on fixed seeds: many functions and queues, queue sizes from 2 entries, lengths up to MDTS, PRP lists, random host latency, back-end completions out of order with transfers cut at random byte offsets, error statuses and back-pressure | top_random_1, top_random_2, top_random_3 |
 | Constrained-random traffic over every feature on fixed seeds: CC.MPS 0 to 4 per function with PRP lists chained at each page size, SGLs of every descriptor type, PI types 1 to 3 and metadata without PI at 512 and 4096 bytes with PRACT 0 and 1 and random PRCHK in both directions, SQ and CQ deletes with commands outstanding, aborts, controller resets and FLRs of random functions while the others run, and coalescing thresholds and timers on random vectors | top_random_full_1, top_random_full_2, top_random_full_3 |
 
-make test-seeds ran top_random_full on seeds 1 to 50 (JOBS=3) on the tree
-before the abort fix: 44 seeds passed and 6 failed. Seeds 3, 13, 33, 36 and
-39 failed on an abort that met its function's controller reset, which the
-fix closed, and seed 50 on an I/O command dispatched in the cycle its
-function's CTL_FLR was accepted (see Known issues). The six seeds were run
-again with scripts/run_test.sh on the integrated tree. Seeds 3, 13, 36 and
-39 pass, seed 50 fails as before, and seed 33 fails on an assumption of the
-arbiter's service proof, an SQ deleted between pick and grant, which its
-bind module checks (see Known issues). The other 44 seeds have not been run
-on the integrated tree. The 44 seeds that passed in the first run completed
-17,503 I/O commands, among them 10,112 PRP commands
-spread over the five page sizes, 4,812 SGL commands and 4,899 commands on PI
-or metadata namespaces, and ran 132 controller resets, 132 FLRs, 216 SQ
-deletes, 83 CQ deletes and 506 aborts (369 answered CR_ABORTED). A seed
-takes 36 s of CPU time at the median and 49 s at most.
+make test-seeds ran top_random_full on seeds 1 to 50 on commit 2247078, the
+tree of the CI run under Build and test, with COVERAGE=0 (assertions and
+bind modules on): 43 seeds passed and 7 failed. Seeds 4 and 17 failed on an
+MSI-X write that the reference model saw 116 and 618 cycles after the
+latest time at which the vector's aggregation time could run out, seed 9 on
+a host write of function 43 issued as the 9th after its FLR started, where
+the model allows 8, and seeds 21, 23, 33 and 39 on the test's own check of
+its stimulus, that at least one command in twenty with PRP lists enters its
+list in the last 8 entries of a page and chains. The causes of the first
+three were not found (see Known issues). On the tree before the abort fix
+the 44 seeds that passed completed 17,503 I/O commands, among them 10,112
+PRP commands spread over the five page sizes, 4,812 SGL commands and 4,899
+commands on PI or metadata namespaces, and ran 132 controller resets, 132
+FLRs, 216 SQ deletes, 83 CQ deletes and 506 aborts (369 answered
+CR_ABORTED).
 
 Tests that fail are listed in dv/known_issues.txt and under Known issues
 below. Every unit also has its own testbench in dv/unit. Among them, qctx
@@ -746,6 +746,17 @@ or measured, or a weakness found by a test or by reading the RTL.
   and that every request is eventually answered and released. The step
   that the tag pool passes the completion context from allocation to the
   completion request is now proved to 12 cycles.
+- make test-seeds fails on 7 of 50 seeds of top_random_full on this tree
+  (see Status). Seeds 4 and 17 fail on an MSI-X write later than the
+  interface specification's bound for an aggregation time running out.
+  That bound assumes MSI-X writes not held off at the host port, and
+  whether they were held in these runs was not checked. Seed 9 fails on a
+  ninth host write of a function after its FLR started, where the model
+  allows the 8 that can be queued at the host port, and arblist's
+  top_throughput failed the same way. Seeds 21, 23, 33 and 39 fail the
+  test's own stimulus check for PRP lists entered near a page end and
+  chained, so its draw of the list offset does not meet one in twenty on
+  every seed. No cause of the first three was found.
 - The interface specification does not say in which cycle an invalid
   doorbell's event counts as raised, so the reference model accepts an
   event dropped while its type was disarmed when the rearm request comes
