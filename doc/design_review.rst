@@ -364,8 +364,9 @@ exist yet.
        changed answers the pick as a grant done refunding the whole grant,
        and the assumption that a function shows reading with a grant out is
        replaced by checks of grant dones and refunds.
-     - top_sq_delete_race, top_fetch_error, small/top_fetch_error,
-       top_random_full_33
+     - top_sq_delete_race, top_fetch_error, small/top_fetch_error, and
+       seed 33 of top_random_full, which no longer fails the assumption but
+       fails the test's own stimulus check for PRP lists near a page end
    * - 32
      - Fetch weights 1, 2 and 4 with bursts of 1. A shared stall (the
        back-end command queue or the 32 SQE reads) leaves no function
