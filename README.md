@@ -471,6 +471,7 @@ the repair steps of clock tree synthesis and global routing insert up to
 | ocn_rst_db_track | 4178226 | 899 | 915, 0 | 0 | +901.9 ps, +104.0 ps | +1,127.7 ps, +51.5 ps | pass |
 | ocn_rst_err | f444732 | 2,117 | 2,341, 0 | 0 | +372.5 ps, +78.1 ps | +578.7 ps, +49.8 ps | pass |
 | ocn_be_if | f444732 | 9,029 | 14,760, 0 | 0 | +432.6 ps, +46.3 ps | +600.2 ps, +22.8 ps | pass |
+| ocn_buf_axi | f444732 | 13,928 | 20,857, 0 | 0 | +311.5 ps, +67.9 ps | +580.7 ps, +11.0 ps | pass |
 
 The first attempt on ocn_host_wr, with a minimum input delay of 0, stopped
 in clock tree synthesis as described above. The second passed with 43 hold
@@ -479,9 +480,8 @@ first attempt on ocn_be_if ran with the flow's default buffer cap, before
 syn/pnr_repair.tcl, and stopped in clock tree synthesis with -19.4 ps of
 hold left at macro data pins after 2,465 hold buffers. The second, with
 syn/pnr_repair.tcl, passed after its detailed routing was resumed from its
-global route. ocn_buf_axi was in detailed routing when this tree was
-committed, at a third of its first iteration after 90 minutes, and the
-other units have not been laid out.
+global route. ocn_buf_axi passed at the first attempt, with detailed
+routing taking 1 hour 41 minutes and 9.1 GB at its peak.
 
 make gate synthesizes units of the reduced build on their own (make synth
 TOP=<unit> OCN_LIST=rtl/ocn_small.f), writes a harness from each netlist's
