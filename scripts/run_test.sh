@@ -106,6 +106,9 @@ if [ -f "dv/unit/$name/tb.f" ]; then
   # which no copy shares, keep two groups.
   layout=(--output-groups 2)
   [ $coverage_on = 0 ] && layout=(--output-split 5000)
+  # Most unit benches run for under a second, so their C++ is not optimized,
+  # which halves the build. A bench that runs longer sets OPT_FAST in its tb.f.
+  layout+=(-MAKEFLAGS "OPT_FAST=-O0")
   { time verilator "${flags[@]}" "${layout[@]}" -f "dv/unit/$name/tb.f" --top-module "tb_$name" \
     -Mdir "$out/obj" -o tb >"$out/build.log" 2>&1; } 2>"$out/build.time" ||
     finish "build error, see $out/build.log"

@@ -1,3 +1,4 @@
+-MAKEFLAGS OPT_FAST=-O1
 rtl/pkg/ocn_pkg.sv
 rtl/lib/ocn_fifo.sv
 rtl/lib/ocn_fifo_ram.sv
