@@ -101,14 +101,11 @@ finish() {
 # unit tests build their own binary, top-level tests share one
 if [ -f "dv/unit/$name/tb.f" ]; then
   build_runtime || finish "build error, see $runtime/build.log"
-  # Without coverage, as in the mutant copies, the C++ is split into small
-  # files, so a copy recompiles only those its line changes. Coverage builds,
-  # which no copy shares, keep two groups.
-  layout=(--output-groups 2)
-  [ $coverage_on = 0 ] && layout=(--output-split 5000)
-  # Most unit benches run for under a second, so their C++ is not optimized,
-  # which halves the build. A bench that runs longer sets OPT_FAST in its tb.f.
-  layout+=(-MAKEFLAGS "OPT_FAST=-O0")
+  # A mutant copy recompiles its whole model, because nearly any RTL line
+  # changes the root header that every generated file includes. Most unit
+  # benches run for under a second, so their C++ is not optimized, which
+  # halves the build. A bench that runs longer sets OPT_FAST in its tb.f.
+  layout=(--output-groups 2 -MAKEFLAGS "OPT_FAST=-O0")
   { time verilator "${flags[@]}" "${layout[@]}" -f "dv/unit/$name/tb.f" --top-module "tb_$name" \
     -Mdir "$out/obj" -o tb >"$out/build.log" 2>&1; } 2>"$out/build.time" ||
     finish "build error, see $out/build.log"
