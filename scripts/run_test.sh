@@ -101,10 +101,8 @@ finish() {
 # unit tests build their own binary, top-level tests share one
 if [ -f "dv/unit/$name/tb.f" ]; then
   build_runtime || finish "build error, see $runtime/build.log"
-  # A mutant copy recompiles its whole model, because nearly any RTL line
-  # changes the root header that every generated file includes. Most unit
-  # benches run for under a second, so their C++ is not optimized, which
-  # halves the build. A bench that runs longer sets OPT_FAST in its tb.f.
+  # Most unit benches run for under a second, so their C++ is not optimized,
+  # which halves the build. A bench that runs longer sets OPT_FAST in its tb.f.
   layout=(--output-groups 2 -MAKEFLAGS "OPT_FAST=-O0")
   { time verilator "${flags[@]}" "${layout[@]}" -f "dv/unit/$name/tb.f" --top-module "tb_$name" \
     -Mdir "$out/obj" -o tb >"$out/build.log" 2>&1; } 2>"$out/build.time" ||
