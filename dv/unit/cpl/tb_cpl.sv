@@ -3,7 +3,7 @@ module tb_cpl;
 
   localparam int FUNCS = NUM_FUNC;
   localparam longint WATCHDOG = 1_500_000;
-  localparam logic [63:0] CQ_BASE0 = 64'h0000_0010_0000_0000;
+  localparam logic [63:0] CQ_BASE0 = 64'hc3a5_0010_0000_0000;
   // cycles from a completion's decision to its CQE write on the port
   localparam int RESET_MARGIN = 12;
 
@@ -398,6 +398,8 @@ module tb_cpl;
     cq   = int'((a.addr - CQ_BASE0) >> 16);
     slot = int'(a.addr[15:4]);
     if (!cq_cfg.exists(cq)) fail($sformatf("CQE to an unknown address %h", a.addr));
+    if (a.addr != cq_base(cq) + 64'(slot) * 64'd16)
+      fail($sformatf("CQE address %h outside CQ %0d", a.addr, cq));
     if (a.length != 16 || a.addr[3:0] != 0) fail("CQE burst is not 16 aligned bytes");
     if (int'(a.func) != cq_cfg[cq].func) fail("CQE awuser");
     if (a.addr[4]) begin
