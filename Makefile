@@ -63,7 +63,8 @@ synth:
 pnr:
 	@bash scripts/pnr.sh $(TOP)
 
-# synthesized unit netlists of the reduced build started from unknown state in Icarus, outside CI; UNITS=<module> for some
+# unit netlists of the reduced build from unknown state in Icarus, then a top-level test on them in Verilator, outside CI;
+# UNITS=<module> for some, GATE_TEST=<test> for another test
 gate:
 	@bash scripts/gate.sh $(UNITS)
 

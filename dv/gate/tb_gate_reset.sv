@@ -17,7 +17,8 @@ module tb_gate_reset;
   // The harness is written by scripts/gate.sh from the netlist's ports. It
   // holds every valid input low, drives every ready input from ready and
   // leaves the other inputs unknown. It counts the samples of valid and ready
-  // outputs that are not low while hold is set, or unknown while check is set.
+  // outputs that are not low while hold is set, and of control outputs (every
+  // output but the payload of a valid) that are unknown while check is set.
   tb_gate_harness u_harness (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -39,7 +40,7 @@ module tb_gate_reset;
     repeat (CHECK_CYCLES) @(posedge i_clk);
     #0.5 check = 1'b0;
 
-    if (u_harness.CONTROLS == 0) $display("TEST FAILED: the netlist has no valid or ready output");
+    if (u_harness.CONTROLS == 0) $display("TEST FAILED: the netlist has no control output");
     else if (unknown == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d control output samples not low in reset or unknown after it", unknown);
     $finish;
