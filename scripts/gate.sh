@@ -81,13 +81,14 @@ harness() {
         ports[++count] = name
         next
       }
+      stem = substr(name, 3)
+      if (sub(/_?valid$/, "", stem) && stem != "") stems[stem] = 1
       if ($1 == "input" && name ~ /valid$/) print "  wire " range name " = '\''0;"
       else if ($1 == "input" && name ~ /ready$/) print "  wire " range name " = {" width "{i_ready}};"
       else if ($1 == "input") print "  logic " range name ";"
       else {
         print "  wire " range name ";"
         outputs[++written] = name
-        output[name] = 1
       }
       ports[++count] = name
     }
@@ -95,10 +96,10 @@ harness() {
       if (!found) exit 1
       for (i = 1; i <= written; i++) {
         name = outputs[i]
-        channel = name
-        sub(/(id|addr|len|size|burst|user|data|strb|last|resp)$/, "", channel)
+        payload = 0
+        for (stem in stems) payload = payload || index(substr(name, 3), stem) == 1
         if (name ~ /(valid|ready)$/) handshake[name] = 1
-        else if ((name "_valid") in output || (channel "valid") in output) continue
+        else if (payload) continue
         controls[++checked] = name
       }
       print "  localparam int CONTROLS = " checked + 0 ";"
@@ -193,7 +194,7 @@ done
 free=$(awk '$1 == "MemAvailable:" {print int($2 / 1048576)}' /proc/meminfo)
 echo "building small/$test with ${#units[@]} unit netlists, ${free} GB available, log $top/build.log"
 if COVERAGE=0 bash scripts/run_test.sh --build-runtime &&
-  verilator --cc --exe --build --build-jobs "${JOBS:-2}" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+  verilator --cc --exe --build --build-jobs "${JOBS:-2}" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
     -MAKEFLAGS "VM_GLOBAL_FAST= VM_GLOBAL_SLOW=" -LDFLAGS "$build/test/runtime/libverilated.a" \
     --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique --prefix Vtb \
     -CFLAGS -DVL_TIME_CONTEXT +incdir+dv/tb dv/tb/tb_main.cpp rtl/lint_waivers.vlt -f "$top/top.f" \
