@@ -63,8 +63,11 @@ synth:
 pnr:
 	@bash scripts/pnr.sh $(TOP)
 
-# unit netlists of the reduced build from unknown state in Icarus, then a top-level test on them in Verilator, outside CI;
-# UNITS=<module> for some, GATE_TEST=<test> for another test
+# unit netlists of the reduced build from unknown state in Icarus, then a top-level test in Verilator with the
+# netlists of GATE_NETLISTS, outside CI; UNITS=<module> for some, GATE_TEST=<test> for another test
+# The Verilator build of every netlist at once does not fit the memory of the machine.
+GATE_NETLISTS ?= ocn_rst_db_track ocn_rst_err ocn_be_if ocn_host_wr ocn_buf_axi ocn_fetch_arb
+export GATE_NETLISTS
 gate:
 	@bash scripts/gate.sh $(UNITS)
 

@@ -3,14 +3,16 @@
 # Runs the synthesized netlists of the units of the reduced build, each from
 # make synth TOP=<unit> OCN_LIST=rtl/ocn_small.f. Each netlist is started
 # from unknown state in Icarus, then the reduced build runs the top-level
-# test GATE_TEST (top_enable unless set) in Verilator with these netlists in
-# place of their RTL, against the reference model.
+# test GATE_TEST (top_enable unless set) in Verilator with the netlists of
+# GATE_NETLISTS (these units unless set) in place of their RTL, against the
+# reference model.
 set -u
 root=$(pwd)
 list=${OCN_LIST:-rtl/ocn_small.f}
 units=("$@")
 [ ${#units[@]} -gt 0 ] ||
   units=($(awk '$1 ~ /^ocn_/ && ($2 == "#(" || $2 ~ /^u_/) {print $1}' rtl/top/ocn_top.sv))
+netlists=(${GATE_NETLISTS:-${units[@]}})
 test=${GATE_TEST:-top_enable}
 build=$(realpath -m "${BUILD:-build}")
 work=$build/gate
@@ -163,7 +165,7 @@ done
 top=$work/top/test/small
 mkdir -p "$top"
 : >"$top/netlists.v"
-for unit in "${units[@]}"; do
+for unit in "${netlists[@]}"; do
   [ -f "$(netlist "$unit")" ] || {
     report fail "small/$test: no netlist of $unit"
     finish
@@ -185,14 +187,14 @@ done
 # netlists do not have, so only those bound to ocn_top itself are kept.
 {
   grep '^+define+' "$list"
-  grep -v -e '^[-+]' -e '^[[:space:]]*$' rtl/ocn.f | grep -v -F "$(printf '/%s.sv\n' "${units[@]}")"
+  grep -v -e '^[-+]' -e '^[[:space:]]*$' rtl/ocn.f | grep -v -F "$(printf '/%s.sv\n' "${netlists[@]}")"
   for file in $(grep -v '^+' dv/tb/tb.f); do
     grep -qP '^bind (?!ocn_top )|\bu_\w+\.\w' "$file" || echo "$file"
   done
 } >"$top/top.f"
 
 free=$(awk '$1 == "MemAvailable:" {print int($2 / 1048576)}' /proc/meminfo)
-echo "building small/$test with ${#units[@]} unit netlists, ${free} GB available, log $top/build.log"
+echo "building small/$test with ${#netlists[@]} unit netlists, ${free} GB available, log $top/build.log"
 if COVERAGE=0 bash scripts/run_test.sh --build-runtime &&
   verilator --cc --exe --build --build-jobs "${JOBS:-2}" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
     -MAKEFLAGS "VM_GLOBAL_FAST= VM_GLOBAL_SLOW=" -LDFLAGS "$build/test/runtime/libverilated.a" \
@@ -200,8 +202,9 @@ if COVERAGE=0 bash scripts/run_test.sh --build-runtime &&
     -CFLAGS -DVL_TIME_CONTEXT +incdir+dv/tb dv/tb/tb_main.cpp rtl/lint_waivers.vlt -f "$top/top.f" \
     "$top/netlists.v" "$cells" syn/models/*.sv --top-module tb_ocn -Mdir "$top/obj" -o tb \
     >"$top/build.log" 2>&1; then
-  result=$(BUILD=$work/top COVERAGE=0 bash scripts/run_test.sh "small/$test")
-  report "$([ "${result%% *}" = PASS ] && echo pass)" "small/$test, ${#units[@]} unit netlists: ${result#* }"
+  BUILD=$work/top COVERAGE=0 bash scripts/run_test.sh "small/$test" >/dev/null
+  result=$(cat "$top/$test/result" 2>/dev/null)
+  report "${result%% *}" "small/$test with the netlists of ${netlists[*]}: ${result:-no result}"
 else
   report fail "small/$test: the netlist build failed, see $top/build.log"
 fi
