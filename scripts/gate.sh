@@ -149,8 +149,9 @@ for unit in "${units[@]}"; do
 
   # every flop and RAM word starts as X
   if [ ! -s "$out/harness.log" ] &&
-    iverilog -g2012 -o "$out/reset.vvp" -s tb_gate_reset dv/gate/tb_gate_reset.sv "$out/harness.sv" \
-      "$(netlist "$unit")" "$cells" syn/models/*.sv >"$out/build.log" 2>&1 &&
+    timeout "${GATE_TIMEOUT:-1800}" iverilog -g2012 -o "$out/reset.vvp" -s tb_gate_reset \
+      dv/gate/tb_gate_reset.sv "$out/harness.sv" "$(netlist "$unit")" "$cells" syn/models/*.sv \
+      >"$out/build.log" 2>&1 &&
     timeout "${GATE_TIMEOUT:-1800}" vvp -n "$out/reset.vvp" >"$out/reset.log" 2>&1 &&
     grep -qx 'TEST PASSED' "$out/reset.log"; then
     report pass "$unit: $(grep -c '^      \.' "$out/harness.sv") ports, $(sed -n \
