@@ -65,7 +65,7 @@ pnr:
 
 # unit netlists of the reduced build from unknown state in Icarus, then a top-level test in Verilator with the
 # netlists of GATE_NETLISTS, outside CI; UNITS=<module> for some, GATE_TEST=<test> for another test
-# All 18 netlists at once would take Verilator about 14 GB, judged from smaller builds, so the default is a set that has run.
+# All 18 netlists at once would take Verilator about 15 GB, judged from smaller builds, so the default is a set that has run.
 GATE_NETLISTS ?= ocn_rst_db_track ocn_rst_err ocn_be_if ocn_host_wr ocn_buf_axi ocn_fetch_arb
 export GATE_NETLISTS
 gate:
