@@ -238,10 +238,10 @@ module ocn_cmd_parse
   assign sqe_go = i_sqe_valid && o_sqe_ready;
   assign entry = pick_fmark || pick_ctl || sqe_go;
 
-  assign o_fmark_ready = !fmark_pend_r;
-  assign o_ctl_ready = !ctl_busy_r;
-  assign o_free_tag_ready = !tag_valid_r;
-  assign o_qbcast_ready = 1'b1;
+  assign o_fmark_ready = !fmark_pend_r && i_rst_n;
+  assign o_ctl_ready = !ctl_busy_r && i_rst_n;
+  assign o_free_tag_ready = !tag_valid_r && i_rst_n;
+  assign o_qbcast_ready = i_rst_n;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -764,6 +764,9 @@ module ocn_cmd_parse
   else $error("ocn_cmd_parse: sqe taken without a tag");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ctl_apply |-> !ctl_rsp_pend_r)
   else $error("ocn_cmd_parse: control response overwritten");
+  assert property (@(posedge i_clk)
+      !i_rst_n |-> !(o_fmark_ready || o_ctl_ready || o_free_tag_ready || o_qbcast_ready || o_sqe_ready))
+  else $error("ocn_cmd_parse: ready while in reset");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({pick_fmark, pick_ctl, sqe_go}))
   else $error("ocn_cmd_parse: two messages entered at once");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) entry |=> !entry)
