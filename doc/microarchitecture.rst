@@ -220,7 +220,8 @@ Export                      Owner      Readers                   Meaning
 ``sq_deleting[NUM_QSLOT]``  qctx       cmd_parse, regs           SQ delete in progress
 ``func_rst[FUNCS]``         rst_err    regs, qctx, fetch_arb,    function in controller reset or FLR
                                        sqe_fetch, cmd_parse,
-                                       tag_pool, dma, prp, cpl
+                                       tag_pool, dma, prp, cpl,
+                                       intr, host_rd, host_wr
 ``func_flr[FUNCS]``         rst_err    regs                      FLR in progress (BAR reads of the function
                                                                  return zero and writes are dropped)
 ``func_cfs[FUNCS]``         rst_err    regs                      CSTS.CFS
@@ -675,6 +676,18 @@ missing for whole Arbitration Bursts (small/top_arb_burst). At least 8
 slots are required. CQE and MSI-X bursts are served first, but at most 4
 of them go ahead of a data AW that is waiting. Each CQE beat taken on the
 W channel is reported to the completion engine on ``cqe_w_sent``.
+
+A data or CQE write whose function is in reset when it reaches the head of
+its client queue is dropped there, as reads are in ``ocn_host_rd``, so only
+the 2 writes in the AW register can go out after a reset starts. A drop
+takes a slot and its place in the W order and the client's B order, but
+goes to no AW and needs no AW room. The beats of a dropped data burst are
+taken from the client and discarded. A dropped CQE beat passes through the
+W register without W valid, so ``cqe_w_sent`` still reports CQE beats in
+order. The slot of a drop is answered OKAY once its last beat is taken. The
+transfer it belongs to ends with ``XD_ABORT`` like every transfer of the
+function, and the completion engine discards the CQE. MSI-X writes are
+never dropped.
 
 ``ocn_buf_axi`` issues bursts of at most 16 beats that end on 512-byte
 boundaries, and holds read data in a 64-beat ring.

@@ -115,6 +115,9 @@ module fv_dma_done
       .o_host_bready  (o_host_bready),
       .i_host_bid     (i_host_bid),
       .i_host_bresp   (i_host_bresp),
+      // The port never sees a function in reset here, so no write is dropped,
+      // because the proof counts each burst's response at the host B channel.
+      .i_func_rst     ('0),
       .o_wr_idle      (o_wr_idle)
   );
 

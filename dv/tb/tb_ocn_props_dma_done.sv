@@ -14,6 +14,8 @@ module tb_ocn_props_dma_done
     input host_req_t                             burst,
     input logic                                  pick,
     input logic      [$clog2(HOST_WR_SLOTS)-1:0] pick_slot,
+    input logic                                  drop_take,
+    input logic      [$clog2(HOST_WR_SLOTS)-1:0] drop_slot,
 
     // host write channels
     input logic                 aw_take,
@@ -51,6 +53,8 @@ module tb_ocn_props_dma_done
   tag_t end_tag;
   logic end_rst;
   logic data_b;
+  int change[tag_t];
+  logic [SLOTS-1:0] drop_pend_r;
   logic chunk_open_r;
   tag_t chunk_tag_r;
 
@@ -65,6 +69,7 @@ module tb_ocn_props_dma_done
       slot_mapped_r <= '0;
       slot_data_r <= '0;
       slot_aw_r <= '0;
+      drop_pend_r <= '0;
       aw_seq_r <= 0;
       w_seq_r <= 0;
       cycle_r <= 0;
@@ -102,6 +107,23 @@ module tb_ocn_props_dma_done
         active_r[end_tag] <= 1'b0;
       end
 
+      // A dropped burst can end before its entry pairs with its slot, so its
+      // response is counted once the pairing shows. The slot cannot be picked
+      // again before the drop ends, and a later pairing of it overrides the
+      // release below.
+      change.delete();
+      if (drop_take) begin
+        drop_pend_r[drop_slot] <= 1'b1;
+        slot_data_r[drop_slot] <= 1'b0;
+      end
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (drop_pend_r[slot] && slot_mapped_r[slot]) begin
+          change[slot_tag_r[slot]] = (change.exists(slot_tag_r[slot]) ? change[slot_tag_r[slot]] : 0) - 1;
+          drop_pend_r[slot]   <= 1'b0;
+          slot_mapped_r[slot] <= 1'b0;
+        end
+      end
+
       // bursts pair with write slots in the order the write port picks them
       if (push && !entry.no_b) begin
         burst_q.push_back(entry.info.tag);
@@ -117,10 +139,16 @@ module tb_ocn_props_dma_done
         void'(pick_q.pop_front());
       end
 
-      // owed responses: one per burst from its entry to its B on the host
-      if (!(push && !entry.no_b && data_b && slot_tag_r[b_id] == entry.info.tag)) begin
-        if (push && !entry.no_b) owed_r[entry.info.tag] <= owed_r[entry.info.tag] + 1;
-        if (data_b) owed_r[slot_tag_r[b_id]] <= owed_r[slot_tag_r[b_id]] - 1;
+      // owed responses: one per burst from its entry to its B on the host,
+      // or to the drop of a burst whose function is in reset
+      if (push && !entry.no_b) begin
+        change[entry.info.tag] = (change.exists(entry.info.tag) ? change[entry.info.tag] : 0) + 1;
+      end
+      if (data_b) begin
+        change[slot_tag_r[b_id]] = (change.exists(slot_tag_r[b_id]) ? change[slot_tag_r[b_id]] : 0) - 1;
+      end
+      foreach (change[t]) begin
+        owed_r[t] <= owed_r[t] + change[t];
       end
       if (b_take) begin
         slot_mapped_r[b_id] <= 1'b0;
@@ -207,6 +235,8 @@ bind ocn_top tb_ocn_props_dma_done #(
     .burst      (u_host_wr.i_data_aw),
     .pick       (u_host_wr.pick[0]),
     .pick_slot  (u_host_wr.free_pick),
+    .drop_take  (u_host_wr.data_drop_done),
+    .drop_slot  (u_host_wr.w_order_head.slot),
     .aw_take    (u_host_wr.o_host_awvalid && u_host_wr.i_host_awready),
     .aw_id      (u_host_wr.o_host_awid),
     .w_last_take(u_host_wr.o_host_wvalid && u_host_wr.i_host_wready && u_host_wr.o_host_wlast),

@@ -59,6 +59,8 @@ module ocn_host_wr
     input  logic   [HOST_ID_W-1:0] i_host_bid,
     input  logic   [          1:0] i_host_bresp,
 
+    // function state
+    input  logic [FUNCS-1:0] i_func_rst,
     output logic [FUNCS-1:0] o_wr_idle
 );
 
@@ -90,6 +92,7 @@ module ocn_host_wr
   localparam int SMALL_RUN_W = $clog2(SMALL_RUN + 1);
   localparam int W_ORDER_DEPTH = 16;
   localparam int OUTST_W = $clog2(SLOTS + 2 * CLIENTS + 1);
+  localparam int FUNC_IDX_W = (FUNCS > 1) ? $clog2(FUNCS) : 1;
 
   localparam logic [1:0] AXI_INCR = 2'b01;
   localparam logic [1:0] AXI_OKAY = 2'b00;
@@ -108,11 +111,14 @@ module ocn_host_wr
     haddr_t addr;
     beat_t  len;
     func_t  user;
+    logic   msix;
   } aw_t;
 
   typedef struct packed {
     logic [CLIENT_W-1:0] client;
     beat_t               len;
+    logic                drop;
+    slot_t               slot;
   } w_order_t;
 
   typedef struct packed {
@@ -120,6 +126,8 @@ module ocn_host_wr
     strb_t strb;
     logic  last;
     logic  cqe;
+    logic  drop;
+    slot_t slot;
   } w_t;
 
   function automatic beat_t burst_len(logic [OFFSET_W-1:0] offset, blen_t length);
@@ -127,21 +135,31 @@ module ocn_host_wr
         offset[OFFSET_W-1:BEAT_SHIFT];
   endfunction
 
+  // a one-function build ignores the function number
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [FUNC_IDX_W-1:0] func_index(func_t func);
+    return (FUNCS > 1) ? FUNC_IDX_W'(func) : '0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // client ports as arrays
   logic      [                CLIENTS-1:0] aw_valid;
-  host_req_t                               aw_req        [CLIENTS];
+  host_req_t                               aw_req         [CLIENTS];
   logic      [                CLIENTS-1:0] w_valid;
-  wr_beat_t                                w_beat        [CLIENTS];
+  wr_beat_t                                w_beat         [CLIENTS];
   logic      [                CLIENTS-1:0] w_ready;
   logic      [                CLIENTS-1:0] b_ready;
 
   // request queues and arbitration
   logic      [                CLIENTS-1:0] aw_in_ready;
   logic      [                CLIENTS-1:0] q_valid;
-  wr_req_t                                 q_req         [CLIENTS];
+  wr_req_t                                 q_req          [CLIENTS];
   logic      [                CLIENTS-1:0] client_ok;
+  logic      [                CLIENTS-1:0] head_in_rst;
+  logic      [                CLIENTS-1:0] cand;
+  logic                                    drop;
   logic      [                CLIENTS-1:0] pick;
-  logic      [                  CAP_W-1:0] client_count_r[CLIENTS];
+  logic      [                  CAP_W-1:0] client_count_r [CLIENTS];
   logic                                    small_ok;
   logic                                    data_first;
   logic                                    pick_small;
@@ -157,7 +175,7 @@ module ocn_host_wr
   slot_t                                   free_pick;
   logic      [                  SLOTS-1:0] resp_done_r;
   logic      [                  SLOTS-1:0] resp_err_r;
-  func_t                                   slot_func_r   [  SLOTS];
+  func_t                                   slot_func_r    [  SLOTS];
 
   // aw and w
   logic                                    aw_in_valid;
@@ -175,10 +193,15 @@ module ocn_host_wr
   logic                                    w_in_ready;
   logic                                    w_sel_valid;
   wr_beat_t                                w_sel;
+  logic                                    w_head_skip;
+  logic                                    w_take;
   logic                                    w_push;
   w_t                                      w_in;
   logic                                    w_out_valid;
   w_t                                      w_out;
+  logic                                    w_out_take;
+  logic                                    data_drop_done;
+  logic                                    cqe_drop_done;
 
   // b
   logic                                    b_valid_r;
@@ -187,11 +210,11 @@ module ocn_host_wr
   logic                                    b_err_r;
   logic      [                CLIENTS-1:0] b_order_ready;
   logic      [                CLIENTS-1:0] b_order_valid;
-  slot_t                                   b_order_slot  [CLIENTS];
+  slot_t                                   b_order_slot   [CLIENTS];
   logic      [                CLIENTS-1:0] b_load;
   logic      [                CLIENTS-1:0] b_out_valid_r;
   logic      [                CLIENTS-1:0] b_out_err_r;
-  func_t                                   b_out_func_r  [CLIENTS];
+  func_t                                   b_out_func_r   [CLIENTS];
   logic      [                CLIENTS-1:0] accept_valid;
   func_t     [                CLIENTS-1:0] accept_func;
   logic      [                CLIENTS-1:0] release_valid;
@@ -250,6 +273,15 @@ module ocn_host_wr
     assign client_ok[client] = q_valid[client] && free_r != '0 &&
         client_count_r[client] != CAP_W'(CLIENT_CAP[client]);
 
+    // MSI-X writes of a function in reset still go out, because its timers
+    // may fire during the drain
+    if (client == CL_MSIX) begin : g_keep
+      assign head_in_rst[client] = 1'b0;
+    end else begin : g_drop
+      assign head_in_rst[client] = i_func_rst[func_index(q_req[client].req.func)];
+    end
+    assign cand[client] = client_ok[client] && (head_in_rst[client] == drop);
+
     ocn_fifo #(
         .WIDTH(SLOT_W),
         .DEPTH(CLIENT_CAP[client])
@@ -299,16 +331,23 @@ module ocn_host_wr
     assign release_valid[client] = b_out_valid_r[client] && b_ready[client];
     assign release_func[client] = b_out_func_r[client];
 
-    assign w_ready[client] = w_order_valid && w_order_head.client == CLIENT_W'(client) && w_in_ready;
+    assign w_ready[client] = w_order_valid && w_order_head.client == CLIENT_W'(client) &&
+        (w_in_ready || w_head_skip);
   end
 
+  // Data and CQE writes of a function in reset are dropped at the queue head
+  // rather than issued, so after the start only writes already in the AW
+  // register go out. A drop takes a slot and its place in the B order as
+  // usual, and needs no AW room, so a host holding AWREADY low cannot hold it.
+  assign drop = w_order_ready && (client_ok & head_in_rst) != '0;
+
   // aw arbitration: cqe and msi-x first, data after a run of them
-  assign grant_ready = aw_skid_ready && w_order_ready;
-  assign small_ok = client_ok[CL_CQE] || client_ok[CL_MSIX];
-  assign data_first = client_ok[CL_DATA] && small_run_r == SMALL_RUN_W'(SMALL_RUN);
-  assign pick[CL_DATA] = grant_ready && client_ok[CL_DATA] && (!small_ok || data_first);
+  assign grant_ready = w_order_ready && (aw_skid_ready || drop);
+  assign small_ok = cand[CL_CQE] || cand[CL_MSIX];
+  assign data_first = cand[CL_DATA] && small_run_r == SMALL_RUN_W'(SMALL_RUN);
+  assign pick[CL_DATA] = grant_ready && cand[CL_DATA] && (!small_ok || data_first);
   assign pick_small = grant_ready && small_ok && !pick[CL_DATA];
-  assign pick[CL_CQE] = pick_small && client_ok[CL_CQE] && (!client_ok[CL_MSIX] || small_turn_r);
+  assign pick[CL_CQE] = pick_small && cand[CL_CQE] && (!cand[CL_MSIX] || small_turn_r);
   assign pick[CL_MSIX] = pick_small && !pick[CL_CQE];
   assign pick_any = pick[CL_DATA] || pick_small;
 
@@ -374,11 +413,12 @@ module ocn_host_wr
   end
 
   // aw channel
-  assign aw_in_valid = pick_any;
+  assign aw_in_valid = pick_any && !drop;
   assign aw_in.slot  = free_pick;
   assign aw_in.addr  = pick_req.req.addr;
   assign aw_in.len   = pick_req.len;
   assign aw_in.user  = pick_req.req.func;
+  assign aw_in.msix  = pick[CL_MSIX];
 
   ocn_skid #(
       .WIDTH($bits(aw_t))
@@ -404,6 +444,8 @@ module ocn_host_wr
   // w beats follow aw order
   assign w_order_in.client = pick_client;
   assign w_order_in.len = pick_req.len;
+  assign w_order_in.drop = drop;
+  assign w_order_in.slot = free_pick;
 
   ocn_fifo #(
       .WIDTH($bits(w_order_t)),
@@ -432,19 +474,26 @@ module ocn_host_wr
     end
   end
 
-  assign w_push = w_order_valid && w_sel_valid && w_in_ready;
-  assign w_order_pop = w_push && w_beat_r == w_order_head.len;
+  // Beats of a dropped data burst are taken and discarded here. A dropped
+  // CQE beat goes on through the W register, so the completion engine learns
+  // of it in order with the CQE beats ahead of it.
+  assign w_head_skip = w_order_head.drop && w_order_head.client == CLIENT_W'(CL_DATA);
+  assign w_take = w_order_valid && w_sel_valid && (w_in_ready || w_head_skip);
+  assign w_push = w_take && !w_head_skip;
+  assign w_order_pop = w_take && w_beat_r == w_order_head.len;
   assign w_in.data = w_sel.data;
   assign w_in.strb = w_sel.strb;
   assign w_in.last = w_beat_r == w_order_head.len;
   assign w_in.cqe = w_order_head.client == CLIENT_W'(CL_CQE);
+  assign w_in.drop = w_order_head.drop;
+  assign w_in.slot = w_order_head.slot;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       w_beat_r <= '0;
     end else if (w_order_pop) begin
       w_beat_r <= '0;
-    end else if (w_push) begin
+    end else if (w_take) begin
       w_beat_r <= w_beat_r + 1'b1;
     end
   end
@@ -458,17 +507,22 @@ module ocn_host_wr
       .o_in_ready (w_in_ready),
       .i_in_data  (w_in),
       .o_out_valid(w_out_valid),
-      .i_out_ready(i_host_wready),
+      .i_out_ready(i_host_wready || w_out.drop),
       .o_out_data (w_out)
   );
 
-  assign o_host_wvalid = w_out_valid && i_rst_n;
+  assign w_out_take = w_out_valid && (i_host_wready || w_out.drop) && i_rst_n;
+  assign o_host_wvalid = w_out_valid && !w_out.drop && i_rst_n;
   assign o_host_wdata = w_out.data;
   assign o_host_wstrb = w_out.strb;
   assign o_host_wlast = w_out.last;
 
   // the completion engine counts a CQE as written once its beat is taken here
-  assign o_cqe_w_sent = o_host_wvalid && i_host_wready && w_out.cqe;
+  assign o_cqe_w_sent = w_out_take && w_out.cqe;
+
+  // a dropped burst is answered OKAY once its beats are taken
+  assign data_drop_done = w_order_pop && w_head_skip;
+  assign cqe_drop_done = w_out_take && w_out.drop && w_out.last;
 
   // write responses: B is always taken
   assign b_slot = slot_t'(b_id_r);
@@ -492,7 +546,9 @@ module ocn_host_wr
       resp_done_r <= '0;
     end else begin
       for (int slot = 0; slot < SLOTS; slot++) begin
-        if (b_valid_r && b_slot == slot_t'(slot)) begin
+        if ((b_valid_r && b_slot == slot_t'(slot)) ||
+            (data_drop_done && w_order_head.slot == slot_t'(slot)) ||
+            (cqe_drop_done && w_out.slot == slot_t'(slot))) begin
           resp_done_r[slot] <= 1'b1;
         end
         for (int client = 0; client < CLIENTS; client++) begin
@@ -507,6 +563,12 @@ module ocn_host_wr
   always_ff @(posedge i_clk) begin
     if (b_valid_r) begin
       resp_err_r[b_slot] <= b_err_r;
+    end
+    if (data_drop_done) begin
+      resp_err_r[w_order_head.slot] <= 1'b0;
+    end
+    if (cqe_drop_done) begin
+      resp_err_r[w_out.slot] <= 1'b0;
     end
   end
 
@@ -573,11 +635,12 @@ module ocn_host_wr
       {o_host_wdata, o_host_wstrb, o_host_wlast}
   ))
   else $error("ocn_host_wr: W changed while stalled");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_push |-> w_sel.last == w_in.last)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_take |-> w_sel.last == w_in.last)
   else $error("ocn_host_wr: client last beat does not match its burst");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(w_order_count) <= W_ORDER_DEPTH)
   else $error("ocn_host_wr: w order overflow");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_any |-> w_order_ready && aw_skid_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_any |-> w_order_ready && (aw_skid_ready || drop))
   else $error("ocn_host_wr: grant without room");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_any |-> free_r[free_pick])
   else $error("ocn_host_wr: slot taken twice");
@@ -586,6 +649,43 @@ module ocn_host_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       b_valid_r |-> b_id_r[HOST_ID_W-1:SLOT_W] == '0 && !free_r[b_slot] && !resp_done_r[b_slot])
   else $error("ocn_host_wr: B for a slot not outstanding");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b_valid_r && data_drop_done |-> b_slot != w_order_head.slot)
+  else $error("ocn_host_wr: B for the slot of a dropped data write");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b_valid_r && cqe_drop_done |-> b_slot != w_out.slot)
+  else $error("ocn_host_wr: B for the slot of a dropped CQE write");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cqe_drop_done |-> w_out.cqe)
+  else $error("ocn_host_wr: dropped beat of a data write reached the W register");
+
+  // data and CQE writes of a function issued on AW while it is in reset,
+  // which can only be writes already in the AW register at the start
+  localparam int AW_DEPTH = 2;
+  logic aw_late;
+  logic pick_in_rst;
+  logic [1:0] late_write_r[FUNCS];
+
+  assign aw_late = o_host_awvalid && i_host_awready && !aw_out.msix && i_func_rst[func_index(
+      o_host_awuser
+  )];
+  assign pick_in_rst = pick_any && !pick[CL_MSIX] && i_func_rst[func_index(pick_req.req.func)];
+
+  always_ff @(posedge i_clk) begin
+    for (int func = 0; func < FUNCS; func++) begin
+      if (!i_rst_n || !i_func_rst[func]) begin
+        late_write_r[func] <= '0;
+      end else if (aw_late && func_index(o_host_awuser) == FUNC_IDX_W'(func)) begin
+        late_write_r[func] <= late_write_r[func] + 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_late |-> late_write_r[func_index(
+      o_host_awuser
+  )] < 2'(AW_DEPTH))
+  else $error("ocn_host_wr: write issued after its function's reset started");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_in_rst == drop)
+  else $error("ocn_host_wr: write of a function in reset picked for AW, or a drop outside a reset");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
       free_r
   ) + 32'(client_count_r[CL_DATA]) + 32'(client_count_r[CL_CQE]) + 32'(client_count_r[CL_MSIX]) ==

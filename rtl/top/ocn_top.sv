@@ -1071,6 +1071,7 @@ module ocn_top
       .o_host_bready  (port_host_b_ready),
       .i_host_bid     (i_host_bid),
       .i_host_bresp   (i_host_bresp),
+      .i_func_rst     (func_rst),
       .o_wr_idle      (wr_idle)
   );
 

@@ -19,6 +19,7 @@ module tb_host_wr;
     int          func;
     bit          err;
     int          beats;
+    bit          in_rst;
   } rq_t;
 
   typedef struct {
@@ -72,6 +73,7 @@ module tb_host_wr;
   logic      [HOST_ID_W-1:0] bid;
   logic      [          1:0] bresp;
   logic      [    FUNCS-1:0] wr_idle;
+  logic      [    FUNCS-1:0] func_rst = '0;
   logic                      cqe_w_sent;
 
   ocn_host_wr #(
@@ -124,6 +126,7 @@ module tb_host_wr;
       .o_host_bready  (bready),
       .i_host_bid     (bid),
       .i_host_bresp   (bresp),
+      .i_func_rst     (func_rst),
       .o_wr_idle      (wr_idle)
   );
 
@@ -153,6 +156,7 @@ module tb_host_wr;
   int idle_cnt[FUNCS];
   longint cycle = 0;
   bit release_next = 1'b0;
+  bit rst_phase = 1'b0;
   bit expect_first = 1'b0;
   bit rec_on = 1'b0;
   int rec_cls[$];
@@ -162,6 +166,13 @@ module tb_host_wr;
   longint b_count[CLIENTS];
   longint b_errs = 0;
   bit b_busy = 1'b0;
+
+  // writes of functions in reset: dropped ones, and those still issued on AW
+  int dropped[CLIENTS] = '{0, 0, 0};
+  int late_aw[FUNCS];
+  int cqe_sent_owed = 0;
+  longint cqe_accepted = 0;
+  longint cqe_sent_seen = 0;
 
   bit failed = 1'b0;
 
@@ -282,8 +293,19 @@ module tb_host_wr;
     aw_rec_t rec;
     cls = int'(awaddr[63:60]) - 1;
     if (cls < 0 || cls >= CLIENTS) fail("AW address with no client tag");
+    // data and CQE writes that met their function in reset may have been dropped
+    while (cls != CL_MSIX && aw_exp[cls].size() != 0 && aw_exp[cls][0].addr != awaddr &&
+           aw_exp[cls][0].in_rst) begin
+      skip_dropped(cls);
+    end
     if (aw_exp[cls].size() == 0) fail("AW with no request pending");
     rec.r = aw_exp[cls].pop_front();
+    if (cls != CL_MSIX && func_rst[rec.r.func]) begin
+      late_aw[rec.r.func]++;
+      if (late_aw[rec.r.func] > AW_BUFFER)
+        fail($sformatf("%0d writes of function %0d issued during its reset, at most %0d may",
+                       late_aw[rec.r.func], rec.r.func, AW_BUFFER));
+    end
     rec.client = cls;
     rec.id = int'(awid);
     if (awaddr != rec.r.addr) fail("AW address wrong");
@@ -301,6 +323,14 @@ module tb_host_wr;
                      client_cap(cls)));
     aw_list.push_back(rec);
     if (rec_on) rec_cls.push_back(cls);
+  endtask
+
+  task automatic skip_dropped(int client);
+    void'(aw_exp[client].pop_front());
+    dropped[client]++;
+    // the slot it held was given back with its B response
+    held[client]++;
+    if (client == CL_CQE) cqe_sent_owed++;
   endtask
 
   // W beats belong to AWs in AW order, whichever arrives first
@@ -376,11 +406,13 @@ module tb_host_wr;
     r.func  = int'(aw[client].func);
     r.err   = r.addr[59];
     r.beats = (int'(r.addr[4:0]) + r.len - 1) / 32 + 1;
+    r.in_rst = func_rst[r.func];
     aw_exp[client].push_back(r);
     wq[client].push_back(r);
     b_exp[client].push_back(r.err);
     bexp_func[client].push_back(r.func);
     idle_cnt[r.func]++;
+    if (client == CL_CQE) cqe_accepted++;
   endtask
 
   // a client presents W only for AWs already accepted
@@ -466,8 +498,22 @@ module tb_host_wr;
           b_shown[c] = 1'b1;
         end
       end
+      for (int c = 0; c < CLIENTS; c++) begin
+        foreach (aw_exp[c][i]) begin
+          if (func_rst[aw_exp[c][i].func]) aw_exp[c][i].in_rst = 1'b1;
+        end
+      end
+      for (int f = 0; f < FUNCS; f++) begin
+        if (!func_rst[f]) late_aw[f] = 0;
+      end
+      if (cqe_w_sent) cqe_sent_seen++;
       if (awvalid && awready) take_aw();
-      if (cqe_w_sent && !(wvalid && wready)) fail("CQE sent flag without a W handshake");
+      // a dropped CQE is reported sent without a W beat, possibly before the
+      // next AW shows that it was dropped
+      if (cqe_w_sent && !(wvalid && wready)) begin
+        if (cqe_sent_owed > 0) cqe_sent_owed--;
+        else if (!(|func_rst) && !rst_phase) fail("CQE sent flag without a W handshake");
+      end
       if (wvalid && wready) begin
         w_list.push_back('{wdata, wstrb, wlast, cqe_w_sent});
         if (measure) begin
@@ -505,6 +551,20 @@ module tb_host_wr;
     end
     return 1'b1;
   endfunction
+
+  // requests still expected on AW after a drain can only be dropped ones
+  task automatic settle_dropped(string phase);
+    for (int c = 0; c < CLIENTS; c++) begin
+      while (aw_exp[c].size() != 0) begin
+        if (c == CL_MSIX || !aw_exp[c][0].in_rst)
+          fail($sformatf("client %0d write lost in %s", c, phase));
+        skip_dropped(c);
+      end
+    end
+    if (cqe_sent_seen != cqe_accepted)
+      fail($sformatf("%0d CQEs reported sent of %0d accepted in %s", cqe_sent_seen, cqe_accepted,
+                     phase));
+  endtask
 
   task automatic wait_drain(string phase);
     longint start;
@@ -627,6 +687,35 @@ module tb_host_wr;
     wait_cycles(2);
     start_all(300, 300, 300);
     wait_drain("after reset");
+
+    // functions in reset: their data and CQE writes are dropped at the port
+    // while MSI-X writes and every other function go on
+    lat_min = 20;
+    lat_max = 400;
+    awready_pct = 70;
+    wready_pct = 85;
+    aw_gap_pct = '{5, 20, 20};
+    w_gap_pct = '{5, 10, 10};
+    b_rdy_pct = '{90, 90, 90};
+    err_pct = 0;
+    cqe_accepted = 0;
+    cqe_sent_seen = 0;
+    cqe_sent_owed = 0;
+    rst_phase = 1'b1;
+    start_all(1500, 1500, 1500);
+    repeat (6) begin
+      wait_cycles(rand_range(200, 800));
+      func_rst <= {$urandom, $urandom} & {$urandom, $urandom};
+      wait_cycles(rand_range(50, 600));
+      func_rst <= '0;
+    end
+    wait_drain("function reset");
+    settle_dropped("function reset");
+    rst_phase = 1'b0;
+    $display("writes dropped for functions in reset: data %0d cqe %0d msix %0d", dropped[CL_DATA],
+             dropped[CL_CQE], dropped[CL_MSIX]);
+    if (dropped[CL_DATA] == 0 || dropped[CL_CQE] == 0)
+      fail("no data or CQE write was dropped in the reset phase");
 
     if (b_errs == 0) fail("no error was injected");
     $display("write slots held at most: data %0d cqe %0d msix %0d", held_max[0], held_max[1],
