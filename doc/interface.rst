@@ -2076,8 +2076,29 @@ unmasked, one MSI-X write is issued and the bit cleared. Unmasking by a
 table write takes effect at once, and a table write that unmasks an entry
 and writes its Message Data in the same access sends the new data.
 Unmasking by the configuration levels takes effect within 2,048 cycles. The
-2,048-cycle bounds of this section assume that MSI-X writes are not held
-off at the host port.
+MSI-X write of a firing has its AW handshake at most 64 cycles after the
+firing.
+
+The 2,048-cycle and 64-cycle bounds hold only while MSI-X writes are not
+held off at the host port. They do not apply to an interval, from a CQE or
+an unmask to the AW handshake of the MSI-X write that follows it, that
+contains a cycle in which any of the following is true:
+
+* 60 or more host writes are outstanding, or 10 or more MSI-X writes,
+* ``o_host_awvalid`` is high and ``i_host_awready`` is low,
+* a host write whose AW handshake has taken place still has W beats to
+  send.
+
+Here a write is outstanding from its AW handshake until it and every
+earlier write of the same kind (data, CQE or MSI-X) have had their B
+handshake, because the host port frees write slots in that order. The block
+holds 64 host write slots, of which MSI-X writes may take 16, and the limits
+above leave room for the writes waiting inside the host port. The interrupt
+unit keeps at most 4 decided MSI-X writes and issues them one at a time.
+Each waits for the W beat of the one before it, and that beat goes out only
+after the W beats of every host write granted earlier. The sweep slows as
+decided writes queue up and stops when 4 are queued, so a held write can
+delay every running timer.
 
 The interrupt unit checks the vector of each posted CQE against the current
 vector range of its function. A CQE whose vector lies outside that range
@@ -2295,17 +2316,21 @@ throughout, unaffected.
        response to ``CTL_FLR``.
    * - Host master
      - No SQE fetch read for f is requested after the start, and SQEs of f
-       that arrive are dropped without CQE. No CQE write for f is issued
-       after the start. A CQE write issued before it completes and may be
-       followed by its MSI-X write. Host reads of f of every client (SQE
-       fetch, list and data) still queued at the start are dropped, except
-       reads already in the host port's AR register, so at most 2 host reads
-       of f have their AR handshake after the start. A dropped list or data
-       read fails its walk or transfer, which ends with ``XD_ABORT`` like
-       every transfer of f. Host reads and writes of f already issued
-       complete, and data writes of f already queued in the data mover or
-       the host port at the start can still be issued. The transfers of f
-       then stop.
+       that arrive are dropped without CQE. Host reads of f of every client
+       (SQE fetch, list and data) still queued at the start are dropped,
+       except reads already in the host port's AR register, so at most 2
+       host reads of f have their AR handshake after the start. A dropped
+       list or data read fails its walk or transfer, which ends with
+       ``XD_ABORT`` like every transfer of f. Data and CQE writes of f
+       still queued at the start, or reaching the host port after it, are
+       dropped with no AW and no W beats, except writes already in the host
+       port's AW register. Because that register holds 2 writes, at most 2
+       data or CQE writes of f have their AW handshake after the start. A
+       dropped CQE is discarded like the other completions of f. A CQE
+       write issued before the start may be followed by its MSI-X write.
+       MSI-X writes of f are not dropped, because a timer of f may still
+       fire during the drain. Host reads and writes of f already issued
+       complete, and the transfers of f then stop.
    * - Admin command out
      - Exactly one ``CM_FLUSH`` marker for f, after every admin command of
        f sent before the start. It is sent even when no command of f was.
@@ -2470,8 +2495,9 @@ Where an order is called free, the model must accept either outcome.
        CSTS.RDY is never seen set.
    * - Controller reset or FLR and traffic of that function
      - As under `Controller reset and FLR`_. A CQE write issued before the
-       start may appear in host memory, and whether its MSI-X write follows
-       is free.
+       start, or one of the 2 writes that the AW register can still hold,
+       may appear in host memory, and whether its MSI-X write follows is
+       free.
    * - FLR and control requests of that function
      - As under `Controller reset and FLR`_. Requests answered before the
        FLR is accepted are unaffected.
