@@ -98,8 +98,10 @@ Each harness is run three ways: an unbounded proof, a bounded proof with
 the same depth. The unbounded proof of ``intr_order`` runs ``abc pdr``. That
 of ``cpl_tail`` runs k-induction with ``smtbmc yices`` over 6 cycles, which
 holds because the harness asserts, and proves with the properties, the
-invariants listed in the section of its unit. The cover statements show which cases
-the bounded proof reaches.
+invariants listed in the section of its unit. That of ``tag_order`` runs
+k-induction with ``smtbmc bitwuzla`` over one cycle on the invariants of the
+tag pool section. The cover statements show which cases the bounded proof
+reaches.
 
 .. list-table::
    :header-rows: 1
@@ -174,10 +176,10 @@ from other jobs, from the runs named below the table.
      - pass
      - 7 s
    * - ``tag_order``
-     - smtbmc bitwuzla, k-induction
+     - smtbmc bitwuzla, k-induction over 1 cycle
      - unbounded
      - pass
-     - 1,260 s
+     - 138 s
    * - ``tag_order_bmc``
      - abc bmc3
      - 15 cycles
@@ -209,14 +211,17 @@ from other jobs, from the runs named below the table.
      - pass
      - 115 s
 
-The three ``tag_order`` rows come from runs at a load average of about 50,
-where most of the bounded and cover time is Yosys. Of the 1,260 s of the
-unbounded run, about 240 s went to Yosys before the solver started and
-about 850 s to the last induction step. It exceeds the 600 s limit of
-``make formal``, so it stays in ``dv/formal/open`` and is run by
-``make formal-open``. The same proof with ``smtbmc yices`` in place of
-bitwuzla had not decided the last induction step when it was stopped at
-1,200 s. The three ``cpl_tail`` rows come from one run of
+The bounded and cover rows of ``tag_order`` come from runs at a load
+average of about 50, where most of the time is Yosys. The unbounded row is
+from one run of ``bash scripts/formal.sh tag_order`` at a load average of
+about 24, which took 83 s of CPU time, about 40 s of it in Yosys. Its
+invariants are immediate assertions on the state of the current cycle, so
+induction over one cycle closes. Written as clocked assertions they check
+the state of the cycle before, and the same proof needed induction over 3
+cycles, which took 1,260 s at a load of 50 (132 s of CPU time at a load of
+about 5). With ``smtbmc yices`` in place of bitwuzla, on a trial form with
+the admission rule of the step cut to a free signal, the one-cycle step was
+still undecided when it was stopped after 580 s. The three ``cpl_tail`` rows come from one run of
 ``bash scripts/formal.sh cpl_tail cpl_tail_bmc cpl_tail_cover`` with three
 jobs at a load average of about 33, after the CQ head check against the CQEs
 sent on W was added. The two ``dma_done`` rows come from separate runs on the same machine at a
@@ -378,7 +383,11 @@ Both tag pool harnesses keep a reference phase for every tag (free, taken,
 open, dropped, completion out, released), set at the free list, the
 allocation, the completion request, the release and the push back onto the
 free list. For the unbounded forms they assert, and prove with the
-properties, these invariants (``dv/formal/ocn_formal_tag_inv.svh``):
+properties, these invariants (``dv/formal/ocn_formal_tag_inv.svh``). They
+are immediate assertions on the state of the current cycle, so that
+k-induction over one cycle can close. A state word is compared by its
+phase, admin, active and error fields, which are the fields that decide
+phases and transfers.
 
 - the completion and transfer queues and the free list hold counts that
   agree with their pointers, and each of the two queues has room for every
@@ -386,9 +395,12 @@ properties, these invariants (``dv/formal/ocn_formal_tag_inv.svh``):
 - a tag sits at most once in the free list, in the completion queue, on the
   release path and on the transfer path (transfer queue, data mover and
   transfer end), and a tag in the free list is free;
-- a tag at or past the allocation mark is free or taken and has nothing in
-  the unit, and a tag handed out from the counter and not yet allocated is
-  taken;
+- a tag at or past the allocation mark is free or taken, has nothing in
+  the unit and is not being pushed onto the free list, and a tag handed out
+  from the counter and not yet allocated is taken;
+- while an allocation of a tag is in the pipeline, no completion request,
+  transfer or release of the tag is in the unit and the tag is not being
+  pushed onto the free list;
 - for every tag allocated since reset the state word after the newest write
   agrees with the phase. It is free while the phase is free or taken. While
   the phase is open, a completion request is queued exactly when the word
@@ -397,8 +409,10 @@ properties, these invariants (``dv/formal/ocn_formal_tag_inv.svh``):
   queued, with the data mover or ending;
 - the state word seen by the step is the newest one of its tag, the word
   read a stage earlier is the RAM word unless a newer write is forwarded,
-  the RAM address copies hold the tag of their stage, and each event is
-  marked known exactly when its tag was allocated before it entered;
+  the RAM address copies hold the tag of their stage, every event in the
+  pipeline has a kind in range, and each event is marked known exactly when
+  its tag was allocated before it entered. An event of an allocated tag
+  marked unknown is ahead of the first allocation of that tag;
 - an allocation on its way matches the phase set for it, and a recycled tag
   is free in the state RAM while its allocation is on its way.
 
@@ -597,6 +611,13 @@ assertion named below, at the cycle from reset given.
      - ``ocn_tag_step``: a completion is never held for an active transfer
        (``end else if (1'b0) begin``)
      - FAIL, the completion request assertion at cycle 10
+   * - ``tag_order``
+     - the same fault
+     - FAIL, the induction step fails after 24 s of CPU time on the
+       invariant that an active tag is dispatched or held, while the base
+       case of 1 cycle holds. SymbiYosys reports ERROR, because
+       yosys-smtbmc stops with an error while it writes the witness file of
+       the induction trace.
    * - ``dma_done_bmc``
      - ``ocn_dma_done``: the error of a write response is ignored
        (``assign b_err = 1'b0;``)
@@ -680,7 +701,7 @@ Running
 ``make formal`` runs every ``dv/formal/*.sby`` in its own folder under
 ``$(BUILD)/formal``, ``JOBS`` at a time, each under ``FORMAL_TIMEOUT``
 seconds (default 600). The unbounded proofs that have not closed, or
-that close only past that limit (``tag_order`` here, the unbounded forms of the command
+that close only past that limit (the unbounded forms of the command
 accounting, delete and data mover proofs, and three of the bounded service
 and tag pool proofs) are kept in ``dv/formal/open`` and are not part
 of ``make formal``. ``make formal-open`` runs them outside CI, each under

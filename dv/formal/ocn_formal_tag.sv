@@ -234,7 +234,7 @@ module ocn_formal_tag
   end
 
   // the harness sets agree with the reference phases
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     if (INDUCT && i_rst_n) begin
       for (int t = 0; t < NUM_TAG; t++) begin
         assert (taken_r[t] == (phase_r[t] == TS_TAKEN));

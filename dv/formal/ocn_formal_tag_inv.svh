@@ -50,6 +50,11 @@ end
 // because they slow the bounded proofs several times over.
 if (INDUCT) begin : g_inv
 
+// fields of a state word that decide phases and transfers
+function automatic logic [5:0] state_ctl(tag_state_t state);
+  return {state.phase, state.admin, state.active, state.err};
+endfunction
+
 // state of each tag after the write in the newest history entry
 tag_state_t eff_state[NUM_TAG];
 
@@ -163,7 +168,7 @@ always_comb begin
 end
 
 // queue bookkeeping
-always_ff @(posedge i_clk) begin
+always_comb begin
   if (rst_n) begin
     assert (dut.u_cpl_fifo.count_r <= 4'd8);
     assert (3'(dut.u_cpl_fifo.wr_ptr_r - dut.u_cpl_fifo.rd_ptr_r) == dut.u_cpl_fifo.count_r[2:0]);
@@ -190,7 +195,7 @@ always_ff @(posedge i_clk) begin
 end
 
 // every tag
-always_ff @(posedge i_clk) begin
+always_comb begin
   if (rst_n) begin
     for (int t = 0; t < NUM_TAG; t++) begin
       assert (free_occ[t] <= 4'd1);
@@ -210,6 +215,7 @@ always_ff @(posedge i_clk) begin
         assert (phase_r[t] == TS_FREE || phase_r[t] == TS_TAKEN);
         assert (cpl_occ[t] == '0 && xfer_occ[t] == '0 && !moving_r[t] && end_fly[t] == '0);
         assert (rel_fly[t] == '0 && alloc_fly[t] == '0);
+        assert (!(dut.p4_free_r && dut.p4_tag_r == tag_t'(t)));
         if ((TAG_W + 1)'(t) < dut.u_free.next_r) begin
           assert (phase_r[t] == TS_TAKEN);
         end
@@ -217,6 +223,8 @@ always_ff @(posedge i_clk) begin
         // a fresh tag has no state word until its allocation is stepped
         if (alloc_fly[t] != '0) begin
           assert (xfer_occ[t] == '0 && !moving_r[t] && end_fly[t] == '0);
+          assert (cpl_occ[t] == '0 && rel_fly[t] == '0);
+          assert (!(dut.p4_free_r && dut.p4_tag_r == tag_t'(t)));
         end else begin
           if (eff_state[t].phase == PH_HELD) begin
             assert (eff_state[t].active);
@@ -275,10 +283,10 @@ end
 
 // the state word seen by the step is the latest one of its tag, and the
 // word read a stage earlier is the RAM word unless a newer write is forwarded
-always_ff @(posedge i_clk) begin
+always_comb begin
   if (rst_n) begin
     if (dut.p3_valid_r && dut.p3_r.kind != EV_QB && dut.p3_known_r) begin
-      assert (dut.cur == eff_state[dut.p3_r.tag]);
+      assert (state_ctl(dut.cur) == state_ctl(eff_state[dut.p3_r.tag]));
     end
     // a tag event is marked known exactly when its tag was allocated since
     // reset, or an allocation of the fresh tag entered behind it
@@ -286,15 +294,17 @@ always_ff @(posedge i_clk) begin
       if (dut.p2_known_r) begin
         assert ({1'b0, dut.p2_r.tag} < dut.alloc_mark);
       end else if ({1'b0, dut.p2_r.tag} < dut.alloc_mark) begin
-        assert (dut.p1_valid_r && dut.p1_r.kind == EV_ALLOC && dut.p1_r.tag == dut.p2_r.tag);
+        assert (dut.p1_valid_r && dut.p1_r.kind == EV_ALLOC && dut.p1_r.tag == dut.p2_r.tag
+            && !dut.p1_seen_r);
       end
     end
     if (dut.p3_valid_r && !(dut.p3_r.kind inside {EV_QB, EV_ALLOC})) begin
       if (dut.p3_known_r) begin
         assert ({1'b0, dut.p3_r.tag} < dut.alloc_mark);
       end else if ({1'b0, dut.p3_r.tag} < dut.alloc_mark) begin
-        assert ((dut.p1_valid_r && dut.p1_r.kind == EV_ALLOC && dut.p1_r.tag == dut.p3_r.tag)
-            || (dut.p2_valid_r && dut.p2_r.kind == EV_ALLOC && dut.p2_r.tag == dut.p3_r.tag));
+        assert ((dut.p1_valid_r && dut.p1_r.kind == EV_ALLOC && dut.p1_r.tag == dut.p3_r.tag
+            && !dut.p1_seen_r) || (dut.p2_valid_r && dut.p2_r.kind == EV_ALLOC
+            && dut.p2_r.tag == dut.p3_r.tag && !dut.p2_known_r));
       end
     end
     if (dut.p2_valid_r && dut.p2_r.kind == EV_ALLOC) begin
@@ -305,11 +315,21 @@ always_ff @(posedge i_clk) begin
     end
     // events ahead of the first allocation of a tag saw it unknown
     if (dut.p1_valid_r && dut.p1_r.kind == EV_ALLOC && !dut.p1_seen_r) begin
-      assert (!(dut.p2_valid_r && dut.p2_r.tag == dut.p1_r.tag && dut.p2_known_r));
-      assert (!(dut.p3_valid_r && dut.p3_r.tag == dut.p1_r.tag && dut.p3_known_r));
+      assert (!(dut.p2_valid_r && dut.p2_r.kind != EV_QB && dut.p2_r.tag == dut.p1_r.tag
+          && dut.p2_known_r));
+      assert (!(dut.p3_valid_r && dut.p3_r.kind != EV_QB && dut.p3_r.tag == dut.p1_r.tag
+          && dut.p3_known_r));
     end
     if (dut.p2_valid_r && dut.p2_r.kind == EV_ALLOC && !dut.p2_known_r) begin
-      assert (!(dut.p3_valid_r && dut.p3_r.tag == dut.p2_r.tag && dut.p3_known_r));
+      assert (!(dut.p3_valid_r && dut.p3_r.kind != EV_QB && dut.p3_r.tag == dut.p2_r.tag
+          && dut.p3_known_r));
+    end
+
+    // event kinds in range
+    for (int st = 0; st < 3; st++) begin
+      if (stage_valid[st]) begin
+        assert (stage_event[st].kind <= EV_QB);
+      end
     end
 
     // RAM address copies
@@ -338,11 +358,11 @@ always_ff @(posedge i_clk) begin
       end
     end
     if (dut.hist2_valid_r) begin
-      assert (tag_state_t'(dut.u_state_ram.g_flop.mem[dut.hist2_tag_r]) == dut.hist2_state_r);
+      assert (state_ctl(dut.u_state_ram.g_flop.mem[dut.hist2_tag_r]) == state_ctl(dut.hist2_state_r));
     end
     if (dut.p2_valid_r && dut.p2_r.kind != EV_QB && !dut.p2_fwd1 && !dut.p2_fwd2) begin
-      assert ((dut.p2_fwd3 ? dut.hist2_state_r : dut.state_ram)
-          == tag_state_t'(dut.u_state_ram.g_flop.mem[dut.p2_r.tag]));
+      assert (state_ctl(dut.p2_fwd3 ? dut.hist2_state_r : dut.state_ram)
+          == state_ctl(dut.u_state_ram.g_flop.mem[dut.p2_r.tag]));
     end
   end
 end
