@@ -702,8 +702,8 @@ Running
 ``$(BUILD)/formal``, ``JOBS`` at a time, each under ``FORMAL_TIMEOUT``
 seconds (default 600). The unbounded proofs that have not closed, or
 that close only past that limit (the unbounded forms of the command
-accounting, delete and data mover proofs, and three of the bounded service
-and tag pool proofs) are kept in ``dv/formal/open`` and are not part
+accounting, delete and data mover proofs, and two of the bounded service
+proofs) are kept in ``dv/formal/open`` and are not part
 of ``make formal``. ``make formal-open`` runs them outside CI, each under
 ``FORMAL_OPEN_TIMEOUT`` seconds (default 1,800). It prints PASS or FAIL per proof and a closing line
 with the counts. A proof passes only when SymbiYosys reports PASS: an

@@ -172,7 +172,7 @@ interest.
        completion request, and a drop gives none. The request carries the
        completion context written at the allocation.
      - ``tag_pool_once``
-     - bounded, depth 12
+     - unbounded
    * - Each completion request gives at most one CQE, on the CQ of the
        request, and at most one release, posted after that CQE or
        discarded without one. A discard happens only when the function was
@@ -394,7 +394,7 @@ for either bounded service proof.
 Proof                         Engine        Kind               Result  Time
 ============================  ============  =================  ======  =======
 ``fetch_emit_order``          abc pdr       unbounded          pass    227 s
-``tag_pool_once``             smtbmc        unbounded          open    1,500 s
+``tag_pool_once``             smtbmc        unbounded          pass    483 s
 ``tag_pool_once_bmc``         abc bmc3      bounded, depth 12  pass    145 s
 ``fetch_arb_service``         abc pdr       unbounded          open    1,300 s
 ``fetch_arb_service_bmc``     abc bmc3      bounded, depth 30  pass    195 s
@@ -409,14 +409,19 @@ The ``tag_pool_once_bmc`` time is from a run at a load average of about
 Yosys. An open proof is one that the engine had neither proved nor refuted when it
 was stopped at the time given. The unbounded ``tag_pool_once`` asserts the
 invariants of the tag pool section of the Formal verification document and
-runs k-induction over 3 cycles. Its base case holds, and the last induction
-step was still undecided when the run was stopped, after 1,200 s with
-yices and 1,500 s each with boolector and with bitwuzla (the engine of the
-file in ``dv/formal/open``), at a load average of about 50. Earlier
-forms with fewer invariants each failed the induction step within three
-minutes, and every such counterexample led to one of the invariants now
-asserted. ``abc pdr`` on the same harness reached frame 11 in 1,200 s
-without a result. The three open proofs are kept in
+runs k-induction with ``smtbmc bitwuzla`` over one cycle. It closed in
+483 s at a load average of about 25, of which 310 s were CPU time and
+about 45 s Yosys. A second run, by ``bash scripts/formal.sh
+tag_pool_once`` with a C++ build and other jobs sharing its core, took
+879 s, of which 359 s were CPU time, so at such a load it passes the 600 s
+limit of ``make formal``. Its invariants were first written as clocked
+assertions, which constrain the cycle before, and with k-induction over
+3 cycles the last step was still undecided after 1,200 s with yices and
+1,500 s each with boolector and with bitwuzla, at a load average of about
+50. ``abc pdr`` on that harness reached frame 11 in 1,200 s without a
+result. A trial that also cut the admission rule of the tag pool's step to
+a free signal, which drops the lengths from the model, was no faster and
+was stopped after 307 s of CPU time. The two open proofs are kept in
 ``dv/formal/open`` and run by ``make formal-open`` outside CI. k-induction
 with ``smtbmc yices`` at depth 30 was also tried on each and found an
 induction counterexample, so each needs further invariants. Their bounded
@@ -458,6 +463,8 @@ Proof                       Fault                                               
                             from the event record instead of the info RAM
                             (``assign p2_info = p2_info_r;``), so a
                             completion request carries an empty context
+``tag_pool_once``           the same fault                                      induction step
+                                                                                (see below)
 ``fetch_arb_service3_bmc``  ``ocn_fetch_arb_sel`` gives a function that is      step 11
                             neither eligible nor locked its whole quantum
                             (the earlier idle rule)
@@ -468,6 +475,12 @@ Proof                       Fault                                               
                             deficit, so a function keeps its turn while it has
                             transfers
 ==========================  ==================================================  ===============
+
+The unbounded ``tag_pool_once`` with the context fault fails its induction
+step after 40 s of CPU time, on the invariant that the step sees the
+context written at the tag's allocation, while the base case of one cycle
+holds. SymbiYosys reports ERROR, because yosys-smtbmc stops with an error
+while it writes the witness file of the induction trace.
 
 Simulation
 ----------
@@ -489,7 +502,10 @@ them are listed in the Formal verification document, section Bind modules
 in simulation.
 
 The check of the tag pool's allocation order reads a queue, so it is an
-immediate assertion in the bind module's clocked block.
+immediate assertion in the bind module's clocked block. The invariants that
+the unbounded proof adds on that queue (the tags taken are exactly those
+queued, each once, with fresh tags in counter order) are checked there as
+well, on the state before every clock edge.
 
 In a run of the whole of ``make test`` with the bind modules compiled in,
 two assumptions of an earlier form of ``fetch_arb_service`` failed: that a

@@ -238,7 +238,7 @@ module fv_tag_pool_once
   end
 
   // the context on its way, in the info RAM and in the completion queue
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     if (INDUCT && rst_n) begin
       if (dut.p1_valid_r && dut.p1_r.kind == EV_ALLOC) begin
         assert (dut.p1_info_r.cpl == ctx_r[dut.p1_r.tag]);
@@ -275,7 +275,7 @@ module fv_tag_pool_once
   end
 
   // the taken tags are the queue, and fresh ones sit in it in counter order
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     if (INDUCT && rst_n) begin
       logic [TAG_W:0] taken_count;
       taken_count = '0;
