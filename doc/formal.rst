@@ -687,6 +687,17 @@ both modules compiled in (coverage on, seed 1), top_flr, top_reset_parked,
 top_cq_shared, top_random_1, top_random_2, top_random_3 and
 top_random_full_1 to top_random_full_3 passed.
 
+The tag pool module also checks the invariants added for induction over one
+cycle: a tag past the allocation mark, or with its allocation in the
+pipeline, is not being pushed onto the free list and has no release on its
+way, every pipeline event has a kind in range, and an event of an
+allocated tag marked unknown is ahead of the first allocation of that tag.
+It also checks the context of every queued completion request. The state
+words there are compared whole, which is stronger than the proofs. With
+these checks and the queue checks of ``tb_ocn_props_tag_once`` compiled in
+(coverage on, seed 1), top_tag_full_depth passed. The other top-level tests
+were not run with them.
+
 The properties of ``dma_done_buf`` have no bind module in the testbench. A
 first form, which named each buffer write request by the chunk whose split
 issued it in the H2B pipe and counted the AXI bursts of every request at the

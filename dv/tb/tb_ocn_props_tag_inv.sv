@@ -246,10 +246,10 @@ module tb_ocn_props_tag_inv
     else $error("tb_ocn_props_tag_inv: tag %0d held twice in a queue", t);
     if ({1'b0, t} >= alloc_mark) begin
       assert ((phase_r[t] == TS_FREE || phase_r[t] == TS_TAKEN) && cpl_n == 0 && moves == 0
-          && rel_fly == 0 && alloc_fly == 0)
+          && rel_fly == 0 && alloc_fly == 0 && !freeing)
       else $error("tb_ocn_props_tag_inv: tag %0d in use before its first allocation", t);
     end else if (alloc_fly != 0) begin
-      assert (moves == 0 && cpl_n == 0)
+      assert (moves == 0 && cpl_n == 0 && rel_fly == 0 && !freeing)
       else $error("tb_ocn_props_tag_inv: tag %0d in use while being allocated", t);
     end else begin
       assert ((s.phase != PH_HELD || s.active)
@@ -319,13 +319,13 @@ module tb_ocn_props_tag_inv
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       p2_valid_r && !(p2_r.kind inside {EV_QB, EV_ALLOC}) |->
       (p2_known_r ? {1'b0, p2_r.tag} < alloc_mark : ({1'b0, p2_r.tag} >= alloc_mark
-      || (p1_valid_r && p1_r.kind == EV_ALLOC && p1_r.tag == p2_r.tag))))
+      || (p1_valid_r && p1_r.kind == EV_ALLOC && p1_r.tag == p2_r.tag && !p1_seen_r))))
   else $error("tb_ocn_props_tag_inv: known mark out of step in stage 2");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       p3_valid_r && !(p3_r.kind inside {EV_QB, EV_ALLOC}) |->
       (p3_known_r ? {1'b0, p3_r.tag} < alloc_mark : ({1'b0, p3_r.tag} >= alloc_mark
-      || (p1_valid_r && p1_r.kind == EV_ALLOC && p1_r.tag == p3_r.tag)
-      || (p2_valid_r && p2_r.kind == EV_ALLOC && p2_r.tag == p3_r.tag))))
+      || (p1_valid_r && p1_r.kind == EV_ALLOC && p1_r.tag == p3_r.tag && !p1_seen_r)
+      || (p2_valid_r && p2_r.kind == EV_ALLOC && p2_r.tag == p3_r.tag && !p2_known_r))))
   else $error("tb_ocn_props_tag_inv: known mark out of step in stage 3");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       p1_valid_r && p1_r.kind == EV_ALLOC |-> phase_r[p1_r.tag] == ((p1_r.akind inside
@@ -383,6 +383,29 @@ module tb_ocn_props_tag_inv
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       p4_cpl_r |-> p4_cpl_data_r.ctx == ctx_r[p4_tag_r])
   else $error("tb_ocn_props_tag_inv: completion queued with another context");
+
+  // event kinds in range
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!p1_valid_r || p1_r.kind <= EV_QB) && (!p2_valid_r || p2_r.kind <= EV_QB)
+      && (!p3_valid_r || p3_r.kind <= EV_QB))
+  else $error("tb_ocn_props_tag_inv: pipeline event of no known kind");
+
+  // completion requests keep their context in the queue
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      for (int i = 0; i < OUT_DEPTH; i++) begin
+        if (CNT_W'(i) < cpl_count) begin
+          assert (cpl_mem[PTR_W'(cpl_rd_ptr+PTR_W'(i))].ctx
+              == ctx_r[cpl_mem[PTR_W'(cpl_rd_ptr+PTR_W'(i))].tag])
+          else
+            $error(
+                "tb_ocn_props_tag_inv: tag %0d queued with another context",
+                cpl_mem[PTR_W'(cpl_rd_ptr+PTR_W'(i))].tag
+            );
+        end
+      end
+    end
+  end
 
   // the completion request carries the context written at allocation
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

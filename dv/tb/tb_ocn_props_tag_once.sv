@@ -19,7 +19,8 @@ module tb_ocn_props_tag_once
     input logic end_take,
     input tag_t end_tag,
     input logic entry,
-    input tag_t entry_tag
+    input tag_t entry_tag,
+    input logic [TAG_W:0] alloc_mark
 );
 
   typedef enum logic [2:0] {
@@ -43,6 +44,34 @@ module tb_ocn_props_tag_once
       moving_r <= '0;
       taken_q.delete();
     end else begin
+      // The tags taken are the queue, and fresh ones sit in it in counter
+      // order. Checked ahead of the updates, on the state before the edge.
+      begin
+        int taken_count;
+        taken_count = 0;
+        for (int t = 0; t < NUM_TAG; t++) begin
+          if (phase_r[t] == TS_TAKEN) taken_count++;
+        end
+        assert (taken_count == taken_q.size())
+        else
+          $error("tb_ocn_props_tag_once: %0d tags taken, %0d queued", taken_count, taken_q.size());
+        foreach (taken_q[i]) begin
+          assert (phase_r[taken_q[i]] == TS_TAKEN)
+          else $error("tb_ocn_props_tag_once: queued tag %0d not taken", taken_q[i]);
+          for (int j = i + 1; j < taken_q.size(); j++) begin
+            assert (taken_q[i] != taken_q[j])
+            else $error("tb_ocn_props_tag_once: tag %0d queued twice", taken_q[i]);
+            if ({1'b0, taken_q[i]} >= alloc_mark && {1'b0, taken_q[j]} >= alloc_mark) begin
+              assert (taken_q[i] < taken_q[j])
+              else
+                $error(
+                    "tb_ocn_props_tag_once: fresh tag %0d queued after %0d", taken_q[i], taken_q[j]
+                );
+            end
+          end
+        end
+      end
+
       if (take) begin
         phase_r[free_tag] <= TS_TAKEN;
       end
@@ -122,5 +151,6 @@ bind ocn_tag_pool tb_ocn_props_tag_once u_props_tag_once (
     .end_take    (i_xfer_end_valid && o_xfer_end_ready),
     .end_tag     (i_xfer_end.tag),
     .entry       (a_valid && !(a_event.kind inside {EV_ALLOC, EV_QB})),
-    .entry_tag   (a_event.tag)
+    .entry_tag   (a_event.tag),
+    .alloc_mark  (alloc_mark)
 );
