@@ -695,8 +695,8 @@ allocated tag marked unknown is ahead of the first allocation of that tag.
 It also checks the context of every queued completion request. The state
 words there are compared whole, which is stronger than the proofs. With
 these checks and the queue checks of ``tb_ocn_props_tag_once`` compiled in
-(coverage on, seed 1), top_tag_full_depth passed. The other top-level tests
-were not run with them.
+(coverage on, seed 1), top_tag_full_depth and top_tag_partition passed.
+The other top-level tests were not run with them.
 
 The properties of ``dma_done_buf`` have no bind module in the testbench. A
 first form, which named each buffer write request by the chunk whose split
