@@ -2,7 +2,8 @@ module ocn_sqe_fetch
   import ocn_pkg::*;
   import ocn_sqe_fetch_pkg::*;
 #(
-    parameter int FUNCS = NUM_FUNC
+    parameter int FUNCS       = NUM_FUNC,
+    parameter int ENTRY_DEPTH = 64
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -82,7 +83,6 @@ module ocn_sqe_fetch
   localparam int FIDX_W = (FUNCS > 1) ? $clog2(FUNCS) : 1;
   localparam int OUT_DEPTH = 8;
   localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int ENTRY_DEPTH = 64;
   localparam int ENTRY_CNT_W = $clog2(ENTRY_DEPTH + 1);
   localparam int ENTRY_W = $bits(fetch_entry_t);
 
