@@ -21,6 +21,8 @@ dv/tb/tb_ocn_props_parse.sv
 dv/tb/tb_ocn_props_cpl_once.sv
 dv/tb/tb_ocn_props_arb_delete.sv
 dv/tb/tb_ocn_props_dma_done.sv
+dv/tb/tb_ocn_props_dma_done_buf.sv
+dv/tb/tb_ocn_props_fetch_grant.sv
 dv/model/ocn_model.c
 dv/model/ocn_model_sgl.c
 dv/model/ocn_model_pi.c
