@@ -472,7 +472,7 @@ responses in place of host B responses.
 Command accounting and data mover service
 -----------------------------------------
 
-Five more proofs carry steps of the first invariant and the bounded service
+Six more proofs carry steps of the first invariant and the bounded service
 of the data mover and the fetch arbiter. Their harnesses, assumptions and bounds are described in
 the Formal proofs of command accounting and bounded service document
 (sections Command accounting and Bounded service). Each row below gives the
@@ -556,6 +556,19 @@ listed under Limits.
        locked its whole quantum (``deficit_r[f] <= apply_r ? deficit_refill
        : (!elig_r[f] && !lock[f]) ? quantum : ...``): FAIL, the window bound
        at step 11
+   * - ``sqe_fetch_grant``
+     - a read only of SQEs granted for its SQ and posted by the host, from
+       the next unread slot and never across the wrap, a delete marker only
+       for its request and behind every SQE read, and every SQE in queue
+       order with the CQ of its SQ
+     - 1, 4, 8
+     - bounded, depth 12
+     - 128 s, 92 s, at a machine load of about 20
+     - ``ocn_sqe_fetch`` reads to the wrap point whatever the tail
+       (``assign to_tail = to_wrap;``): FAIL at step 8. A fault that gives
+       every SQE its own slot as its CQ (``s3_cqidx_r <= s2_r.qidx;``)
+       passes to depth 12, because no SQE leaves the engine within 12
+       cycles of reset.
 
 Deliberate test bugs
 --------------------
@@ -666,13 +679,31 @@ both modules compiled in (coverage on, seed 1), top_flr, top_reset_parked,
 top_cq_shared, top_random_1, top_random_2, top_random_3 and
 top_random_full_1 to top_random_full_3 passed.
 
-The properties of ``dma_done_buf`` have no bind module in the testbench. A
-first form, which named each buffer write request by the chunk whose split
-issued it in the H2B pipe and counted the AXI bursts of every request at the
-buffer port, failed in top_random_full_1 and top_random_full_2 on its check
-that an H2B transfer with no error response, no error from the pipe and no
-function reset ends without error. Whether the check or the pipe is at
-fault was not found, and the module was left out.
+The properties of ``dma_done_buf`` are checked by
+``dv/tb/tb_ocn_props_dma_done_buf.sv``, bound into ``ocn_top``. It names
+each buffer write request by the job that the H2B pipe's split was cutting
+when it queued the request, counts the AXI bursts of every request at the
+buffer port and pairs each burst with its write ID on AW. It also checks the
+assumption of the proof that the write entries of the track queue come in
+the order of the requests, one for each, so that the done unit pairs each
+entry with the response of its own request. An earlier form of the module
+failed in top_random_full_1 and top_random_full_2 on its check that an H2B
+transfer with no error response ends without error. The fault was in the
+check, not in the pipe. It declared the tag popped from its request queue
+with an initializer inside a clocked block, which gives the variable static
+lifetime, so the queue was never popped and every burst was charged to one
+tag. The tag that failed had buffer error responses to all eight of its
+bursts and ended with Internal Error, as the rule requires. The same fault
+made the module's count of owed responses hold for every other tag without
+checking anything. A later form that popped the queue before it read the
+request's tag lost the count of every request that emptied the queue, and
+failed with an owed count of −1 in the same two tests. With the final
+module and ``tb_ocn_props_fetch_grant`` compiled in (``COVERAGE=0``, seed
+1), top_random_full_1 to top_random_full_3, top_host_error,
+top_double_errors, top_dma_drr, top_pi_formats, top_sq_delete, top_flr,
+top_fetch_error and top_abort passed, and in top_random_full_1 the tag whose buffer writes
+all had error responses now ends as the check expects. The lean and small
+builds and the rest of make test were not run with them.
 
 Running
 -------
@@ -702,7 +733,10 @@ Limits
   completion. That the B2H pipe pushes one track entry per host burst, in
   burst order, is an assumption of ``dma_done``, checked by its bind module
   in simulation. The same assumption of ``dma_done_buf`` for buffer write
-  requests is not checked in simulation (see Bind modules in simulation).
+  requests is checked by its bind module. The proof takes requests of 1 to
+  64 bytes, which the port cuts into one or two bursts, while the pipe sends
+  requests of up to 512 bytes that never cross a 512-byte boundary, so the
+  port issues one burst for each. The bind module checks that rule.
 - The unbounded forms of ``cmd_parse_once``, ``cpl_once``,
   ``fetch_arb_delete`` and ``dma_done`` are kept in ``dv/formal/open``.
   ``abc pdr`` ran 600 s on each of the first two without a result, and

@@ -37,6 +37,7 @@ Proof                   FUNC   IOQ     TAG     Unit under proof
 ``cpl_once``            1      4       8       ``ocn_cpl``
 ``fetch_arb_delete``    1      4       8       ``ocn_fetch_arb``
 ``dma_service3``        3      4       8       ``ocn_dma_sched``
+``sqe_fetch_grant``     1      4       8       ``ocn_sqe_fetch``
 ======================  =====  ======  ======  ===========================
 
 The tag pool keeps 6 admin-only tags per function, so eight tags hold one
@@ -136,6 +137,35 @@ at the arbiter's input, a walked SQ was still granted (step 9). The harness
 does not model the reset manager's drain, so neither trace is known to be
 reachable in the block.
 
+``sqe_fetch_grant`` covers the whole fetch engine, with its read order
+queue built 8 entries deep (parameter ``ENTRY_DEPTH``, 64 in the block). The
+harness plays the arbiter, the queue context store, the register unit and
+the host read port. Each SQ base is its slot times 64 KB, so a read on the
+host port names its SQ and its first slot. The context store returns the
+context two cycles after each lookup, with the CQ and size that the SQ's
+create broadcast carried. The host port holds up to four reads, issues or
+drops each in order and returns two beats for each SQE of a read it did not
+drop. The proof shows, for every SQ:
+
+* a read leaves the host port only for SQEs granted to the SQ and not yet
+  read or handed back in a grant done, starts at the slot after the last
+  SQE read, never passes the wrap point and never reads beyond the tail of
+  the last doorbell;
+* a grant done answers a grant that is out;
+* a delete marker leaves only for a marker request of the SQ, once, and only
+  when no grant is out and every SQE read for the SQ has left;
+* every SQE leaves in queue order, only for an SQE that was read, never
+  after the SQ's delete marker, and carries the CQ of the SQ's create, which
+  cannot change while a grant or an SQE of the SQ is in the engine.
+
+The arbiter's part of the contract is assumed. It grants an existing SQ
+with no grant out and no marker request, and a marker request comes only
+after the grant done of the last grant (the arbiter's idle report, proved by
+``fetch_arb_delete``). The bound on the tail assumes that the host only adds
+entries, so a new tail never lies closer to the consumed head than the old
+one. An SQ is created only when nothing of it is in the engine: no grant,
+no read, no SQE, no delete marker and no doorbell.
+
 Composition
 ~~~~~~~~~~~
 
@@ -160,6 +190,11 @@ interest.
        SQ's delete marker, and none follows it.
      - ``fetch_emit_order``
      - unbounded
+   * - The fetch engine reads only SQEs granted for the SQ, and its delete
+       marker follows every SQE read for the SQ, after the grant done that
+       the idle report waits for. Every SQE carries the CQ bound to its SQ.
+     - ``sqe_fetch_grant``
+     - bounded, depth 12
    * - The parser takes exactly one tag for each SQE and makes exactly one
        allocation for it, with the SQE's SQ, CQ, CID and function in the
        completion context. A dispatched SQE also gives one command to the
@@ -180,13 +215,20 @@ interest.
      - ``cpl_once``
      - bounded, depth 13
 
-The composition is therefore not complete. The following steps are not
-proved, and the top-level tests check them end to end, because the
-reference model predicts every CQE:
+The composition is therefore not complete. The step through the fetch
+engine rests on a bounded proof of 12 cycles. Its cover run reaches a read
+of 8 SQEs on the host port at step 8 and a delete marker at step 9, but a
+read that ends at the wrap point, a marker behind SQEs that were read and
+an SQE leaving the engine lie beyond that depth, so the properties on the
+SQE stream (queue order and the CQ) are not exercised by the proof. A
+planted fault that gives every SQE its own slot as its CQ passes the
+bounded proof for that reason. Its bind module checks every property at
+full size in the top-level tests. That the queue context store sends the marker
+request only after the arbiter's idle report, and creates an SQ only when
+nothing of it is in the fetch engine, is checked in simulation only. The
+following step is not proved, and the top-level tests check it end to end,
+because the reference model predicts every CQE:
 
-* the fetch engine issues a read only for a grant and its delete marker
-  only after the arbiter's idle report, and the SQE message carries the CQ
-  bound to the SQ;
 * every allocation as dispatched or as an error eventually gives its
   completion request, and every request is eventually released. Parked
   completions wait for a head doorbell, and a function reset flushes them,
@@ -368,6 +410,18 @@ Proof                  Assumption
 ``fetch_arb_delete``   An SQ is invalidated after its idle report, or by the
                        reset walk of its function while the function is in
                        reset.
+``sqe_fetch_grant``    A grant names an existing SQ with no grant out and no
+                       marker request, for 1 to 8 SQEs.
+``sqe_fetch_grant``    A marker request names an existing SQ with no grant out,
+                       once, and no grant of the SQ follows it.
+``sqe_fetch_grant``    A doorbell names an existing SQ, with a tail below the
+                       size that does not move closer to the consumed head.
+``sqe_fetch_grant``    An SQ is created only when nothing of it is in the
+                       engine, and invalidated only with no grant out, after
+                       its delete marker left or while its function is in
+                       reset.
+``sqe_fetch_grant``    The host port issues or drops each read once, in order,
+                       and returns two beats for each SQE of a read it issued.
 =====================  ==========================================================
 
 Besides these assumptions, the harnesses leave out parts of the input space.
@@ -436,7 +490,7 @@ SQEs equal to it. The two planted faults below make the three-function
 proof fail at steps 11 and 13, well inside its depth.
 
 The results and planted faults of ``cmd_parse_once``, ``cpl_once``,
-``fetch_arb_delete`` and ``dma_service3`` are given in the Formal
+``fetch_arb_delete``, ``dma_service3`` and ``sqe_fetch_grant`` are given in the Formal
 verification document, section Command accounting and data mover service.
 
 Deliberate test bugs
@@ -487,6 +541,13 @@ more and less than the chunk. The bind modules of ``cmd_parse_once``,
 ``cpl_once``, ``fetch_arb_delete`` and ``dma_done`` and the tests run with
 them are listed in the Formal verification document, section Bind modules
 in simulation.
+
+``tb_ocn_props_fetch_grant`` (in ``dv/tb/tb_ocn_props_fetch_grant.sv``) is
+bound into ``ocn_sqe_fetch`` and carries every assumption and property of
+``sqe_fetch_grant``. It follows each read where the engine queues it for the
+host port, named by the pipeline's SQ, because SQ bases are not laid out by
+slot in the block. The CQ and size of each SQ come from its create
+broadcast.
 
 The check of the tag pool's allocation order reads a queue, so it is an
 immediate assertion in the bind module's clocked block.
