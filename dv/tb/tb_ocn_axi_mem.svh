@@ -13,10 +13,11 @@ class tb_axi_mem;
   int gap_pct;
   // print every burst
   bit trace;
-  // ARREADY, AWREADY or WREADY held low by a test
+  // ARREADY, AWREADY or WREADY held low by a test, or no new B response started
   bit ar_hold;
   bit aw_hold;
   bit w_hold;
+  bit b_hold;
 
   longint unsigned err_addr[$];
   longint unsigned err_len[$];
@@ -71,6 +72,9 @@ class tb_axi_mem;
   b_t b_cur;
   bit b_active;
   int seq_next;
+  // cycle the pending AW was first offered, for the trace
+  longint aw_offered;
+  bit aw_waiting;
 
   // statistics and the latency of the last read of each function
   longint reads;
@@ -106,8 +110,10 @@ class tb_axi_mem;
     this.ar_hold = 1'b0;
     this.aw_hold = 1'b0;
     this.w_hold = 1'b0;
+    this.b_hold = 1'b0;
     this.log_ar = 1'b0;
     this.seq_next = 0;
+    this.aw_waiting = 1'b0;
     this.rd_beat = 0;
     this.reads = 0;
     this.writes = 0;
@@ -193,6 +199,7 @@ class tb_axi_mem;
     b_wait.delete();
     rd_active = 1'b0;
     b_active = 1'b0;
+    aw_waiting = 1'b0;
     w_beat = 0;
   endfunction
 
@@ -280,6 +287,10 @@ class tb_axi_mem;
     end
 
     // write address and data, matched in order
+    if (vif.awvalid && !aw_waiting) begin
+      aw_offered = cycle;
+      aw_waiting = 1'b1;
+    end
     if (vif.awvalid && vif.awready) begin
       aw_t a;
       a.addr = vif.awaddr & ~64'd31;
@@ -295,15 +306,17 @@ class tb_axi_mem;
         watch_addr[a.seq] = vif.awaddr;
       end
       writes++;
+      aw_waiting = 1'b0;
       if (trace)
         $display(
-            "%0s: %0d AW id %0d addr 0x%0h beats %0d func %0d%0s",
+            "%0s: %0d AW id %0d addr 0x%0h beats %0d func %0d offered %0d%0s",
             host ? "host" : "buffer",
             cycle,
             a.id,
             vif.awaddr,
             a.beats,
             a.func,
+            aw_offered,
             a.err ? " error" : ""
         );
     end
@@ -345,11 +358,12 @@ class tb_axi_mem;
     // write responses in order of readiness
     if (vif.bvalid && vif.bready) begin
       if (watch_aw.exists(b_cur.seq)) watch_b[b_cur.seq] = cycle;
+      if (trace) $display("%0s: %0d B id %0d", host ? "host" : "buffer", cycle, b_cur.id);
       if (host) ocn_model_host_b(cycle, b_cur.seq, b_cur.err ? 2 : 0);
       else ocn_model_buf_b(cycle, b_cur.seq, b_cur.err ? 2 : 0);
       b_active = 1'b0;
     end
-    if (!b_active && b_wait.size() > 0 && !chance(gap_pct)) begin
+    if (!b_active && !b_hold && b_wait.size() > 0 && !chance(gap_pct)) begin
       int pick = -1;
       foreach (b_wait[i])
       if (b_wait[i].ready <= cycle + 1 && (pick < 0 || b_wait[i].ready < b_wait[pick].ready))
