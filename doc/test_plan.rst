@@ -160,8 +160,8 @@ also be reached at the top level.
 Bounds checked by tests
 -----------------------
 
-Two bounds of the interface specification are checked by the tests that
-reach them rather than by a cover point.
+These bounds and rules of the interface specification are checked by the
+tests that reach them rather than by a cover point.
 
 .. list-table::
    :header-rows: 1
@@ -179,6 +179,17 @@ reach them rather than by a cover point.
        reads, PRP list reads or SGL segment reads queued at the host port
      - top_reset_fetch_hold, top_reset_list_hold, and the model in every
        test
+   * - After an FLR starts no CQE write of the function is issued, its MSI-X
+       writes follow only CQE writes issued before the start, every host
+       write of the function has its B response before the FLR response,
+       and its transfers end with ``XD_ABORT``, with data, CQE and MSI-X
+       writes held behind AWREADY, or with B responses held, at the start
+     - top_flr_aw_hold, top_flr_b_hold
+   * - A coalescing timer runs out between (time - 1) ticks and time ticks
+       plus 2,048 cycles after the B response of the first CQE counted, and
+       the threshold fires only after the B response of its last CQE, with
+       the B responses held and with AWREADY held low over the window
+     - top_coalescing_b_hold, top_coalescing_aw_hold
 
 Back-pressure
 -------------

@@ -7,7 +7,8 @@ class tb_ocn_tests_order extends tb_ocn_tests_reset;
   function bit owns_order(string name);
     case (name)
       "top_sq_delete_race", "top_reset_fetch_hold", "top_reset_list_hold", "top_reset_edges",
-          "top_double_errors", "top_sgl_ahead_error":
+          "top_double_errors", "top_sgl_ahead_error", "top_flr_aw_hold", "top_flr_b_hold",
+          "top_coalescing_b_hold", "top_coalescing_aw_hold":
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -21,6 +22,10 @@ class tb_ocn_tests_order extends tb_ocn_tests_reset;
       "top_reset_edges": t_reset_edges();
       "top_double_errors": t_double_errors();
       "top_sgl_ahead_error": t_sgl_ahead_error();
+      "top_flr_aw_hold": t_flr_aw_hold();
+      "top_flr_b_hold": t_flr_b_hold();
+      "top_coalescing_b_hold": t_coalescing_b_hold();
+      "top_coalescing_aw_hold": t_coalescing_aw_hold();
       default: tb_fail($sformatf("unknown test \"%s\"", name));
     endcase
   endtask
@@ -685,6 +690,417 @@ class tb_ocn_tests_order extends tb_ocn_tests_reset;
                  $sformatf("%s, %s", write ? "write" : "read", what));
     env.host.add_error(sp.chain_segs[1] + 16 * longint'(failing), 16, 1'b1, 1'b0);
     sp.settle();
+  endtask
+
+  // tests: host writes held when a function's FLR starts
+
+  localparam int WRITE_DATA = 0;
+  localparam int WRITE_CQE = 1;
+  localparam int WRITE_MSIX = 2;
+
+  typedef struct {
+    longint offered;
+    longint aw;
+    longint b;
+    int id;
+    int kind;
+  } host_write_t;
+
+  typedef struct {
+    longint cycle;
+    xdone_code_e code;
+  } done_seen_t;
+
+  host_write_t watched[$];
+  done_seen_t watched_dones[$];
+  longint watched_cpls[$];
+  longint watched_rsp;
+  bit watching;
+  int consumed_at_release[2];
+
+  function int write_kind(int func, longint unsigned addr);
+    longint unsigned acq = ACQ_BASE + 64'h1000 * longint'(func);
+    if (addr >= acq && addr < acq + 64'h1000) return WRITE_CQE;
+    if (addr >= cq_base(func, 0) && addr < cq_base(func, 0) + 64'h10_0000) return WRITE_CQE;
+    if (addr >= MSIX_BASE && addr < MSIX_BASE + 64'h1000) return WRITE_MSIX;
+    return WRITE_DATA;
+  endfunction
+
+  // Every host write of the function, with the cycle its AW was first offered,
+  // taken and answered, and the back-end completions and dones of its tags
+  // and its FLR response as the ports show them.
+  task automatic watch_writes(int func);
+    longint offered = -1;
+    int open[int];
+    int tag_func[int];
+    watched.delete();
+    watched_dones.delete();
+    watched_cpls.delete();
+    watched_rsp = -1;
+    while (watching && !failed()) begin
+      @(posedge env.sys.clk);
+      if (env.host.vif.awvalid && offered < 0) offered = env.cycle;
+      if (env.host.vif.awvalid && env.host.vif.awready) begin
+        if (int'(env.host.vif.awuser) == func) begin
+          host_write_t w;
+          w.offered = offered;
+          w.aw = env.cycle;
+          w.b = -1;
+          w.id = int'(env.host.vif.awid);
+          w.kind = write_kind(func, env.host.vif.awaddr);
+          open[w.id] = watched.size();
+          watched.push_back(w);
+        end
+        offered = -1;
+      end
+      if (env.host.vif.bvalid && env.host.vif.bready && open.exists(int'(env.host.vif.bid))) begin
+        watched[open[int'(env.host.vif.bid)]].b = env.cycle;
+        open.delete(int'(env.host.vif.bid));
+      end
+      if (env.be.vif.cmd_valid && env.be.vif.cmd_ready && env.be.vif.cmd.kind == CM_CMD)
+        tag_func[int'(env.be.vif.cmd.tag)] = int'(env.be.vif.cmd.func);
+      if (env.be.vif.xfer_valid && env.be.vif.xfer_ready && env.be.vif.xfer.kind == XM_CPL &&
+          tag_func.exists(int'(env.be.vif.xfer.tag)) && tag_func[int'(env.be.vif.xfer.tag)] == func)
+        watched_cpls.push_back(env.cycle);
+      if (env.be.vif.done_valid && env.be.vif.done_ready && tag_func.exists(int'(env.be.vif.done.tag)) &&
+          tag_func[int'(env.be.vif.done.tag)] == func) begin
+        done_seen_t d;
+        d.cycle = env.cycle;
+        d.code  = env.be.vif.done.code;
+        watched_dones.push_back(d);
+      end
+      if (env.fw.vif.ctl_rsp_valid && env.fw.vif.ctl_rsp_ready && env.fw.vif.ctl_rsp.op == CTL_FLR &&
+          int'(env.fw.vif.ctl_rsp.func) == func)
+        watched_rsp = env.cycle;
+    end
+  endtask
+
+  // index of the nth watched write of a kind, counted from 1, or -1
+  function int nth_write(int kind, int n);
+    foreach (watched[i]) if (watched[i].kind == kind && --n == 0) return i;
+    return -1;
+  endfunction
+
+  function int writes_seen(int kind);
+    int n = 0;
+    foreach (watched[i]) if (watched[i].kind == kind) n++;
+    return n;
+  endfunction
+
+  task automatic wait_writes(int kind, int count, int limit, string what);
+    for (int n = 0; writes_seen(kind) < count && !failed(); n++) begin
+      @(posedge env.sys.clk);
+      if (n > limit) begin
+        void'(ocn_model_pending());
+        tb_fail($sformatf("%s not seen in %0d cycles, waiting for: %s", what, limit, ocn_model_pending_text()));
+        return;
+      end
+    end
+  endtask
+
+  // Function 0 streams reads and writes and function 2 runs one command at a
+  // time while function 1 is reset, and both must keep completing.
+  task automatic flr_hold_setup();
+    env.fw.stall_pct = 0;
+    env.be.stall_pct = 0;
+    split_funcs(3);
+    up(0);
+    up(1, 32, 32);
+    up(2, 16, 16);
+    stream(1, 1, 1, 4, 2);
+    env.wait_idle();
+    stop[0] = 1'b0;
+    stop[2] = 1'b0;
+    fork
+      stream(0, 1, 1, 1000000, 4);
+      stream(2, 1, 1, 1000000, 1);
+    join_none
+    watching = 1'b1;
+    fork
+      watch_writes(1);
+    join_none
+  endtask
+
+  // the FLR of function 1 is sent, and the host holds AW or B for 200 more
+  // cycles after the control port takes it
+  task automatic flr_under_hold(output longint accepted, output longint released);
+    ctl_rc_e rc;
+    bit flr_done = 1'b0;
+    fork
+      begin
+        env.fw.ctl(CTL_FLR, 1, 0, 0, 0, rc);
+        flr_done = 1'b1;
+      end
+    join_none
+    @(posedge env.sys.clk);
+    while (env.fw.ctl_q.size() > 0) @(posedge env.sys.clk);
+    accepted = env.fw.last_ctl_cycle;
+    forget(1);
+    env.cycles(200);
+    env.host.aw_hold = 1'b0;
+    env.host.b_hold = 1'b0;
+    released = env.cycle;
+    consumed_at_release[0] = cq_of(0, 1).consumed;
+    consumed_at_release[1] = cq_of(2, 1).consumed;
+    wait_cycles_until(flr_done, 200000, "FLR response");
+    check(rc == CR_OK, $sformatf("FLR answered %s", rc.name()));
+    // a write of function 1 after its FLR response would show here
+    env.cycles(1000);
+    watching = 1'b0;
+  endtask
+
+  // The rules of the specification on host writes of a function after its FLR
+  // starts, which is at most 8 cycles after the control port takes it. A CQE
+  // write counts as issued when its AW is first offered.
+  function void check_writes_after_flr(longint accepted, longint released, string round);
+    longint start = accepted + 8;
+    int taken_after[3] = '{0, 0, 0};
+    int cqe_offered_after = 0;
+    longint first_late_cqe = -1;
+    int cqe_before = 0;
+    int cqe_b_before = 0;
+    int msix_before = 0;
+    int msix_total = 0;
+    int unanswered = 0;
+    longint first_unanswered = -1;
+    int after_rsp = 0;
+    int cpls_before = 0;
+    int not_aborted = 0;
+    foreach (watched[i]) begin
+      host_write_t w = watched[i];
+      if (w.aw > start) taken_after[w.kind]++;
+      if (w.kind == WRITE_CQE && w.offered > start) begin
+        cqe_offered_after++;
+        if (first_late_cqe < 0) first_late_cqe = w.offered;
+      end
+      if (w.kind == WRITE_CQE && w.offered <= accepted) cqe_before++;
+      if (w.kind == WRITE_CQE && w.b >= 0 && w.b <= accepted) cqe_b_before++;
+      if (w.kind == WRITE_MSIX && w.offered <= accepted) msix_before++;
+      if (w.kind == WRITE_MSIX) msix_total++;
+      if (w.aw <= watched_rsp && (w.b < 0 || w.b > watched_rsp)) begin
+        unanswered++;
+        if (first_unanswered < 0) first_unanswered = w.aw;
+      end
+      if (w.aw > watched_rsp) after_rsp++;
+    end
+    foreach (watched_cpls[i]) if (watched_cpls[i] <= accepted) cpls_before++;
+    foreach (watched_dones[i]) if (watched_dones[i].cycle > released && watched_dones[i].code != XD_ABORT) not_aborted++;
+    $display("measure: %s AW taken after the FLR start data=%0d cqe=%0d msix=%0d, CQE AW offered after it %0d",
+             round, taken_after[WRITE_DATA], taken_after[WRITE_CQE], taken_after[WRITE_MSIX], cqe_offered_after);
+    $display("measure: %s at the FLR start completions=%0d CQE offered=%0d CQE B=%0d MSI-X offered=%0d",
+             round, cpls_before, cqe_before, cqe_b_before, msix_before);
+    $display("measure: %s MSI-X=%0d, without B at the FLR response=%0d, after it=%0d, dones not XD_ABORT=%0d",
+             round, msix_total, unanswered, after_rsp, not_aborted);
+
+    check(watched_rsp >= 0, $sformatf("%s: no FLR response of function 1 seen", round));
+    check(cqe_offered_after == 0, $sformatf(
+          "%s: %0d CQE writes of function 1 offered after its FLR started at %0d, the first at %0d",
+          round, cqe_offered_after, start, first_late_cqe));
+    check(msix_total <= cqe_before, $sformatf(
+          "%s: %0d MSI-X writes of function 1 for %0d CQE writes issued before its FLR started",
+          round, msix_total, cqe_before));
+    check(unanswered == 0, $sformatf(
+          "%s: %0d host writes of function 1 without a B response before its FLR response at %0d, the first with AW at %0d",
+          round, unanswered, watched_rsp, first_unanswered));
+    check(after_rsp == 0, $sformatf("%s: %0d host writes of function 1 after its FLR response at %0d", round,
+                                    after_rsp, watched_rsp));
+    check(not_aborted == 0, $sformatf(
+          "%s: %0d transfer dones of function 1 after the host let go at %0d were not XD_ABORT", round,
+          not_aborted, released));
+  endfunction
+
+  task automatic flr_hold_finish();
+    env.cycles(3000);
+    stop[0] = 1'b1;
+    stop[2] = 1'b1;
+    check(cq_of(0, 1).consumed - consumed_at_release[0] >= 4 && cq_of(2, 1).consumed - consumed_at_release[1] >= 1,
+          $sformatf("functions 0 and 2 completed %0d and %0d commands after the host let go",
+                    cq_of(0, 1).consumed - consumed_at_release[0], cq_of(2, 1).consumed - consumed_at_release[1]));
+    up(1, 32, 32);
+    stream(1, 1, 1, 8, 4);
+    finish();
+  endtask
+
+  // Two CQEs of function 1 leave and AWREADY falls, so their MSI-X writes wait
+  // behind it. A read, a write and two flushes then queue their data and CQE
+  // writes, and the FLR starts with all three kinds waiting.
+  task automatic t_flr_aw_hold();
+    longint accepted;
+    longint released;
+    flr_hold_setup();
+    void'(flush_cmd(1, 1, 1'b0));
+    void'(flush_cmd(1, 1, 1'b0));
+    env.wait_op(env.sw.ring_sq(1, 1));
+    wait_writes(WRITE_CQE, 2, 20000, "two CQE writes of function 1");
+    env.host.aw_hold = 1'b1;
+
+    void'(io(1, 1, 1'b0, 4, 1'b0));
+    void'(io(1, 1, 1'b1, 8, 1'b0));
+    void'(flush_cmd(1, 1, 1'b0));
+    void'(flush_cmd(1, 1, 1'b0));
+    env.wait_op(env.sw.ring_sq(1, 1));
+    env.cycles(1000);
+    check(env.host.vif.awvalid, "no host write waited at the held AW channel");
+    check(watched[nth_write(WRITE_CQE, 2)].b >= 0, "the CQE writes of function 1 had no B response before the FLR");
+    check(watched_cpls.size() >= 4, $sformatf("only %0d completions of function 1 before the FLR",
+                                              watched_cpls.size()));
+    flr_under_hold(accepted, released);
+    check_writes_after_flr(accepted, released, "flr_aw_hold");
+    flr_hold_finish();
+  endtask
+
+  // Reads of function 1 put their data writes on the bus and the host then
+  // starts no B response, so the FLR starts with writes outstanding that the
+  // drain must wait for.
+  task automatic t_flr_b_hold();
+    longint accepted;
+    longint released;
+    int outstanding = 0;
+    flr_hold_setup();
+    for (int i = 0; i < 4; i++) void'(io(1, 1, 1'b0, 32, 1'b0));
+    void'(flush_cmd(1, 1, 1'b0));
+    void'(flush_cmd(1, 1, 1'b0));
+    env.wait_op(env.sw.ring_sq(1, 1));
+    wait_writes(WRITE_DATA, 8, 20000, "eight data writes of function 1");
+    env.host.b_hold = 1'b1;
+    env.cycles(300);
+    foreach (watched[i]) if (watched[i].b < 0) outstanding++;
+    check(outstanding > 0, "no host write of function 1 outstanding at the FLR");
+    flr_under_hold(accepted, released);
+    check(watched_rsp > released, $sformatf(
+          "FLR of function 1 answered at %0d, before the host returned its B responses at %0d", watched_rsp,
+          released));
+    check_writes_after_flr(accepted, released, "flr_b_hold");
+    flr_hold_finish();
+  endtask
+
+  // tests: coalescing with host writes held
+
+  localparam int COAL_TICK = 400;
+  localparam int COAL_TICKS = 5;
+
+  // the window the specification gives for a timer started by a CQE posted at b
+  function longint timer_early(longint b);
+    return b + longint'((COAL_TICKS - 1) * COAL_TICK);
+  endfunction
+
+  function longint timer_late(longint b);
+    return b + longint'(COAL_TICKS * COAL_TICK + 2048);
+  endfunction
+
+  // vector 1 of function 0 fires on four CQEs, or five ticks of 400 cycles after the first
+  task automatic coalescing_setup();
+    env.fw.stall_pct = 0;
+    env.be.stall_pct = 0;
+    up(0);
+    ctl_ok(CTL_TICK, 0, 0, longint'(COAL_TICK));
+    ctl_ok(CTL_VEC_COAL, 0, 1, longint'(COAL_TICKS) << 8 | 64'd3);
+    env.wait_idle();
+    watching = 1'b1;
+    fork
+      watch_writes(0);
+    join_none
+  endtask
+
+  // one CQE on vector 1, returning the index of its watched write once its B is back
+  task automatic one_cqe(int count, output int index);
+    void'(flush_cmd(0, 1));
+    wait_writes(WRITE_CQE, count, 20000, "CQE write");
+    index = nth_write(WRITE_CQE, count);
+    while (index >= 0 && watched[index].b < 0 && !failed()) @(posedge env.sys.clk);
+  endtask
+
+  task automatic t_coalescing_b_hold();
+    int cqe;
+    int msix;
+    longint last_b = -1;
+    coalescing_setup();
+
+    // threshold, with the B responses of all four CQEs held
+    env.host.b_hold = 1'b1;
+    for (int i = 0; i < 4; i++) void'(flush_cmd(0, 1, 1'b0));
+    env.wait_op(env.sw.ring_sq(0, 1));
+    wait_writes(WRITE_CQE, 4, 20000, "four CQE writes");
+    env.cycles(1500);
+    check(writes_seen(WRITE_MSIX) == 0, "MSI-X write of vector 1 before the B responses of its CQEs");
+    env.host.b_hold = 1'b0;
+    wait_writes(WRITE_MSIX, 1, 20000, "MSI-X write on the threshold");
+    for (int n = 1; n <= 4; n++) if (watched[nth_write(WRITE_CQE, n)].b > last_b) last_b = watched[nth_write(WRITE_CQE, n)].b;
+    msix = nth_write(WRITE_MSIX, 1);
+    check(watched[msix].aw > last_b, $sformatf("MSI-X AW at %0d before the last CQE B response at %0d",
+                                               watched[msix].aw, last_b));
+    $display("measure: coalescing_b_hold threshold last CQE B to MSI-X AW %0d cycles", watched[msix].aw - last_b);
+    env.wait_idle();
+
+    // timer, with the B response of its CQE held for twice the aggregation time
+    env.host.b_hold = 1'b1;
+    void'(flush_cmd(0, 1));
+    wait_writes(WRITE_CQE, 5, 20000, "CQE write");
+    env.cycles(2 * COAL_TICKS * COAL_TICK);
+    check(writes_seen(WRITE_MSIX) == 1, "MSI-X write of vector 1 before the B response of its CQE");
+    env.host.b_hold = 1'b0;
+    wait_writes(WRITE_MSIX, 2, 3 * COAL_TICKS * COAL_TICK + 4096, "MSI-X write on the timer");
+    cqe = nth_write(WRITE_CQE, 5);
+    msix = nth_write(WRITE_MSIX, 2);
+    check(watched[msix].aw >= timer_early(watched[cqe].b), $sformatf(
+          "MSI-X AW at %0d, before the timer started by the CQE B response at %0d can run out",
+          watched[msix].aw, watched[cqe].b));
+    check(watched[msix].offered <= timer_late(watched[cqe].b), $sformatf(
+          "MSI-X AW offered at %0d, after the timer started by the CQE B response at %0d ran out",
+          watched[msix].offered, watched[cqe].b));
+    $display("measure: coalescing_b_hold timer CQE B to MSI-X AW %0d cycles, window %0d to %0d",
+             watched[msix].aw - watched[cqe].b, timer_early(0), timer_late(0));
+    env.wait_idle();
+
+    // timer, with AWREADY low from before the window until just before its end
+    one_cqe(6, cqe);
+    while (env.cycle < timer_early(watched[cqe].b) - 100 && !failed()) @(posedge env.sys.clk);
+    env.host.aw_hold = 1'b1;
+    while (env.cycle < timer_late(watched[cqe].b) - 16 && !failed()) @(posedge env.sys.clk);
+    env.host.aw_hold = 1'b0;
+    wait_writes(WRITE_MSIX, 3, 4096, "MSI-X write after AWREADY rose");
+    msix = nth_write(WRITE_MSIX, 3);
+    check(watched[msix].offered >= timer_early(watched[cqe].b) &&
+          watched[msix].offered <= timer_late(watched[cqe].b), $sformatf(
+          "MSI-X AW offered at %0d, outside the window of %0d to %0d", watched[msix].offered,
+          timer_early(watched[cqe].b), timer_late(watched[cqe].b)));
+    $display("measure: coalescing_b_hold held AW offered %0d taken %0d cycles after the CQE B response",
+             watched[msix].offered - watched[cqe].b, watched[msix].aw - watched[cqe].b);
+    env.wait_idle();
+    watching = 1'b0;
+    check(ocn_model_msix_sent(0, 1) == 3, $sformatf("vector 1 sent %0d MSI-X writes, expected 3",
+                                                    ocn_model_msix_sent(0, 1)));
+    finish();
+  endtask
+
+  // The host holds AWREADY low from before the timer's window until 1,000
+  // cycles after its end. The vector must fire inside the window, and its
+  // write is taken when AWREADY rises.
+  task automatic t_coalescing_aw_hold();
+    int cqe;
+    int msix;
+    longint released;
+    coalescing_setup();
+    one_cqe(1, cqe);
+    while (env.cycle < timer_early(watched[cqe].b) - 100 && !failed()) @(posedge env.sys.clk);
+    env.host.aw_hold = 1'b1;
+    while (env.cycle < timer_late(watched[cqe].b) + 1000 && !failed()) @(posedge env.sys.clk);
+    env.host.aw_hold = 1'b0;
+    released = env.cycle;
+    wait_writes(WRITE_MSIX, 1, 4096, "MSI-X write after AWREADY rose");
+    msix = nth_write(WRITE_MSIX, 1);
+    check(watched[msix].offered >= timer_early(watched[cqe].b) &&
+          watched[msix].offered <= timer_late(watched[cqe].b), $sformatf(
+          "MSI-X AW offered at %0d, outside the window of %0d to %0d", watched[msix].offered,
+          timer_early(watched[cqe].b), timer_late(watched[cqe].b)));
+    check(watched[msix].aw >= released, "MSI-X AW taken while AWREADY was held low");
+    $display("measure: coalescing_aw_hold AW offered %0d taken %0d cycles after the CQE B response",
+             watched[msix].offered - watched[cqe].b, watched[msix].aw - watched[cqe].b);
+    env.wait_idle();
+    watching = 1'b0;
+    check(ocn_model_msix_sent(0, 1) == 1, $sformatf("vector 1 sent %0d MSI-X writes, expected 1",
+                                                    ocn_model_msix_sent(0, 1)));
+    finish();
   endtask
 
 endclass
