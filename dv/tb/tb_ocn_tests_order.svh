@@ -849,8 +849,7 @@ class tb_ocn_tests_order extends tb_ocn_tests_reset;
     watching = 1'b0;
   endtask
 
-  // The rules of the specification on host writes of a function after its FLR
-  // starts, which is at most 8 cycles after the control port takes it. A CQE
+  // The FLR starts at most 8 cycles after the control port takes it. A CQE
   // write counts as issued when its AW is first offered.
   function void check_writes_after_flr(longint accepted, longint released, string round);
     longint start = accepted + 8;
@@ -979,7 +978,7 @@ class tb_ocn_tests_order extends tb_ocn_tests_reset;
   localparam int COAL_TICK = 400;
   localparam int COAL_TICKS = 5;
 
-  // the window the specification gives for a timer started by a CQE posted at b
+  // timer window of a CQE posted at b
   function longint timer_early(longint b);
     return b + longint'((COAL_TICKS - 1) * COAL_TICK);
   endfunction
