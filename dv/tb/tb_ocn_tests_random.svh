@@ -123,12 +123,15 @@ class tb_ocn_tests_random extends tb_ocn_tests_traffic;
   endfunction
 
   // A fifth of the commands with a list enter it in the last 8 entries of a
-  // page, few enough that the list always chains to a second list page.
+  // page, few enough that the list always chains to a second list page. The
+  // first command with a list and every tenth after it do so in any case,
+  // because seeds with few lists fell short of one in twenty by chance alone.
   function int draw_list_offset(int mps, int length, int offset);
     int page = 4096 << mps;
     int entries = length <= page - offset ? 0 : (length - (page - offset) + page - 1) / page;
     int room = entries - 1 < 8 ? entries - 1 : 8;
-    if (entries >= 2 && rng.percent(20)) return page - 8 * rng.range(1, room);
+    int lists = count.exists("commands with PRP lists") ? count["commands with PRP lists"] : 0;
+    if (entries >= 2 && (rng.percent(20) || lists % 10 == 0)) return page - 8 * rng.range(1, room);
     return rng.percent(50) ? 8 * rng.range(0, page / 8 - 1) : 0;
   endfunction
 
