@@ -52,10 +52,12 @@ module ocn_fetch_arb_cfg
   tag_cnt_t                 new_res;
   tag_cnt_t                 new_cap;
   logic       [TAG_LIM_W:0] new_sum;
+  tag_lim_t                 new_tag_limit;
   logic       [       15:0] new_quantum;
   slot_cnt_t                new_limit;
   ctl_rc_e                  rc;
   logic                     write_en;
+  arb_cfg_t                 old_cfg;
   arb_cfg_t                 write_cfg;
 
   assign func_index = req_func_r[FIDX_W-1:0];
@@ -64,50 +66,54 @@ module ocn_fetch_arb_cfg
   assign new_cap = req_arg_r[28:16];
   assign new_sum = (TAG_LIM_W + 1)'(res_sum_r) - (TAG_LIM_W + 1)'(cfg_r[func_index].tag_res) +
       (TAG_LIM_W + 1)'(new_res);
+  assign new_tag_limit = tag_lim_t'(new_res) + tag_lim_t'(new_cap);
   assign new_quantum = req_arg_r[15:0];
   assign new_limit = req_arg_r[5:0];
 
-  // checks and the new settings of the request's function
+  // checks of the request
   always_comb begin
     rc = CR_INVALID;
-    write_en = 1'b0;
-    write_cfg = cfg_r[func_index];
     case (req_op_r)
       CTL_TAG_PART: begin
         if (func_ok && new_sum <= (TAG_LIM_W + 1)'(IO_POOL)) begin
           rc = CR_OK;
-          write_en = 1'b1;
-          write_cfg.tag_res = new_res;
-          write_cfg.tag_limit = tag_lim_t'(new_res) + tag_lim_t'(new_cap);
         end
       end
       CTL_FETCH_WEIGHT: begin
         if (func_ok && new_quantum != '0) begin
           rc = CR_OK;
-          write_en = 1'b1;
-          write_cfg.quantum = new_quantum;
         end
       end
       CTL_ARB: begin
         if (func_ok) begin
           rc = CR_OK;
-          write_en = 1'b1;
-          write_cfg.ab = req_arg_r[2:0];
-          write_cfg.lpw = req_arg_r[15:8];
-          write_cfg.mpw = req_arg_r[23:16];
-          write_cfg.hpw = req_arg_r[31:24];
         end
       end
       CTL_FETCH_LIMIT: begin
         if (func_ok && new_limit != '0 && new_limit <= slot_cnt_t'(FETCH_RD_SLOTS)) begin
           rc = CR_OK;
-          write_en = 1'b1;
-          write_cfg.fetch_limit = new_limit;
         end
       end
       default: ;
     endcase
   end
+
+  assign write_en = rc == CR_OK;
+
+  // new settings of the request's function
+  // Built in one assignment, because the coverage build of Verilator 5.052
+  // can drop the upper word of a wide struct filled field by field.
+  assign old_cfg = cfg_r[func_index];
+  assign write_cfg = '{
+          tag_res: (req_op_r == CTL_TAG_PART) ? new_res : old_cfg.tag_res,
+          tag_limit: (req_op_r == CTL_TAG_PART) ? new_tag_limit : old_cfg.tag_limit,
+          quantum: (req_op_r == CTL_FETCH_WEIGHT) ? new_quantum : old_cfg.quantum,
+          ab: (req_op_r == CTL_ARB) ? req_arg_r[2:0] : old_cfg.ab,
+          hpw: (req_op_r == CTL_ARB) ? req_arg_r[31:24] : old_cfg.hpw,
+          mpw: (req_op_r == CTL_ARB) ? req_arg_r[23:16] : old_cfg.mpw,
+          lpw: (req_op_r == CTL_ARB) ? req_arg_r[15:8] : old_cfg.lpw,
+          fetch_limit: (req_op_r == CTL_FETCH_LIMIT) ? new_limit : old_cfg.fetch_limit
+      };
 
   // request sequence
   always_ff @(posedge i_clk) begin
