@@ -25,6 +25,7 @@ rtl/buf_axi/ocn_buf_axi.sv
 rtl/fetch_arb/ocn_fetch_arb_cfg.sv
 rtl/fetch_arb/ocn_fetch_arb_credit.sv
 rtl/fetch_arb/ocn_fetch_arb_sel.sv
+rtl/fetch_arb/ocn_fetch_arb_list_store.sv
 rtl/fetch_arb/ocn_fetch_arb_list.sv
 rtl/fetch_arb/ocn_fetch_arb.sv
 rtl/sqe_fetch/ocn_sqe_fetch_emit.sv

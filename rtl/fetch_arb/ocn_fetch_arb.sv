@@ -87,6 +87,7 @@ module ocn_fetch_arb
   logic                                     grant_in_ready;
   logic        [GRANT_CNT_W-1:0]            grant_count;
   logic                                     hold;
+  logic                                     pick_hold;
 
   // credits
   logic        [      FUNCS-1:0][      3:0] tag_cap;
@@ -160,8 +161,9 @@ module ocn_fetch_arb
   );
 
   // A pick reaches the grant queue two cycles later, so picks stop while the
-  // queue could not take it.
-  assign hold = settle || (32'(grant_count) + 32'(pop_pending) >= GRANT_DEPTH);
+  // queue could not take it, and while the list unit starts an operation that
+  // a pop would meet in its pipeline.
+  assign hold = settle || pick_hold || (32'(grant_count) + 32'(pop_pending) >= GRANT_DEPTH);
 
   ocn_fetch_arb_sel #(
       .FUNCS(FUNCS)
@@ -205,6 +207,7 @@ module ocn_fetch_arb
       .i_qbcast       (qbcast),
       .i_pop_valid    (pick_valid),
       .i_pop          (pick),
+      .o_pick_hold    (pick_hold),
       .i_func_cfg     (i_func_cfg),
       .i_func_rst     (i_func_rst),
       .o_grant_valid  (list_grant_valid),

@@ -22,6 +22,7 @@ module ocn_fetch_arb_list
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        i_pop_valid,
     input  pick_t       i_pop,
+    output logic        o_pick_hold,
 
     // function state
     input func_cfg_t [FUNCS-1:0] i_func_cfg,
@@ -42,98 +43,129 @@ module ocn_fetch_arb_list
 
   localparam int SLOTS = NUM_IOQ + FUNCS;
   localparam int FIDX_W = (FUNCS > 1) ? $clog2(FUNCS) : 1;
-  localparam int META_W = $bits(sq_meta_t);
   localparam int SLOTS_W = $clog2(SLOTS + 1);
+  localparam int ENDS_ADDR_W = FIDX_W + LIST_W;
+  localparam int ENDS_DEPTH = 2 ** ENDS_ADDR_W;
+  localparam int RUN_MAX = 3;
+  localparam int RUN_W = 2;
 
   typedef logic [FIDX_W-1:0] fidx_t;
+  typedef logic [ENDS_ADDR_W-1:0] ends_addr_t;
 
-  // per-SQ state
-  ready_state_e                          state_r          [SLOTS];
+  // flags kept in flops, cleared by reset
   logic         [  SLOTS-1:0]            valid_r;
-  logic         [  SLOTS-1:0]            deleting_r;
-
-  // list ends, qualified by the non-empty flags
-  qidx_t                                 head_r           [FUNCS] [LISTS];
-  qidx_t                                 tail_r           [FUNCS] [LISTS];
   logic         [  FUNCS-1:0][LISTS-1:0] nonempty_r;
 
-  // operation select
+  // read stage
   logic         [        1:0]            source_req;
   logic         [        1:0]            source_grant;
   logic                                  source_any;
-  logic                                  source_valid;
+  logic                                  source_open;
+  logic                                  qbcast_op;
+  logic                                  qbcast_clash;
+  logic                                  done_clash;
+  logic                                  notify_clash;
+  list_op_e                              qbcast_kind;
+  logic                                  qbcast_take;
+  logic                                  nonpop_issue;
+  logic         [  RUN_W-1:0]            run_r;
   logic                                  r_valid;
   list_op_e                              r_kind;
   qidx_t                                 r_addr;
-  fidx_t                                 pop_func;
+  fidx_t                                 pop_fidx;
 
-  // write stage registers
+  // lookup stage
+  logic                                  l_valid_r;
+  logic                                  l_pop_r;
+  list_op_e                              l_kind_r;
+  qidx_t                                 l_addr_r;
+  grant_done_t                           l_done_r;
+  sq_meta_t                              l_meta_new_r;
+  pick_t                                 l_pick_r;
+  logic                                  l_sq_valid_r;
+  logic                                  l_pop;
+  fidx_t                                 l_pick_fidx;
+  logic                                  l_pop_hit;
+  logic                                  l_pop_last;
+  sq_meta_t                              l_meta;
+  sq_word_t                              l_word;
+  ready_state_e                          l_state;
+  logic                                  l_deleting;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // a build with one function indexes by the low bit only
+  func_t                                 l_func;
+  /* verilator lint_on UNUSEDSIGNAL */
+  fidx_t                                 l_fidx;
+  list_t                                 l_append_list;
+  list_t                                 l_list;
+  logic                                  l_live;
+  ready_state_e                          l_state_nxt;
+  logic                                  l_valid_nxt;
+  logic                                  l_deleting_nxt;
+  logic                                  l_append;
+  logic                                  l_unlink;
+  logic                                  l_idle;
+  logic                                  l_ret;
+  logic                                  l_list_nonempty;
+  logic                                  l_append_empty;
+
+  // write stage
   logic                                  w_valid_r;
   list_op_e                              w_kind_r;
   qidx_t                                 w_addr_r;
-  grant_done_t                           w_done_r;
+  credit_ret_t                           w_ret_data_r;
   sq_meta_t                              w_meta_new_r;
-  pick_t                                 w_pop_r;
-  logic                                  r_same_sq;
+  list_t                                 w_pick_list_r;
   ready_state_e                          w_state_r;
   logic                                  w_sq_valid_r;
-  logic                                  w_sq_deleting_r;
+  logic                                  w_deleting_r;
+  ready_state_e                          w_state_nxt_r;
+  logic                                  w_valid_nxt_r;
+  logic                                  w_deleting_nxt_r;
+  logic                                  w_append_r;
+  logic                                  w_append_empty_r;
+  logic                                  w_unlink_r;
+  logic                                  w_idle_r;
+  logic                                  w_ret_r;
+  logic                                  w_clear;
+  list_t                                 w_word_list_r;
+  list_t                                 w_append_list_r;
+  fidx_t                                 w_fidx_r;
+  list_t                                 w_list_r;
+  list_ends_t                            w_pop_ends_r;
+  logic                                  w_pop_last_r;
 
-  // link rams and their last writes
-  qidx_t                                 next_rd_data;
-  qidx_t                                 prev_rd_data;
-  list_t                                 list_rd_data;
-  logic         [ META_W-1:0]            meta_rd_data;
+  // store ports
+  sq_meta_t                              meta_rd_data;
+  sq_word_t                              word_rd_data;
+  logic                                  word_rd_en;
+  logic                                  word_wr_en;
+  sq_word_t                              word_wr_data;
+  logic                                  link_rd_en;
+  qidx_t                                 link_rd_addr;
+  qidx_t                                 link_next;
+  qidx_t                                 link_prev;
   logic                                  next_wr_en;
   qidx_t                                 next_wr_addr;
   qidx_t                                 next_wr_data;
   logic                                  prev_wr_en;
   qidx_t                                 prev_wr_addr;
   qidx_t                                 prev_wr_data;
-  logic                                  list_wr_en;
-  list_t                                 list_wr_data;
   logic                                  meta_wr_en;
-  logic                                  next_pend_en_r;
-  qidx_t                                 next_pend_addr_r;
-  qidx_t                                 next_pend_data_r;
-  logic                                  prev_pend_en_r;
-  qidx_t                                 prev_pend_addr_r;
-  qidx_t                                 prev_pend_data_r;
-  logic                                  next_last_en_r;
-  qidx_t                                 next_last_addr_r;
-  qidx_t                                 next_last_data_r;
-  logic                                  prev_last_en_r;
-  qidx_t                                 prev_last_addr_r;
-  qidx_t                                 prev_last_data_r;
-  logic                                  list_last_en_r;
-  qidx_t                                 list_last_addr_r;
-  list_t                                 list_last_data_r;
-  logic                                  meta_last_en_r;
-  qidx_t                                 meta_last_addr_r;
-  sq_meta_t                              meta_last_data_r;
+  logic                                  ends_rd_en;
+  ends_addr_t                            ends_rd_addr;
+  list_ends_t                            ends_rd_data;
+  logic                                  ends_wr_en;
+  list_ends_t                            ends_wr_data;
 
   // write stage view
-  sq_meta_t                              meta;
-  list_t                                 link_list;
-  qidx_t                                 link_next;
-  qidx_t                                 link_prev;
   ready_state_e                          state;
   logic                                  sq_valid;
   logic                                  sq_deleting;
   logic                                  is_pop;
-  logic                                  unlink_sel;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // a build with one function indexes by the low bit only
-  func_t                                 act_func;
-  /* verilator lint_on UNUSEDSIGNAL */
-  fidx_t                                 act_fidx;
-  list_t                                 act_list;
-  list_t                                 append_list;
   logic                                  act_nonempty;
   qidx_t                                 act_head;
   qidx_t                                 act_tail;
-  logic                                  func_in_rst;
-  logic                                  sq_live;
 
   // write stage actions
   ready_state_e                          state_nxt;
@@ -141,7 +173,6 @@ module ocn_fetch_arb_list
   logic                                  deleting_nxt;
   logic                                  do_append;
   logic                                  do_unlink;
-  logic                                  pop_hit;
   logic                                  idle_pulse;
   logic                                  ret_valid;
   logic                                  head_we;
@@ -154,10 +185,35 @@ module ocn_fetch_arb_list
   qidx_t                                 sq_idle_r;
   logic         [SLOTS_W-1:0]            service_count_r  [FUNCS];
 
-  // Operation select. A pop from the pick stage always wins the slot. Queue
-  // broadcasts come next, so a notify never overtakes the create before it,
-  // and grant dones and notifies take turns.
-  assign source_req = (i_pop_valid || i_qbcast_valid) ? 2'b00 : {i_notify_valid, i_done_valid};
+  // Operation select. A pop from the pick stage always wins the read stage.
+  // Queue broadcasts come next, so a notify never overtakes the create before
+  // it, and grant dones and notifies take turns.
+  always_comb begin
+    qbcast_op   = 1'b1;
+    qbcast_kind = LOP_CREATE;
+    case (i_qbcast.kind)
+      QB_SQ_CREATE:       qbcast_kind = LOP_CREATE;
+      QB_SQ_DELETE_START: qbcast_kind = LOP_DELETE;
+      QB_SQ_INVALIDATE:   qbcast_kind = LOP_INVAL;
+      default:            qbcast_op = 1'b0;
+    endcase
+  end
+
+  // An operation waits while one on the same SQ is still to be written,
+  // because the ready word and valid flag it reads are not forwarded.
+  assign qbcast_clash = (l_valid_r && !l_pop_r && l_addr_r == i_qbcast.qidx) ||
+      (w_valid_r && w_addr_r == i_qbcast.qidx);
+  assign done_clash = (l_valid_r && !l_pop_r && l_addr_r == i_done.qidx) ||
+      (w_valid_r && w_addr_r == i_done.qidx);
+  assign notify_clash = (l_valid_r && !l_pop_r && l_addr_r == i_notify) ||
+      (w_valid_r && w_addr_r == i_notify);
+
+  // After RUN_MAX operations in a row one cycle is left free, in which the
+  // selector may pick, so a stream of doorbells never stops the grants.
+  assign source_open = !i_pop_valid && run_r != RUN_W'(RUN_MAX);
+  assign qbcast_take = source_open && i_qbcast_valid && !(qbcast_op && qbcast_clash);
+  assign source_req = (!source_open || i_qbcast_valid) ? 2'b00 :
+      {i_notify_valid && !notify_clash, i_done_valid && !done_clash};
 
   ocn_rr_pick #(
       .N(2)
@@ -171,295 +227,260 @@ module ocn_fetch_arb_list
       .o_index  ()
   );
 
-  assign source_valid = !i_pop_valid && (i_qbcast_valid || source_any);
-  assign o_qbcast_ready = !i_pop_valid && i_qbcast_valid;
+  assign o_qbcast_ready = qbcast_take;
   assign o_done_ready = source_grant[0];
   assign o_notify_ready = source_grant[1];
 
-  assign pop_func = i_pop.func[FIDX_W-1:0];
+  assign nonpop_issue = (qbcast_take && qbcast_op) || source_any;
+  assign r_valid = i_pop_valid || nonpop_issue;
 
-  always_comb begin
-    r_valid = 1'b0;
-    r_kind  = LOP_NOTIFY;
-    r_addr  = i_notify;
-    if (i_pop_valid) begin
-      r_valid = 1'b1;
-      r_kind  = LOP_POP;
-      r_addr  = nonempty_r[pop_func][i_pop.list] ? head_r[pop_func][i_pop.list] : '0;
-    end else if (i_qbcast_valid) begin
-      r_addr = i_qbcast.qidx;
-      case (i_qbcast.kind)
-        QB_SQ_CREATE: begin
-          r_valid = 1'b1;
-          r_kind  = LOP_CREATE;
-        end
-        QB_SQ_DELETE_START: begin
-          r_valid = 1'b1;
-          r_kind  = LOP_DELETE;
-        end
-        QB_SQ_INVALIDATE: begin
-          r_valid = 1'b1;
-          r_kind  = LOP_INVAL;
-        end
-        default: r_valid = 1'b0;
-      endcase
-    end else if (source_grant[0]) begin
-      r_valid = 1'b1;
-      r_kind  = LOP_DONE;
-      r_addr  = i_done.qidx;
-    end else if (source_grant[1]) begin
-      r_valid = 1'b1;
-      r_kind  = LOP_NOTIFY;
-      r_addr  = i_notify;
+  // A pop that follows an operation in the lookup stage would read the list
+  // end RAM in the same cycle, so no pick is made in a cycle that issues one.
+  assign o_pick_hold = nonpop_issue;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r <= '0;
+    end else begin
+      run_r <= nonpop_issue ? run_r + 1'b1 : '0;
     end
   end
+
+  always_comb begin
+    r_kind = LOP_NOTIFY;
+    r_addr = i_notify;
+    if (i_pop_valid) begin
+      r_kind = LOP_POP;
+    end else if (qbcast_take) begin
+      r_kind = qbcast_kind;
+      r_addr = i_qbcast.qidx;
+    end else if (source_grant[0]) begin
+      r_kind = LOP_DONE;
+      r_addr = i_done.qidx;
+    end
+  end
+
+  assign pop_fidx = i_pop.func[FIDX_W-1:0];
+
+  // lookup stage registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      l_valid_r <= 1'b0;
+    end else begin
+      l_valid_r <= r_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (r_valid) begin
+      l_pop_r <= i_pop_valid;
+      l_kind_r <= r_kind;
+      l_addr_r <= r_addr;
+      l_done_r <= i_done;
+      l_meta_new_r <= '{func: i_qbcast.func, qclass: i_qbcast.qclass};
+      l_pick_r <= i_pop;
+      l_sq_valid_r <= valid_r[r_addr];
+    end
+  end
+
+  // pop: the list ends were read in the read stage
+  assign l_pop = l_valid_r && l_pop_r;
+  assign l_pick_fidx = l_pick_r.func[FIDX_W-1:0];
+  assign l_pop_hit = nonempty_r[l_pick_fidx][l_pick_r.list] && !i_func_rst[l_pick_fidx];
+  assign l_pop_last = ends_rd_data.head == ends_rd_data.tail;
+
+  // Other operations see the SQ as idle once it is invalid, because RAM
+  // words are not cleared by reset. A pop in the write stage rewrites the
+  // ready word of its head in this cycle, which a read issued a cycle earlier
+  // could not see.
+  always_comb begin
+    l_meta = meta_rd_data;
+    l_word = word_rd_data;
+    if (w_valid_r && w_kind_r == LOP_POP && w_addr_r == l_addr_r) begin
+      l_word = '{list: w_pick_list_r, state: RS_SERVICE, deleting: 1'b0};
+    end
+  end
+
+  assign l_state = l_sq_valid_r ? l_word.state : RS_IDLE;
+  assign l_deleting = l_sq_valid_r && l_word.deleting;
+  assign l_func = l_meta.func;
+  assign l_fidx = l_func[FIDX_W-1:0];
+
+  always_comb begin
+    if (is_admin_qidx(l_addr_r)) begin
+      l_append_list = LIST_ADMIN;
+    end else if (i_func_cfg[l_fidx].ams == AMS_WRR) begin
+      l_append_list = list_t'(l_meta.qclass) + LIST_URGENT;
+    end else begin
+      l_append_list = LIST_RR;
+    end
+  end
+
+  assign l_live = l_sq_valid_r && !l_deleting && !i_func_rst[l_fidx];
+
+  // ready state transitions
+  always_comb begin
+    l_state_nxt = l_state;
+    l_valid_nxt = l_sq_valid_r;
+    l_deleting_nxt = l_deleting;
+    l_append = 1'b0;
+    l_unlink = 1'b0;
+    l_idle = 1'b0;
+    l_ret = 1'b0;
+    case (l_kind_r)
+      LOP_NOTIFY: begin
+        if (l_live && l_state == RS_IDLE) begin
+          l_append = 1'b1;
+          l_state_nxt = RS_QUEUED;
+        end else if (l_live && l_state == RS_SERVICE) begin
+          l_state_nxt = RS_REARM;
+        end
+      end
+      LOP_DONE: begin
+        l_ret = l_done_r.unused != '0;
+        if (l_state == RS_SERVICE || l_state == RS_REARM) begin
+          if (l_live && (l_done_r.more || l_state == RS_REARM)) begin
+            l_append = 1'b1;
+            l_state_nxt = RS_QUEUED;
+          end else begin
+            l_state_nxt = RS_IDLE;
+            l_idle = l_deleting;
+          end
+        end
+      end
+      LOP_DELETE: begin
+        l_deleting_nxt = 1'b1;
+        case (l_state)
+          RS_QUEUED: begin
+            l_unlink = 1'b1;
+            l_state_nxt = RS_IDLE;
+            l_idle = 1'b1;
+          end
+          RS_IDLE:  l_idle = 1'b1;
+          RS_REARM: l_state_nxt = RS_SERVICE;
+          default:  ;
+        endcase
+      end
+      LOP_CREATE, LOP_INVAL: begin
+        l_unlink = l_state == RS_QUEUED;
+        l_state_nxt = RS_IDLE;
+        l_valid_nxt = l_kind_r == LOP_CREATE;
+        l_deleting_nxt = 1'b0;
+      end
+      default: ;
+    endcase
+  end
+
+  assign l_list = l_unlink ? l_word.list : l_append_list;
+
+  // An append to an empty list sets the flag here, a cycle ahead of the list
+  // end write, so the selector sees it sooner. The write stage may be
+  // emptying the same list in this cycle.
+  assign w_clear = w_valid_r && do_unlink && act_head == w_addr_r && act_tail == w_addr_r;
+  assign l_list_nonempty = nonempty_r[l_fidx][l_list] && !(w_clear && w_fidx_r == l_fidx &&
+      w_list_r == l_list);
+  assign l_append_empty = l_valid_r && !l_pop_r && l_append && !l_list_nonempty;
+
+  // store reads
+  assign ends_rd_en = i_pop_valid || (l_valid_r && !l_pop_r);
+  assign ends_rd_addr = i_pop_valid ? {pop_fidx, i_pop.list} : {l_fidx, l_list};
+  assign word_rd_en = nonpop_issue;
+  assign link_rd_en = (l_pop && l_pop_hit) || (l_valid_r && !l_pop_r);
+  assign link_rd_addr = l_pop_r ? ends_rd_data.head : l_addr_r;
 
   // write stage registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       w_valid_r <= 1'b0;
     end else begin
-      w_valid_r <= r_valid;
+      w_valid_r <= l_valid_r && (!l_pop_r || l_pop_hit);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (r_valid) begin
-      w_kind_r <= r_kind;
-      w_addr_r <= r_addr;
-      w_done_r <= i_done;
-      w_meta_new_r <= '{func: i_qbcast.func, qclass: i_qbcast.qclass};
-      w_pop_r <= i_pop;
+    if (l_valid_r) begin
+      w_kind_r <= l_kind_r;
+      w_addr_r <= l_pop_r ? ends_rd_data.head : l_addr_r;
+      w_ret_data_r <= '{
+          func: l_done_r.func,
+          count: l_done_r.unused,
+          admin: is_admin_qidx(l_done_r.qidx),
+          pool: l_done_r.admin_pool,
+          slot: 1'b0
+      };
+      w_meta_new_r <= l_meta_new_r;
+      w_pick_list_r <= l_pick_r.list;
+      w_state_r <= l_pop_r ? RS_QUEUED : l_state;
+      w_state_nxt_r <= l_pop_r ? RS_SERVICE : l_state_nxt;
+      w_valid_nxt_r <= l_pop_r || l_valid_nxt;
+      w_deleting_nxt_r <= !l_pop_r && l_deleting_nxt;
+      w_sq_valid_r <= l_pop_r || l_sq_valid_r;
+      w_deleting_r <= !l_pop_r && l_deleting;
+      w_append_r <= !l_pop_r && l_append;
+      w_append_empty_r <= l_append_empty;
+      w_unlink_r <= !l_pop_r && l_unlink;
+      w_idle_r <= !l_pop_r && l_idle;
+      w_ret_r <= !l_pop_r && l_ret;
+      w_word_list_r <= l_word.list;
+      w_append_list_r <= l_append_list;
+      w_fidx_r <= l_pop_r ? l_pick_fidx : l_fidx;
+      w_list_r <= l_pop_r ? l_pick_r.list : l_list;
+      w_pop_ends_r <= ends_rd_data;
+      w_pop_last_r <= l_pop_last;
     end
   end
 
-  // The SQ state is read out in the read stage, which keeps the 1,088-way select
-  // out of the write stage. An op on the SQ being written takes the new state.
-  assign r_same_sq = w_valid_r && w_addr_r == r_addr;
-
-  always_ff @(posedge i_clk) begin
-    if (r_valid) begin
-      w_state_r <= r_same_sq ? state_nxt : state_r[r_addr];
-      w_sq_valid_r <= r_same_sq ? valid_nxt : valid_r[r_addr];
-      w_sq_deleting_r <= r_same_sq ? deleting_nxt : deleting_r[r_addr];
-    end
-  end
-
-  // link rams
-  // The next and previous link writes are registered and made a cycle late,
-  // because their address is a list end picked late in the write stage and
-  // drives the row and lane mask pins of every macro bank.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      next_pend_en_r <= 1'b0;
-      prev_pend_en_r <= 1'b0;
-    end else begin
-      next_pend_en_r <= next_wr_en;
-      prev_pend_en_r <= prev_wr_en;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    next_pend_addr_r <= next_wr_addr;
-    next_pend_data_r <= next_wr_data;
-    prev_pend_addr_r <= prev_wr_addr;
-    prev_pend_data_r <= prev_wr_data;
-  end
-
-  ocn_ram_1r1w #(
-      .WIDTH(QIDX_W),
-      .DEPTH(SLOTS)
-  ) u_next (
-      .i_clk    (i_clk),
-      .i_wr_en  (next_pend_en_r),
-      .i_wr_addr(next_pend_addr_r),
-      .i_wr_data(next_pend_data_r),
-      .i_rd_en  (r_valid),
-      .i_rd_addr(r_addr),
-      .o_rd_data(next_rd_data)
+  ocn_fetch_arb_list_store #(
+      .SLOTS     (SLOTS),
+      .ENDS_DEPTH(ENDS_DEPTH)
+  ) u_store (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_meta_rd_en  (nonpop_issue),
+      .i_meta_rd_addr(r_addr),
+      .o_meta        (meta_rd_data),
+      .i_meta_wr_en  (meta_wr_en),
+      .i_meta_wr_addr(w_addr_r),
+      .i_meta_wr_data(w_meta_new_r),
+      .i_word_rd_en  (word_rd_en),
+      .i_word_rd_addr(r_addr),
+      .o_word        (word_rd_data),
+      .i_word_wr_en  (word_wr_en),
+      .i_word_wr_addr(w_addr_r),
+      .i_word_wr_data(word_wr_data),
+      .i_link_rd_en  (link_rd_en),
+      .i_link_rd_addr(link_rd_addr),
+      .o_next        (link_next),
+      .o_prev        (link_prev),
+      .i_next_wr_en  (next_wr_en),
+      .i_next_wr_addr(next_wr_addr),
+      .i_next_wr_data(next_wr_data),
+      .i_prev_wr_en  (prev_wr_en),
+      .i_prev_wr_addr(prev_wr_addr),
+      .i_prev_wr_data(prev_wr_data),
+      .i_ends_rd_en  (ends_rd_en),
+      .i_ends_rd_addr(ends_rd_addr),
+      .o_ends        (ends_rd_data),
+      .i_ends_wr_en  (ends_wr_en),
+      .i_ends_wr_addr({w_fidx_r, w_list_r}),
+      .i_ends_wr_data(ends_wr_data)
   );
-
-  ocn_ram_1r1w #(
-      .WIDTH(QIDX_W),
-      .DEPTH(SLOTS)
-  ) u_prev (
-      .i_clk    (i_clk),
-      .i_wr_en  (prev_pend_en_r),
-      .i_wr_addr(prev_pend_addr_r),
-      .i_wr_data(prev_pend_data_r),
-      .i_rd_en  (r_valid),
-      .i_rd_addr(r_addr),
-      .o_rd_data(prev_rd_data)
-  );
-
-  ocn_ram_1r1w #(
-      .WIDTH(LIST_W),
-      .DEPTH(SLOTS)
-  ) u_list (
-      .i_clk    (i_clk),
-      .i_wr_en  (list_wr_en),
-      .i_wr_addr(w_addr_r),
-      .i_wr_data(list_wr_data),
-      .i_rd_en  (r_valid),
-      .i_rd_addr(r_addr),
-      .o_rd_data(list_rd_data)
-  );
-
-  ocn_ram_1r1w #(
-      .WIDTH(META_W),
-      .DEPTH(SLOTS)
-  ) u_meta (
-      .i_clk    (i_clk),
-      .i_wr_en  (meta_wr_en),
-      .i_wr_addr(w_addr_r),
-      .i_wr_data(w_meta_new_r),
-      .i_rd_en  (r_valid),
-      .i_rd_addr(r_addr),
-      .o_rd_data(meta_rd_data)
-  );
-
-  // The write stage reads what the read stage fetched a cycle earlier, so
-  // the write made in that same cycle is replayed from these registers. The
-  // link writes land a cycle late, so the pending one is replayed as well.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      next_last_en_r <= 1'b0;
-      prev_last_en_r <= 1'b0;
-      list_last_en_r <= 1'b0;
-      meta_last_en_r <= 1'b0;
-    end else begin
-      next_last_en_r <= next_pend_en_r;
-      prev_last_en_r <= prev_pend_en_r;
-      list_last_en_r <= list_wr_en;
-      meta_last_en_r <= meta_wr_en;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    next_last_addr_r <= next_pend_addr_r;
-    next_last_data_r <= next_pend_data_r;
-    prev_last_addr_r <= prev_pend_addr_r;
-    prev_last_data_r <= prev_pend_data_r;
-    list_last_addr_r <= w_addr_r;
-    list_last_data_r <= list_wr_data;
-    meta_last_addr_r <= w_addr_r;
-    meta_last_data_r <= w_meta_new_r;
-  end
-
-  always_comb begin
-    if (next_pend_en_r && next_pend_addr_r == w_addr_r) begin
-      link_next = next_pend_data_r;
-    end else if (next_last_en_r && next_last_addr_r == w_addr_r) begin
-      link_next = next_last_data_r;
-    end else begin
-      link_next = next_rd_data;
-    end
-  end
-
-  always_comb begin
-    if (prev_pend_en_r && prev_pend_addr_r == w_addr_r) begin
-      link_prev = prev_pend_data_r;
-    end else if (prev_last_en_r && prev_last_addr_r == w_addr_r) begin
-      link_prev = prev_last_data_r;
-    end else begin
-      link_prev = prev_rd_data;
-    end
-  end
-
-  assign link_list = (list_last_en_r && list_last_addr_r == w_addr_r) ? list_last_data_r : list_rd_data;
-  assign meta = (meta_last_en_r && meta_last_addr_r == w_addr_r) ? meta_last_data_r : sq_meta_t'(meta_rd_data);
 
   // write stage view of the SQ and its list
+  assign is_pop = w_kind_r == LOP_POP;
   assign state = w_state_r;
   assign sq_valid = w_sq_valid_r;
-  assign sq_deleting = w_sq_deleting_r;
-  assign is_pop = w_kind_r == LOP_POP;
-  assign unlink_sel = (w_kind_r == LOP_DELETE || w_kind_r == LOP_CREATE || w_kind_r == LOP_INVAL) &&
-      state == RS_QUEUED;
-
-  assign act_func = is_pop ? w_pop_r.func : meta.func;
-  assign act_fidx = act_func[FIDX_W-1:0];
-
-  always_comb begin
-    if (is_admin_qidx(w_addr_r)) begin
-      append_list = LIST_ADMIN;
-    end else if (i_func_cfg[act_fidx].ams == AMS_WRR) begin
-      append_list = list_t'(meta.qclass) + LIST_URGENT;
-    end else begin
-      append_list = LIST_RR;
-    end
-  end
-
-  assign act_list = is_pop ? w_pop_r.list : (unlink_sel ? link_list : append_list);
-  assign act_nonempty = nonempty_r[act_fidx][act_list];
-  assign act_head = head_r[act_fidx][act_list];
-  assign act_tail = tail_r[act_fidx][act_list];
-  assign func_in_rst = i_func_rst[act_fidx];
-  assign sq_live = sq_valid && !sq_deleting && !func_in_rst;
-
-  // ready state transitions
-  always_comb begin
-    state_nxt = state;
-    valid_nxt = sq_valid;
-    deleting_nxt = sq_deleting;
-    do_append = 1'b0;
-    do_unlink = 1'b0;
-    pop_hit = 1'b0;
-    idle_pulse = 1'b0;
-    ret_valid = 1'b0;
-    case (w_kind_r)
-      LOP_NOTIFY: begin
-        if (sq_live && state == RS_IDLE) begin
-          do_append = 1'b1;
-          state_nxt = RS_QUEUED;
-        end else if (sq_live && state == RS_SERVICE) begin
-          state_nxt = RS_REARM;
-        end
-      end
-      LOP_DONE: begin
-        ret_valid = w_done_r.unused != '0;
-        if (state == RS_SERVICE || state == RS_REARM) begin
-          if (sq_live && (w_done_r.more || state == RS_REARM)) begin
-            do_append = 1'b1;
-            state_nxt = RS_QUEUED;
-          end else begin
-            state_nxt  = RS_IDLE;
-            idle_pulse = sq_deleting;
-          end
-        end
-      end
-      LOP_POP: begin
-        // the list may have changed since the pick, so the grant is dropped
-        // and its credits handed back when the head moved
-        pop_hit = act_nonempty && act_head == w_addr_r && !func_in_rst;
-        if (pop_hit) begin
-          state_nxt = RS_SERVICE;
-        end else begin
-          ret_valid = 1'b1;
-        end
-      end
-      LOP_DELETE: begin
-        deleting_nxt = 1'b1;
-        case (state)
-          RS_QUEUED: begin
-            do_unlink  = 1'b1;
-            state_nxt  = RS_IDLE;
-            idle_pulse = 1'b1;
-          end
-          RS_IDLE:  idle_pulse = 1'b1;
-          RS_REARM: state_nxt = RS_SERVICE;
-          default:  ;
-        endcase
-      end
-      LOP_CREATE, LOP_INVAL: begin
-        do_unlink = state == RS_QUEUED;
-        state_nxt = RS_IDLE;
-        valid_nxt = w_kind_r == LOP_CREATE;
-        deleting_nxt = 1'b0;
-      end
-      default: ;
-    endcase
-  end
+  assign sq_deleting = w_deleting_r;
+  assign act_nonempty = !w_append_empty_r;
+  assign act_head = is_pop ? w_pop_ends_r.head : ends_rd_data.head;
+  assign act_tail = is_pop ? w_pop_ends_r.tail : ends_rd_data.tail;
+  assign state_nxt = w_state_nxt_r;
+  assign valid_nxt = w_valid_nxt_r;
+  assign deleting_nxt = w_deleting_nxt_r;
+  assign do_append = w_append_r;
+  assign do_unlink = w_unlink_r;
+  assign idle_pulse = w_idle_r;
+  assign ret_valid = w_ret_r;
 
   // list and link updates, one list per operation
   always_comb begin
@@ -475,16 +496,11 @@ module ocn_fetch_arb_list
     prev_wr_en = 1'b0;
     prev_wr_addr = w_addr_r;
     prev_wr_data = act_tail;
-    list_wr_en = 1'b0;
-    list_wr_data = append_list;
     meta_wr_en = w_valid_r && w_kind_r == LOP_CREATE;
     if (w_valid_r && do_append) begin
-      list_wr_en = 1'b1;
       if (!act_nonempty) begin
         head_we = 1'b1;
         tail_we = 1'b1;
-        nonempty_we = 1'b1;
-        nonempty_nxt = 1'b1;
       end else begin
         next_wr_en = 1'b1;
         prev_wr_en = 1'b1;
@@ -509,46 +525,50 @@ module ocn_fetch_arb_list
         prev_wr_data = link_prev;
       end
     end
-    if (w_valid_r && pop_hit) begin
-      if (act_tail == w_addr_r) begin
-        nonempty_we = 1'b1;
-      end else begin
-        head_we  = 1'b1;
-        head_nxt = link_next;
-      end
+    // the pop that empties its list cleared the flag in the lookup stage
+    if (w_valid_r && is_pop && !w_pop_last_r) begin
+      head_we  = 1'b1;
+      head_nxt = link_next;
     end
   end
 
-  // list ends
+  assign word_wr_en = w_valid_r;
+  assign word_wr_data = '{
+          list: do_append ? w_append_list_r : (is_pop ? w_pick_list_r : w_word_list_r),
+          state: state_nxt,
+          deleting: deleting_nxt
+      };
+
+  assign ends_wr_en = head_we || tail_we;
+  assign ends_wr_data = '{
+          head: head_we ? head_nxt : act_head,
+          tail: tail_we ? tail_nxt : act_tail
+      };
+
+  // The lookup stage sets a flag or clears it for a pop, and the write stage
+  // clears one for an unlink. A pop is looked up only while the write stage
+  // is empty, and a set in the lookup stage is the later operation.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       nonempty_r <= '0;
-    end else if (nonempty_we) begin
-      nonempty_r[act_fidx][act_list] <= nonempty_nxt;
+    end else begin
+      if (nonempty_we) begin
+        nonempty_r[w_fidx_r][w_list_r] <= nonempty_nxt;
+      end
+      if (l_pop && l_pop_hit && l_pop_last) begin
+        nonempty_r[l_pick_fidx][l_pick_r.list] <= 1'b0;
+      end
+      if (l_append_empty) begin
+        nonempty_r[l_fidx][l_list] <= 1'b1;
+      end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (head_we) begin
-      head_r[act_fidx][act_list] <= head_nxt;
-    end
-    if (tail_we) begin
-      tail_r[act_fidx][act_list] <= tail_nxt;
-    end
-  end
-
-  // per-SQ state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        state_r[slot] <= RS_IDLE;
-      end
       valid_r <= '0;
-      deleting_r <= '0;
     end else if (w_valid_r) begin
-      state_r[w_addr_r] <= state_nxt;
       valid_r[w_addr_r] <= valid_nxt;
-      deleting_r[w_addr_r] <= deleting_nxt;
     end
   end
 
@@ -557,8 +577,8 @@ module ocn_fetch_arb_list
     logic up;
     logic down;
 
-    assign up = w_valid_r && pop_hit && act_fidx == fidx_t'(f);
-    assign down = w_valid_r && w_kind_r == LOP_DONE && act_fidx == fidx_t'(f)
+    assign up = l_pop && l_pop_hit && l_pick_fidx == fidx_t'(f);
+    assign down = w_valid_r && w_kind_r == LOP_DONE && w_fidx_r == fidx_t'(f)
         && (state == RS_SERVICE || state == RS_REARM);
 
     always_ff @(posedge i_clk) begin
@@ -591,35 +611,31 @@ module ocn_fetch_arb_list
   end
 
   // results
-  assign o_grant_valid = w_valid_r && is_pop && pop_hit;
+  // Grants and dropped pops leave from the lookup stage, credit returns of
+  // grant dones from the write stage, which is empty while a pop is looked up.
+  assign o_grant_valid = l_pop && l_pop_hit;
   assign o_grant = '{
-          qidx: w_addr_r,
-          func: w_pop_r.func,
-          count: w_pop_r.count,
-          admin_pool: w_pop_r.admin
+          qidx: ends_rd_data.head,
+          func: l_pick_r.func,
+          count: l_pick_r.count,
+          admin_pool: l_pick_r.admin
       };
-  assign o_pop_pending = w_valid_r && is_pop;
+  assign o_pop_pending = l_pop;
 
-  assign o_ret_valid = w_valid_r && ret_valid;
-  assign o_ret_list = is_pop ? w_pop_r.list : append_list;
+  assign o_ret_valid = (l_pop && !l_pop_hit) || (w_valid_r && ret_valid);
+  assign o_ret_list = l_pop ? l_pick_r.list : w_append_list_r;
 
   always_comb begin
-    if (is_pop) begin
+    if (l_pop) begin
       o_ret = '{
-          func: w_pop_r.func,
-          count: w_pop_r.count,
-          admin: w_pop_r.admin,
-          pool: w_pop_r.admin,
+          func: l_pick_r.func,
+          count: l_pick_r.count,
+          admin: l_pick_r.admin,
+          pool: l_pick_r.admin,
           slot: 1'b1
       };
     end else begin
-      o_ret = '{
-          func: w_done_r.func,
-          count: w_done_r.unused,
-          admin: is_admin_qidx(w_done_r.qidx),
-          pool: w_done_r.admin_pool,
-          slot: 1'b0
-      };
+      o_ret = w_ret_data_r;
     end
   end
 
@@ -628,34 +644,89 @@ module ocn_fetch_arb_list
   assign o_list_nonempty = nonempty_r;
 
 `ifndef SYNTHESIS
+  // Reference copy of every RAM word and flag, written as the write stage
+  // decides, so that each forwarding path is checked against it.
+  ready_state_e ref_state[SLOTS];
+  logic ref_deleting[SLOTS];
+  list_t ref_list[SLOTS];
+  qidx_t ref_next[SLOTS];
+  qidx_t ref_prev[SLOTS];
+  list_ends_t ref_ends[ENDS_DEPTH];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        ref_state[slot] <= RS_IDLE;
+        ref_deleting[slot] <= 1'b0;
+      end
+    end else begin
+      if (word_wr_en) begin
+        ref_state[w_addr_r] <= state_nxt;
+        ref_deleting[w_addr_r] <= deleting_nxt;
+        ref_list[w_addr_r] <= word_wr_data.list;
+      end
+      if (next_wr_en) begin
+        ref_next[next_wr_addr] <= next_wr_data;
+      end
+      if (prev_wr_en) begin
+        ref_prev[prev_wr_addr] <= prev_wr_data;
+      end
+      if (ends_wr_en) begin
+        ref_ends[{w_fidx_r, w_list_r}] <= ends_wr_data;
+      end
+    end
+  end
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop_valid |-> i_pop.list < LIST_W'(LISTS))
   else $error("ocn_fetch_arb_list: pop of a list that does not exist");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_valid |-> r_addr < QIDX_W'(SLOTS))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) nonpop_issue |-> r_addr < QIDX_W'(SLOTS))
   else $error("ocn_fetch_arb_list: queue slot out of range");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_valid_r |-> state == state_r[w_addr_r] &&
-      sq_valid == valid_r[w_addr_r] && sq_deleting == deleting_r[w_addr_r])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop_valid |-> !(l_valid_r && !l_pop_r))
+  else $error("ocn_fetch_arb_list: pop behind an operation in the lookup stage");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) l_pop |-> !w_valid_r)
+  else $error("ocn_fetch_arb_list: pop looked up beside a write");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_valid_r && !is_pop |->
+      state == ref_state[w_addr_r] && sq_deleting == ref_deleting[w_addr_r] &&
+      sq_valid == valid_r[w_addr_r])
   else $error("ocn_fetch_arb_list: SQ state lookup missed a write");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_valid_r && pop_hit |-> state == RS_QUEUED)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_valid_r && is_pop |->
+      ref_state[w_addr_r] == RS_QUEUED && !ref_deleting[w_addr_r] &&
+      ref_list[w_addr_r] == w_pick_list_r && valid_r[w_addr_r])
   else $error("ocn_fetch_arb_list: list head not queued");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_valid_r && do_unlink |-> act_nonempty)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) l_pop && l_pop_hit |->
+      ends_rd_data == ref_ends[{l_pick_fidx, l_pick_r.list}])
+  else $error("ocn_fetch_arb_list: pop read a stale list end");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_valid_r && act_nonempty &&
+      (do_append || do_unlink) |-> act_head == ref_ends[{w_fidx_r, w_list_r}].head &&
+      act_tail == ref_ends[{w_fidx_r, w_list_r}].tail)
+  else $error("ocn_fetch_arb_list: operation read a stale list end");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_valid_r && is_pop && !w_pop_last_r |->
+      link_next == ref_next[w_addr_r])
+  else $error("ocn_fetch_arb_list: pop read a stale next link");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_valid_r && do_unlink |->
+      (act_head == w_addr_r || link_prev == ref_prev[w_addr_r]) &&
+      (act_tail == w_addr_r || link_next == ref_next[w_addr_r]))
+  else $error("ocn_fetch_arb_list: unlink read a stale link");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_valid_r && (do_unlink || do_append) |->
+      nonempty_r[w_fidx_r][w_list_r])
   else $error("ocn_fetch_arb_list: queued SQ on an empty list");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       w_valid_r && w_kind_r == LOP_DONE |-> state == RS_SERVICE || state == RS_REARM)
   else $error("ocn_fetch_arb_list: grant done for an SQ not in service");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_valid_r && do_append |-> state != RS_QUEUED)
   else $error("ocn_fetch_arb_list: SQ linked twice");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_valid_r && do_unlink |-> link_list < LIST_W'(LISTS))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_valid_r && do_unlink |-> w_word_list_r < LIST_W'(LISTS))
   else $error("ocn_fetch_arb_list: unlink from a list that does not exist");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_valid_r && is_pop && pop_hit |-> w_pop_r.admin == is_admin_qidx(
-      w_addr_r
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_grant_valid |-> l_pick_r.admin == is_admin_qidx(
+      ends_rd_data.head
   ))
   else $error("ocn_fetch_arb_list: admin credits on an I/O SQ or the reverse");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({i_pop_valid, source_valid}))
-  else $error("ocn_fetch_arb_list: two operations in one slot");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {o_qbcast_ready, o_done_ready, o_notify_ready}
   ))
   else $error("ocn_fetch_arb_list: two sources served in one slot");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(l_pop && !l_pop_hit && w_valid_r && ret_valid))
+  else $error("ocn_fetch_arb_list: two credit returns in one cycle");
 `endif
 
 endmodule

@@ -39,6 +39,19 @@ package ocn_fetch_arb_pkg;
     qclass_e qclass;
   } sq_meta_t;
 
+  // per-SQ ready word, rewritten whole by every operation on the SQ
+  typedef struct packed {
+    list_t        list;
+    ready_state_e state;
+    logic         deleting;
+  } sq_word_t;
+
+  // ends of one ready list, meaningful while its non-empty flag is set
+  typedef struct packed {
+    qidx_t head;
+    qidx_t tail;
+  } list_ends_t;
+
   // one arbitration decision: the list to pop and the credits taken for it
   typedef struct packed {
     func_t func;

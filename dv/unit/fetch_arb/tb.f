@@ -7,6 +7,7 @@ rtl/fetch_arb/ocn_fetch_arb_pkg.sv
 rtl/fetch_arb/ocn_fetch_arb_cfg.sv
 rtl/fetch_arb/ocn_fetch_arb_credit.sv
 rtl/fetch_arb/ocn_fetch_arb_sel.sv
+rtl/fetch_arb/ocn_fetch_arb_list_store.sv
 rtl/fetch_arb/ocn_fetch_arb_list.sv
 rtl/fetch_arb/ocn_fetch_arb.sv
 dv/unit/fetch_arb/tb_fetch_arb.sv
