@@ -62,9 +62,6 @@ module ocn_fetch_arb_list
   logic                                  source_any;
   logic                                  source_open;
   logic                                  qbcast_op;
-  logic                                  qbcast_clash;
-  logic                                  done_clash;
-  logic                                  notify_clash;
   list_op_e                              qbcast_kind;
   logic                                  qbcast_take;
   logic                                  nonpop_issue;
@@ -83,6 +80,13 @@ module ocn_fetch_arb_list
   sq_meta_t                              l_meta_new_r;
   pick_t                                 l_pick_r;
   logic                                  l_sq_valid_r;
+  logic                                  l_sq_valid;
+  logic                                  last_en_r;
+  qidx_t                                 last_addr_r;
+  sq_word_t                              last_word_r;
+  logic                                  last_valid_r;
+  logic                                  last_meta_en_r;
+  sq_meta_t                              last_meta_r;
   logic                                  l_pop;
   fidx_t                                 l_pick_fidx;
   logic                                  l_pop_hit;
@@ -199,21 +203,11 @@ module ocn_fetch_arb_list
     endcase
   end
 
-  // An operation waits while one on the same SQ is still to be written,
-  // because the ready word and valid flag it reads are not forwarded.
-  assign qbcast_clash = (l_valid_r && !l_pop_r && l_addr_r == i_qbcast.qidx) ||
-      (w_valid_r && w_addr_r == i_qbcast.qidx);
-  assign done_clash = (l_valid_r && !l_pop_r && l_addr_r == i_done.qidx) ||
-      (w_valid_r && w_addr_r == i_done.qidx);
-  assign notify_clash = (l_valid_r && !l_pop_r && l_addr_r == i_notify) ||
-      (w_valid_r && w_addr_r == i_notify);
-
   // After RUN_MAX operations in a row one cycle is left free, in which the
   // selector may pick, so a stream of doorbells never stops the grants.
   assign source_open = !i_pop_valid && run_r != RUN_W'(RUN_MAX);
-  assign qbcast_take = source_open && i_qbcast_valid && !(qbcast_op && qbcast_clash);
-  assign source_req = (!source_open || i_qbcast_valid) ? 2'b00 :
-      {i_notify_valid && !notify_clash, i_done_valid && !done_clash};
+  assign qbcast_take = source_open && i_qbcast_valid;
+  assign source_req  = (!source_open || i_qbcast_valid) ? 2'b00 : {i_notify_valid, i_done_valid};
 
   ocn_rr_pick #(
       .N(2)
@@ -289,20 +283,32 @@ module ocn_fetch_arb_list
   assign l_pop_hit = nonempty_r[l_pick_fidx][l_pick_r.list] && !i_func_rst[l_pick_fidx];
   assign l_pop_last = ends_rd_data.head == ends_rd_data.tail;
 
-  // Other operations see the SQ as idle once it is invalid, because RAM
-  // words are not cleared by reset. A pop in the write stage rewrites the
-  // ready word of its head in this cycle, which a read issued a cycle earlier
-  // could not see.
+  // The SQ words were read a cycle ago, so the write made then and the one
+  // being made now are replayed over them. Both are registered values, so
+  // operations on one SQ can follow each other in consecutive cycles.
   always_comb begin
     l_meta = meta_rd_data;
     l_word = word_rd_data;
-    if (w_valid_r && w_kind_r == LOP_POP && w_addr_r == l_addr_r) begin
-      l_word = '{list: w_pick_list_r, state: RS_SERVICE, deleting: 1'b0};
+    l_sq_valid = l_sq_valid_r;
+    if (last_en_r && last_addr_r == l_addr_r) begin
+      l_word = last_word_r;
+      l_sq_valid = last_valid_r;
+      if (last_meta_en_r) begin
+        l_meta = last_meta_r;
+      end
+    end
+    if (w_valid_r && w_addr_r == l_addr_r) begin
+      l_word = word_wr_data;
+      l_sq_valid = valid_nxt;
+      if (meta_wr_en) begin
+        l_meta = w_meta_new_r;
+      end
     end
   end
 
-  assign l_state = l_sq_valid_r ? l_word.state : RS_IDLE;
-  assign l_deleting = l_sq_valid_r && l_word.deleting;
+  // RAM words are not cleared by reset, so an invalid SQ is seen as idle
+  assign l_state = l_sq_valid ? l_word.state : RS_IDLE;
+  assign l_deleting = l_sq_valid && l_word.deleting;
   assign l_func = l_meta.func;
   assign l_fidx = l_func[FIDX_W-1:0];
 
@@ -316,12 +322,12 @@ module ocn_fetch_arb_list
     end
   end
 
-  assign l_live = l_sq_valid_r && !l_deleting && !i_func_rst[l_fidx];
+  assign l_live = l_sq_valid && !l_deleting && !i_func_rst[l_fidx];
 
   // ready state transitions
   always_comb begin
     l_state_nxt = l_state;
-    l_valid_nxt = l_sq_valid_r;
+    l_valid_nxt = l_sq_valid;
     l_deleting_nxt = l_deleting;
     l_append = 1'b0;
     l_unlink = 1'b0;
@@ -414,7 +420,7 @@ module ocn_fetch_arb_list
       w_state_nxt_r <= l_pop_r ? RS_SERVICE : l_state_nxt;
       w_valid_nxt_r <= l_pop_r || l_valid_nxt;
       w_deleting_nxt_r <= !l_pop_r && l_deleting_nxt;
-      w_sq_valid_r <= l_pop_r || l_sq_valid_r;
+      w_sq_valid_r <= l_pop_r || l_sq_valid;
       w_deleting_r <= !l_pop_r && l_deleting;
       w_append_r <= !l_pop_r && l_append;
       w_append_empty_r <= l_append_empty;
@@ -538,6 +544,23 @@ module ocn_fetch_arb_list
           state: state_nxt,
           deleting: deleting_nxt
       };
+
+  // last SQ word write, for the lookup stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_en_r <= 1'b0;
+    end else begin
+      last_en_r <= w_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    last_addr_r <= w_addr_r;
+    last_word_r <= word_wr_data;
+    last_valid_r <= valid_nxt;
+    last_meta_en_r <= meta_wr_en;
+    last_meta_r <= w_meta_new_r;
+  end
 
   assign ends_wr_en = head_we || tail_we;
   assign ends_wr_data = '{

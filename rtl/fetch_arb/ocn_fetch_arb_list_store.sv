@@ -80,8 +80,7 @@ module ocn_fetch_arb_list_store
   list_ends_t              ends_last_data_r;
 
   // metadata and ready word
-  // The caller never reads a word that an operation still in flight will
-  // write, so these two need no forwarding.
+  // These two are forwarded by the caller, which also holds the valid flags.
   ocn_ram_1r1w #(
       .WIDTH(META_W),
       .DEPTH(SLOTS)
