@@ -316,17 +316,66 @@ overdraws by part of a burst sits out refills until the debt is paid, so the
 class shares hold in SQEs fetched whatever the burst and however short the
 SQs run.
 
-The ready lists are updated by a two-stage pipeline that takes one operation
-per cycle. The read stage reads the next, previous, list and metadata RAMs
-and the ready state, valid and deleting flags of the SQ. The write stage
-updates the list ends, the links and those flags. An operation on the SQ
-that the write stage is updating takes the flags being written, so
-operations on one SQ may follow each other in consecutive cycles. The next
-and previous link RAMs are written one cycle after the write stage, because
-their address is a list end chosen late in that stage and drives the row and
-lane mask pins of every macro bank. The write stage therefore takes a link
-word from the pending write or the write before it when either hits its SQ.
-An unloaded notify is granted 7 cycles after it enters the arbiter.
+The ready lists are kept by ``ocn_fetch_arb_list``, whose words sit in RAM
+behind ``ocn_fetch_arb_list_store``. Only the SQ valid flags and the
+non-empty flag of each list are flops, because reset must clear them.
+
+.. list-table:: Ready list storage
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Store
+     - Words
+     - Contents
+   * - metadata
+     - one per SQ
+     - function and class, written at create
+   * - ready word
+     - one per SQ
+     - ready state, deleting flag and the list the SQ is queued on, rewritten
+       whole by every operation on the SQ
+   * - next, previous
+     - one per SQ
+     - links of the doubly linked lists
+   * - list ends
+     - 8 per function
+     - head and tail of each list, rewritten whole by the operation that
+       moves either
+   * - valid, non-empty
+     - flops
+     - an invalid SQ is treated as idle, whatever its ready word holds
+
+Operations pass through three stages, one operation per stage. The read
+stage takes a pop from the selector, which always wins, or else a queue
+broadcast, or else a grant done or a notify in turn. A pop reads the ends of
+its list there, and every other operation reads the metadata, the ready word
+and the valid flag of its SQ. In the lookup stage a pop is granted when its
+list is still non-empty and its function is not in reset, and it reads the
+next link of the head. Every other operation decides its ready state change
+in the lookup stage, reads the ends of the list it joins or leaves and the
+links of its SQ, and sets the non-empty flag when it appends to an empty
+list. The write stage makes the list and link changes and rewrites the
+ready word. Grants and the credits of a dropped pop leave from the lookup
+stage, and the credits of a grant done and the idle report from the write
+stage.
+
+Each read is used a cycle later, so the lookup stage replays over the SQ
+words the write made in the read cycle and the write being made now. Both
+are registered values, so operations on one SQ can follow each other in
+consecutive cycles. The list ends are replayed from the write made in the
+read cycle. The next and previous link RAMs are written one cycle after the
+write stage, because their address is a list end chosen late in that stage
+and drives the row and lane mask pins of every macro bank, so a link read
+takes the pending write and the write before it when either hits its SQ.
+
+Pops read the list ends a stage earlier than the other operations. A pop
+therefore may not follow another operation by one cycle, and the list unit
+holds the selector's picks in every cycle in which it starts an operation
+other than a pop. After three such operations in a row it leaves one cycle
+free, so a stream of doorbells cannot stop the grants. An unloaded notify is
+granted 7 cycles after it enters the arbiter. A pop clears the non-empty
+flag in the lookup stage, the cycle in which it is granted, so the flag is
+current again before the selector's lock of the picked function ends.
 
 Credits handed back by the list unit (the unused part of a grant, or a pop
 that found its list changed) are registered in the credit unit and counted
