@@ -117,7 +117,6 @@ module ocn_fetch_arb_list
   logic                                  w_valid_r;
   list_op_e                              w_kind_r;
   qidx_t                                 w_addr_r;
-  credit_ret_t                           w_ret_data_r;
   sq_meta_t                              w_meta_new_r;
   list_t                                 w_pick_list_r;
   ready_state_e                          w_state_r;
@@ -130,7 +129,6 @@ module ocn_fetch_arb_list
   logic                                  w_append_empty_r;
   logic                                  w_unlink_r;
   logic                                  w_idle_r;
-  logic                                  w_ret_r;
   logic                                  w_clear;
   list_t                                 w_word_list_r;
   list_t                                 w_append_list_r;
@@ -178,7 +176,6 @@ module ocn_fetch_arb_list
   logic                                  do_append;
   logic                                  do_unlink;
   logic                                  idle_pulse;
-  logic                                  ret_valid;
   logic                                  head_we;
   qidx_t                                 head_nxt;
   logic                                  tail_we;
@@ -407,13 +404,6 @@ module ocn_fetch_arb_list
     if (l_valid_r) begin
       w_kind_r <= l_kind_r;
       w_addr_r <= l_pop_r ? ends_rd_data.head : l_addr_r;
-      w_ret_data_r <= '{
-          func: l_done_r.func,
-          count: l_done_r.unused,
-          admin: is_admin_qidx(l_done_r.qidx),
-          pool: l_done_r.admin_pool,
-          slot: 1'b0
-      };
       w_meta_new_r <= l_meta_new_r;
       w_pick_list_r <= l_pick_r.list;
       w_state_r <= l_pop_r ? RS_QUEUED : l_state;
@@ -426,7 +416,6 @@ module ocn_fetch_arb_list
       w_append_empty_r <= l_append_empty;
       w_unlink_r <= !l_pop_r && l_unlink;
       w_idle_r <= !l_pop_r && l_idle;
-      w_ret_r <= !l_pop_r && l_ret;
       w_word_list_r <= l_word.list;
       w_append_list_r <= l_append_list;
       w_fidx_r <= l_pop_r ? l_pick_fidx : l_fidx;
@@ -486,7 +475,6 @@ module ocn_fetch_arb_list
   assign do_append = w_append_r;
   assign do_unlink = w_unlink_r;
   assign idle_pulse = w_idle_r;
-  assign ret_valid = w_ret_r;
 
   // list and link updates, one list per operation
   always_comb begin
@@ -634,8 +622,7 @@ module ocn_fetch_arb_list
   end
 
   // results
-  // Grants and dropped pops leave from the lookup stage, credit returns of
-  // grant dones from the write stage, which is empty while a pop is looked up.
+  // grants and credit returns leave from the lookup stage
   assign o_grant_valid = l_pop && l_pop_hit;
   assign o_grant = '{
           qidx: ends_rd_data.head,
@@ -645,8 +632,8 @@ module ocn_fetch_arb_list
       };
   assign o_pop_pending = l_pop;
 
-  assign o_ret_valid = (l_pop && !l_pop_hit) || (w_valid_r && ret_valid);
-  assign o_ret_list = l_pop ? l_pick_r.list : w_append_list_r;
+  assign o_ret_valid = (l_pop && !l_pop_hit) || (l_valid_r && !l_pop_r && l_ret);
+  assign o_ret_list = l_pop ? l_pick_r.list : l_append_list;
 
   always_comb begin
     if (l_pop) begin
@@ -658,7 +645,13 @@ module ocn_fetch_arb_list
           slot: 1'b1
       };
     end else begin
-      o_ret = w_ret_data_r;
+      o_ret = '{
+          func: l_done_r.func,
+          count: l_done_r.unused,
+          admin: is_admin_qidx(l_done_r.qidx),
+          pool: l_done_r.admin_pool,
+          slot: 1'b0
+      };
     end
   end
 
@@ -748,8 +741,6 @@ module ocn_fetch_arb_list
       {o_qbcast_ready, o_done_ready, o_notify_ready}
   ))
   else $error("ocn_fetch_arb_list: two sources served in one slot");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(l_pop && !l_pop_hit && w_valid_r && ret_valid))
-  else $error("ocn_fetch_arb_list: two credit returns in one cycle");
 `endif
 
 endmodule
