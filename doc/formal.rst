@@ -526,12 +526,11 @@ listed under Limits.
      - no grant of an SQ after its idle report for a delete, none out at
        that report, one grant out per SQ
      - 1, 4, 8
-     - bounded, depth 12
-     - 104 s, 60 s
+     - bounded, depth 12, covers reached at steps 7, 9 and 11
+     - 45 s, 53 s
      - ``ocn_fetch_arb_list`` treats a deleting SQ as live
-       (``assign sq_live = sq_valid && !func_in_rst;``): FAIL, the assertions
-       that no grant follows the idle report and that a granted SQ exists, at
-       step 9
+       (``assign l_live = l_sq_valid && !i_func_rst[l_fidx];``): FAIL at
+       step 10 (abc bmc3 does not name the assertion)
    * - ``dma_service3``
      - a backlogged function of three waits at most the bound of the byte
        deficit round robin (36 cycles at the proof's quanta and lengths),

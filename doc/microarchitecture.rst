@@ -359,9 +359,12 @@ next link of the head. Every other operation decides its ready state change
 in the lookup stage, reads the ends of the list it joins or leaves and the
 links of its SQ, and sets the non-empty flag when it appends to an empty
 list. The write stage makes the list and link changes and rewrites the
-ready word. Grants and every credit return leave from the lookup stage, one
-cycle after the list unit takes the pop or grant done, and the idle report
-leaves from the write stage.
+ready word. Grants, every credit return and the end of a grant's service
+leave from the lookup stage, one cycle after the list unit takes the pop or
+grant done. The count of grants in service of each function therefore falls
+in the cycle of the refund, and neither the selector's refill nor the reset
+drain waits for the write stage. The idle report of a deleting SQ leaves
+from the write stage.
 
 Each read is used a cycle later, so the lookup stage replays over the SQ
 words the write made in the read cycle and the write being made now. Both
