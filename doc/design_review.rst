@@ -378,3 +378,44 @@ exist yet.
        deficit left holds off the refill.
      - top_fetch_drr (0.1430, 0.2860 and 0.5710), top_arb_burst,
        small/top_arb_burst
+   * - 33
+     - A control request, flush marker, free tag or queue broadcast offered
+       to ocn_cmd_parse during reset saw its ready high, so the sender
+       counted it as taken while the parser's state was held in reset.
+     - major
+     - The four readies are gated by the reset, as at every other port, and
+       an assertion checks that no ready of the parser is high in reset.
+     - make gate UNITS=ocn_cmd_parse (the netlist reset check that found
+       it), cmd_parse unit test
+   * - 34
+     - FLR of a function with host-bound data queued in the data mover and
+       the host write port: about ten data writes of the function reached
+       the host up to 110 cycles after the FLR started, a number only the
+       queue depths limited.
+     - major
+     - The host write port drops data and CQE writes of a function in
+       reset when they reach the head of their client queue, answering
+       their slots itself, so at most the 2 writes in its AW register
+       follow a reset start. MSI-X writes are not dropped.
+     - host_wr unit test (reset phase), top_random_full seed 9,
+       top_flr_aw_hold, top_flr_b_hold
+   * - 35
+     - MSI-X writes wait behind data bursts for the W channel while nearly
+       every write slot is in use. The interrupt unit's queue of 4 decided
+       writes fills, its sweep slows to one slot in three and then stops, so
+       a coalescing timer fired up to 618 cycles after its bound.
+     - minor
+     - None in the RTL. The specification defines when MSI-X writes are
+       held off at the host port, and the timing bounds exclude those
+       intervals.
+     - top_coalescing_aw_hold, top_coalescing_b_hold, top_random_full
+       seeds 4 and 17
+   * - 36
+     - With the fetch arbiter's list unit in RAM and the selector's refill
+       waiting two cycles after service ends, an unloaded doorbell after
+       three grants was granted after 9 cycles against the budget of 8,
+       because the service count fell in the list unit's write stage.
+     - minor
+     - The service count falls in the list lookup stage, in the cycle of
+       the refund.
+     - fetch_arb unit test (doorbell to grant latency)
