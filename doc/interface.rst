@@ -2076,8 +2076,9 @@ unmasked, one MSI-X write is issued and the bit cleared. Unmasking by a
 table write takes effect at once, and a table write that unmasks an entry
 and writes its Message Data in the same access sends the new data.
 Unmasking by the configuration levels takes effect within 2,048 cycles. The
-MSI-X write of a firing has its AW handshake at most 64 cycles after the
-firing.
+MSI-X write of a firing on the aggregation time has its AW handshake at most
+64 cycles after the latest time given above. No cycle bound is given from
+any other firing to its MSI-X write.
 
 The 2,048-cycle and 64-cycle bounds hold only while MSI-X writes are not
 held off at the host port. They do not apply to an interval, from a CQE or
