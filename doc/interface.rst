@@ -2295,17 +2295,21 @@ throughout, unaffected.
        response to ``CTL_FLR``.
    * - Host master
      - No SQE fetch read for f is requested after the start, and SQEs of f
-       that arrive are dropped without CQE. No CQE write for f is issued
-       after the start. A CQE write issued before it completes and may be
-       followed by its MSI-X write. Host reads of f of every client (SQE
-       fetch, list and data) still queued at the start are dropped, except
-       reads already in the host port's AR register, so at most 2 host reads
-       of f have their AR handshake after the start. A dropped list or data
-       read fails its walk or transfer, which ends with ``XD_ABORT`` like
-       every transfer of f. Host reads and writes of f already issued
-       complete, and data writes of f already queued in the data mover or
-       the host port at the start can still be issued. The transfers of f
-       then stop.
+       that arrive are dropped without CQE. Host reads of f of every client
+       (SQE fetch, list and data) still queued at the start are dropped,
+       except reads already in the host port's AR register, so at most 2
+       host reads of f have their AR handshake after the start. A dropped
+       list or data read fails its walk or transfer, which ends with
+       ``XD_ABORT`` like every transfer of f. Data and CQE writes of f
+       still queued at the start, or reaching the host port after it, are
+       dropped with no AW and no W beats, except writes already in the host
+       port's AW register. Because that register holds 2 writes, at most 2
+       data or CQE writes of f have their AW handshake after the start. A
+       dropped CQE is discarded like the other completions of f. A CQE
+       write issued before the start may be followed by its MSI-X write.
+       MSI-X writes of f are not dropped, because a timer of f may still
+       fire during the drain. Host reads and writes of f already issued
+       complete, and the transfers of f then stop.
    * - Admin command out
      - Exactly one ``CM_FLUSH`` marker for f, after every admin command of
        f sent before the start. It is sent even when no command of f was.
@@ -2470,8 +2474,9 @@ Where an order is called free, the model must accept either outcome.
        CSTS.RDY is never seen set.
    * - Controller reset or FLR and traffic of that function
      - As under `Controller reset and FLR`_. A CQE write issued before the
-       start may appear in host memory, and whether its MSI-X write follows
-       is free.
+       start, or one of the 2 writes that the AW register can still hold,
+       may appear in host memory, and whether its MSI-X write follows is
+       free.
    * - FLR and control requests of that function
      - As under `Controller reset and FLR`_. Requests answered before the
        FLR is accepted are unaffected.
