@@ -2076,8 +2076,29 @@ unmasked, one MSI-X write is issued and the bit cleared. Unmasking by a
 table write takes effect at once, and a table write that unmasks an entry
 and writes its Message Data in the same access sends the new data.
 Unmasking by the configuration levels takes effect within 2,048 cycles. The
-2,048-cycle bounds of this section assume that MSI-X writes are not held
-off at the host port.
+MSI-X write of a firing has its AW handshake at most 64 cycles after the
+firing.
+
+The 2,048-cycle and 64-cycle bounds hold only while MSI-X writes are not
+held off at the host port. They do not apply to an interval, from a CQE or
+an unmask to the AW handshake of the MSI-X write that follows it, that
+contains a cycle in which any of the following is true:
+
+* 60 or more host writes are outstanding, or 10 or more MSI-X writes,
+* ``o_host_awvalid`` is high and ``i_host_awready`` is low,
+* a host write whose AW handshake has taken place still has W beats to
+  send.
+
+Here a write is outstanding from its AW handshake until it and every
+earlier write of the same kind (data, CQE or MSI-X) have had their B
+handshake, because the host port frees write slots in that order. The block
+holds 64 host write slots, of which MSI-X writes may take 16, and the limits
+above leave room for the writes waiting inside the host port. The interrupt
+unit keeps at most 4 decided MSI-X writes and issues them one at a time.
+Each waits for the W beat of the one before it, and that beat goes out only
+after the W beats of every host write granted earlier. The sweep slows as
+decided writes queue up and stops when 4 are queued, so a held write can
+delay every running timer.
 
 The interrupt unit checks the vector of each posted CQE against the current
 vector range of its function. A CQE whose vector lies outside that range
