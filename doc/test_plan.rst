@@ -160,8 +160,11 @@ also be reached at the top level.
 Bounds checked by tests
 -----------------------
 
-Two bounds of the interface specification are checked by the tests that
-reach them rather than by a cover point.
+The bounds below are checked by the tests that reach them rather than by a
+cover point. The model takes the start of a controller reset or FLR as 8
+cycles after its handshake (the CC write, or the ``CTL_FLR`` request), the
+latest start the interface specification allows, so only AR and AW
+handshakes after that cycle count against the limits.
 
 .. list-table::
    :header-rows: 1
@@ -174,11 +177,38 @@ reach them rather than by a cover point.
        SQEs before its next grant, with functions going idle and coming back
        and tails rung that add no entry
      - top_fetch_service, top_fetch_refill, small/top_fetch_refill
-   * - At most 2 host reads of a function have their AR handshake more than
-       8 cycles after its controller reset or FLR starts, with SQE fetch
-       reads, PRP list reads or SGL segment reads queued at the host port
+   * - At most 2 host reads of a function have their AR handshake after
+       its controller reset or FLR starts, with SQE fetch reads, PRP list
+       reads or SGL segment reads queued at the host port
      - top_reset_fetch_hold, top_reset_list_hold, and the model in every
        test
+   * - At most 2 data or CQE writes of a function have their AW handshake
+       after its controller reset or FLR starts. MSI-X writes of the
+       function are not counted. Data of the function that is never
+       written, and host memory written by the 2 allowed writes, are
+       accepted.
+     - top_reset_*, top_flr*, top_random_full_N, and the model in every
+       test
+   * - The MSI-X write of a firing has its AW handshake at most 64 cycles
+       after the firing. A timer firing is taken at the latest expiry (the
+       aggregation time plus 2,048 cycles after the first CQE counted) and
+       an unmask by the configuration levels 2,048 cycles after the level
+       change. The bound is not applied when a cycle from the CQE or unmask
+       up to the cycle before the AW handshake held writes off, and a timer
+       whose interval held writes off may still be running after its latest
+       expiry.
+     - top_msix*, top_coalescing*, top_flr_coalescing, and the model in
+       every test
+
+A cycle holds writes off when, after its handshakes, 60 or more host
+writes are outstanding or 10 or more MSI-X writes, or a host write with
+its AW handshake done still has W beats to send, or when
+``o_host_awvalid`` is high and ``i_host_awready`` low in it. A write is
+outstanding from its AW handshake until it and every earlier write of its
+kind have had their B handshake. The kind (data, CQE or MSI-X) is taken
+from the first W beat, and a write still without W beats already holds
+writes off. The host memory model reports these handshakes to the model in
+every cycle.
 
 Back-pressure
 -------------

@@ -323,16 +323,22 @@ typedef struct {
   unsigned peak;
 } cq_t;
 
+/* a firing, and the latest AW its MSI-X write may have unless the host port
+   holds writes off between from and that AW (due -1 leaves it unbounded) */
+typedef struct {
+  long long cycle, from, due;
+} fire_t;
+
 typedef struct {
   uint32_t addr_lo, addr_hi, data;
   int mask, pending;
   unsigned thr, time;
   int coal_off, approx;
   unsigned count;
-  long long *fires;
+  fire_t *fires;
   int nfires, capfires, sent;
   int timing;
-  long long t_lo, t_hi;
+  long long t_start, t_lo, t_hi;
 } vec_t;
 
 typedef struct {
@@ -473,8 +479,11 @@ static void vec_reset(vec_t *v, int keep_table) {
   v->nfires = v->capfires = v->sent = 0;
 }
 
+static void wport_reset(void);
+
 static void state_reset(void) {
   int f, q, i;
+  wport_reset();
   memset(fns, 0, sizeof fns);
   for (f = 0; f < NF; f++) {
     fns[f].msix_en = 0;
@@ -675,39 +684,151 @@ static void raise_event(long long cycle, int etype, int func, uint32_t info) {
   }
 }
 
+/* host write port hold-off */
+
+/* MSI-X bounds lapse over an interval with a cycle that has this many host
+   writes outstanding, or this many MSI-X writes */
+#define HOLD_WRITES 60
+#define HOLD_MSIX_WRITES 10
+
+enum { WK_DATA, WK_CQE, WK_MSIX, WK_KINDS };
+
+typedef struct {
+  int used, seq, beats, nbeats, kind, b_seen;
+} wport_t;
+
+static wport_t wport[NBURST];
+static int wport_order[WK_KINDS][NBURST];
+static int wport_head[WK_KINDS], wport_tail[WK_KINDS];
+static int writes_owing_w, writes_out, msix_out;
+static long long *hold_lo, *hold_hi;
+static int nholds, capholds_lo, capholds_hi;
+
+static void wport_reset(void) {
+  memset(wport, 0, sizeof wport);
+  memset(wport_head, 0, sizeof wport_head);
+  memset(wport_tail, 0, sizeof wport_tail);
+  writes_owing_w = writes_out = msix_out = 0;
+}
+
+static void hold_mark(long long cycle) {
+  if (nholds > 0 && hold_hi[nholds - 1] >= cycle - 1) {
+    if (cycle > hold_hi[nholds - 1]) hold_hi[nholds - 1] = cycle;
+    return;
+  }
+  hold_lo = (long long *)grow(hold_lo, &capholds_lo, nholds + 1, sizeof(long long));
+  hold_hi = (long long *)grow(hold_hi, &capholds_hi, nholds + 1, sizeof(long long));
+  hold_lo[nholds] = hold_hi[nholds] = cycle;
+  nholds++;
+}
+
+/* whether a cycle in [from, to) held writes off */
+static int write_hold_within(long long from, long long to) {
+  int lo = 0, hi = nholds - 1, last = -1;
+  while (lo <= hi) {
+    int mid = (lo + hi) / 2;
+    if (hold_lo[mid] < to) {
+      last = mid;
+      lo = mid + 1;
+    } else {
+      hi = mid - 1;
+    }
+  }
+  return last >= 0 && hold_hi[last] >= from;
+}
+
+void ocn_model_host_aw(long long cycle, int seq, int beats) {
+  wport_t *w = &wport[seq & (NBURST - 1)];
+  (void)cycle;
+  memset(w, 0, sizeof *w);
+  w->used = 1;
+  w->seq = seq;
+  w->beats = beats;
+  w->kind = -1;
+  writes_owing_w++;
+  writes_out++;
+}
+
+static void wport_beat(int seq, int kind, int last) {
+  wport_t *w = &wport[seq & (NBURST - 1)];
+  if (!w->used || w->seq != seq || w->nbeats == w->beats) return;
+  if (w->kind < 0) {
+    w->kind = kind == BK_CQE ? WK_CQE : kind == BK_MSIX ? WK_MSIX : WK_DATA;
+    wport_order[w->kind][wport_tail[w->kind]++ & (NBURST - 1)] = seq;
+    if (w->kind == WK_MSIX) msix_out++;
+  }
+  w->nbeats++;
+  if (last) w->nbeats = w->beats;
+  if (w->nbeats == w->beats) writes_owing_w--;
+}
+
+/* a write slot is freed once this write and every earlier one of its kind have their B */
+static void wport_b(int seq) {
+  wport_t *w = &wport[seq & (NBURST - 1)];
+  int k;
+  if (!w->used || w->seq != seq || w->kind < 0) return;
+  w->b_seen = 1;
+  k = w->kind;
+  while (wport_head[k] != wport_tail[k]) {
+    wport_t *head = &wport[wport_order[k][wport_head[k] & (NBURST - 1)] & (NBURST - 1)];
+    if (!head->b_seen) break;
+    head->used = 0;
+    wport_head[k]++;
+    writes_out--;
+    if (k == WK_MSIX) msix_out--;
+  }
+}
+
+/* called once per cycle after its handshakes */
+void ocn_model_host_cycle(long long cycle, int aw_stall) {
+  if (aw_stall || writes_owing_w > 0 || writes_out >= HOLD_WRITES || msix_out >= HOLD_MSIX_WRITES)
+    hold_mark(cycle);
+}
+
 /* interrupts */
 
 static int vec_masked(int func, int gv) {
   return vecs[gv].mask || fns[func].func_mask || !fns[func].msix_en;
 }
 
-static void vec_fire(long long cycle, int func, int gv) {
+/* the sweep bound on a timer's lateness, and on an unmask by the configuration levels */
+#define SWEEP_CYCLES 2048
+/* from a firing to the AW of its MSI-X write */
+#define FIRE_SLACK 64
+
+static void vec_fire_due(long long cycle, int func, int gv, long long from, long long due) {
   vec_t *v = &vecs[gv];
   if (vec_masked(func, gv)) {
     v->pending = 1;
     return;
   }
-  v->fires = (long long *)grow(v->fires, &v->capfires, v->nfires + 1, sizeof(long long));
-  v->fires[v->nfires++] = cycle;
+  v->fires = (fire_t *)grow(v->fires, &v->capfires, v->nfires + 1, sizeof(fire_t));
+  v->fires[v->nfires].cycle = cycle;
+  v->fires[v->nfires].from = from;
+  v->fires[v->nfires].due = due;
+  v->nfires++;
 }
 
-static void vec_unmask_check(long long cycle, int func, int gv) {
+static void vec_fire(long long cycle, int func, int gv) { vec_fire_due(cycle, func, gv, cycle, cycle + FIRE_SLACK); }
+
+static void vec_unmask_check(long long cycle, int func, int gv, long long delay) {
   if (vecs[gv].pending && !vec_masked(func, gv)) {
     vecs[gv].pending = 0;
-    vec_fire(cycle, func, gv);
+    vec_fire_due(cycle, func, gv, cycle, cycle + delay + FIRE_SLACK);
   }
 }
-
-/* the sweep bound on a timer's lateness */
-#define SWEEP_CYCLES 2048
-/* host port arbitration between a timer firing and its MSI-X AW */
-#define FIRE_SLACK 64
 
 static void timer_fired(long long cycle, int func, int gv) {
   vec_t *v = &vecs[gv];
   v->count = 0;
   v->timing = 0;
-  vec_fire(cycle, func, gv);
+  vec_fire_due(cycle, func, gv, v->t_start, v->t_hi + FIRE_SLACK);
+}
+
+/* A timer past its latest expiry has fired, unless the host port held writes
+   off since its first CQE, when it may still be running. */
+static int timer_expired(const vec_t *v, long long cycle) {
+  return cycle > v->t_hi && !write_hold_within(v->t_start, cycle);
 }
 
 /* timers past their latest expiry have fired, and a bit whose timer is inside its window is unknown */
@@ -717,7 +838,7 @@ static uint64_t timers_due(long long cycle, int f) {
   for (i = 0; i < fns[f].vcount && fns[f].vbase + i < NV; i++) {
     vec_t *v = &vecs[fns[f].vbase + i];
     if (!v->timing || v->approx) continue;
-    if (cycle > v->t_hi)
+    if (timer_expired(v, cycle))
       timer_fired(v->t_lo, f, (int)(fns[f].vbase + i));
     else if (cycle >= v->t_lo && i < 64)
       unknown |= 1ull << i;
@@ -739,7 +860,7 @@ static void cqe_posted(long long cycle, int cq) {
   }
 
   /* a timer past its latest expiry has fired, and one inside its window leaves the count unknown */
-  if (v->timing && cycle > v->t_hi)
+  if (v->timing && timer_expired(v, cycle))
     timer_fired(v->t_lo, c->func, gv);
   else if (v->timing && cycle >= v->t_lo)
     v->approx = 1;
@@ -747,6 +868,7 @@ static void cqe_posted(long long cycle, int cq) {
   v->count++;
   if (v->count == 1) {
     v->timing = 1;
+    v->t_start = cycle;
     v->t_lo = cycle + (long long)(v->time - 1) * tick_cycles;
     v->t_hi = cycle + (long long)v->time * tick_cycles + SWEEP_CYCLES;
   }
@@ -948,11 +1070,12 @@ static void fetch_entries(long long cycle, int sq, unsigned new_tail) {
 
 /* resets of one function */
 
-/* a reset or FLR takes effect within this many cycles of its handshake, and
-   at most this many host writes of the function queued at the host port
-   before it may still be issued after it */
+/* A reset or FLR starts within this many cycles of its handshake, so only
+   writes and reads with their AW or AR later than that count against the
+   limits below. */
 #define DRAIN_START_CYCLES 8
-#define DRAIN_QUEUED_WRITES 8
+/* data and CQE writes of the function still in the host port's AW register at the start */
+#define DRAIN_QUEUED_WRITES 2
 
 static void func_drain_start(long long cycle, int f) {
   int i;
@@ -1249,7 +1372,7 @@ static void msix_write(long long cycle, int f, unsigned offset, uint32_t value) 
     default:
       if ((timers_due(cycle, f) >> (v & 63)) & 1 && !(value & 1) && e->mask) e->approx = 1;
       e->mask = value & 1;
-      vec_unmask_check(cycle, f, gv);
+      vec_unmask_check(cycle, f, gv, 0);
       break;
   }
 }
@@ -1401,7 +1524,8 @@ void ocn_model_levels(long long cycle, long long msix_en, long long func_mask) {
     }
     fns[f].msix_en = en;
     fns[f].func_mask = mask;
-    for (i = 0; i < fns[f].vcount && fns[f].vbase + i < NV; i++) vec_unmask_check(cycle, f, (int)(fns[f].vbase + i));
+    for (i = 0; i < fns[f].vcount && fns[f].vbase + i < NV; i++)
+      vec_unmask_check(cycle, f, (int)(fns[f].vbase + i), SWEEP_CYCLES);
   }
 }
 
@@ -2527,25 +2651,30 @@ static void msix_write_seen(long long cycle, burst_t *bu, int gv, uint64_t addr,
   bu->gv = gv;
   bu->addr = addr;
   for (i = 0; i < v->nfires; i++)
-    if (v->fires[i] < bu->aw_cycle) before++;
+    if (v->fires[i].cycle < bu->aw_cycle) before++;
   note(cycle, "MSI-X vector %d address 0x%llx data 0x%x", gv, (unsigned long long)addr, data);
   if (before <= v->sent && v->timing && !v->approx) {
     if (bu->aw_cycle < v->t_lo)
       fail(cycle, "MSI-X write for vector %d at cycle %lld, before its aggregation time can run out at %lld", gv,
            bu->aw_cycle, v->t_lo);
-    else if (bu->aw_cycle > v->t_hi + FIRE_SLACK)
+    else if (bu->aw_cycle > v->t_hi + FIRE_SLACK && !write_hold_within(v->t_start, bu->aw_cycle))
       fail(cycle, "MSI-X write for vector %d at cycle %lld, after its aggregation time ran out at %lld", gv,
            bu->aw_cycle, v->t_hi);
     timer_fired(v->t_lo, bu->func, gv);
+    v->fires[v->nfires - 1].due = -1;
     before++;
   } else if (before <= v->sent && v->approx) {
-    vec_fire(bu->aw_cycle - 1, bu->func, gv);
+    vec_fire_due(bu->aw_cycle - 1, bu->func, gv, bu->aw_cycle, -1);
     before++;
   }
   if (before <= v->sent)
     fail(cycle, "MSI-X write for vector %d (AW at cycle %lld) without a CQE write response or unmask before it "
          "(%d sent, %d due)",
          gv, bu->aw_cycle, v->sent, before);
+  else if (!v->approx && v->fires[v->sent].due >= 0 && bu->aw_cycle > v->fires[v->sent].due &&
+           !write_hold_within(v->fires[v->sent].from, bu->aw_cycle))
+    fail(cycle, "MSI-X write for vector %d at cycle %lld, later than cycle %lld for its firing at %lld", gv,
+         bu->aw_cycle, v->fires[v->sent].due, v->fires[v->sent].cycle);
   v->sent++;
   for (i = 0; i < 4; i++) img_sw_write(&host_img, addr + (uint64_t)i, (uint8_t)(data >> (8 * i)));
 }
@@ -2613,20 +2742,20 @@ static void data_beat(long long cycle, image_t *img, const char *name, burst_t *
   }
 }
 
-/* data and CQE writes of a function in reset are only those queued at the host port at the start */
+/* data and CQE writes of a function in reset are only those in the AW register at the start */
 static void late_write(long long cycle, int func, long long aw_cycle, uint64_t addr) {
   fn_t *fn;
   if (func < 0 || func >= NF) return;
   fn = &fns[func];
   if (!(fn->crst || fn->flr) || aw_cycle <= fn->drain_start + DRAIN_START_CYCLES) return;
   if (++fn->late_writes > DRAIN_QUEUED_WRITES)
-    fail(cycle, "host write to 0x%llx for func %d issued at cycle %lld, the %dth after its %s started at %lld",
+    fail(cycle, "host write to 0x%llx for func %d issued at cycle %lld, write %d after its %s started at %lld",
          (unsigned long long)addr, func, aw_cycle, fn->late_writes, fn->flr ? "FLR" : "controller reset",
          fn->drain_start);
 }
 
-void ocn_model_host_wbeat(long long cycle, int seq, long long aw_cycle, long long addr, int func,
-                          const uint32_t *data, const uint32_t *strb, int last) {
+static void host_wbeat_check(long long cycle, int seq, long long aw_cycle, long long addr, int func,
+                             const uint32_t *data, const uint32_t *strb, int last) {
   burst_t *bu = burst_at(host_bursts, seq, 0);
   int first, n;
   if (!bu) {
@@ -2665,8 +2794,17 @@ void ocn_model_host_wbeat(long long cycle, int seq, long long aw_cycle, long lon
   (void)last;
 }
 
+void ocn_model_host_wbeat(long long cycle, int seq, long long aw_cycle, long long addr, int func,
+                          const uint32_t *data, const uint32_t *strb, int last) {
+  burst_t *bu;
+  host_wbeat_check(cycle, seq, aw_cycle, addr, func, data, strb, last);
+  bu = burst_at(host_bursts, seq, 0);
+  wport_beat(seq, bu ? bu->kind : BK_DATA, last);
+}
+
 void ocn_model_host_b(long long cycle, int seq, int resp) {
   burst_t *bu = burst_at(host_bursts, seq, 0);
+  wport_b(seq);
   if (!bu) return;
   bu->used = 0;
   switch (bu->kind) {

@@ -57,6 +57,8 @@ void ocn_model_evt(long long cycle, const uint32_t *msg);
 void ocn_model_host_wbeat(long long cycle, int seq, long long aw_cycle, long long addr, int func,
                           const uint32_t *data, const uint32_t *strb, int last);
 void ocn_model_host_b(long long cycle, int seq, int resp);
+void ocn_model_host_aw(long long cycle, int seq, int beats);
+void ocn_model_host_cycle(long long cycle, int aw_stall);
 void ocn_model_buf_wbeat(long long cycle, int seq, long long aw_cycle, long long addr,
                          const uint32_t *data, const uint32_t *strb, int last);
 void ocn_model_buf_b(long long cycle, int seq, int resp);

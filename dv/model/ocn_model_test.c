@@ -135,6 +135,12 @@ static int run_line(char **tok, int ntok) {
     ocn_model_set_verbose((int)num(tok[1]));
   } else if (!strcmp(op, "wait")) {
     cycle += (long long)num(tok[1]);
+  } else if (!strcmp(op, "hold") || !strcmp(op, "tick")) {
+    /* hold: a cycle with AWVALID high and AWREADY low, tick: one without */
+    ocn_model_host_cycle(cycle, op[0] == 'h');
+  } else if (!strcmp(op, "aw")) {
+    /* aw SEQ BEATS: the AW handshake of a host write, whose beats follow by hwr, cqe or msix */
+    ocn_model_host_aw(cycle, (int)num(tok[1]), (int)num(tok[2]));
   } else if (!strcmp(op, "levels")) {
     ocn_model_levels(cycle, (long long)num(tok[1]), (long long)num(tok[2]));
   } else if (!strcmp(op, "host64")) {

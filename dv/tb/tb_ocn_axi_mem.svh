@@ -290,6 +290,7 @@ class tb_axi_mem;
       a.seq = seq_next++;
       a.err = in_error(a.addr, longint'(a.beats) * 32, 1'b1);
       aw_q.push_back(a);
+      if (host) ocn_model_host_aw(cycle, a.seq, a.beats);
       if (a.func == watch_func) begin
         watch_aw[a.seq]   = cycle;
         watch_addr[a.seq] = vif.awaddr;
@@ -363,6 +364,7 @@ class tb_axi_mem;
     vif.bvalid <= b_active;
     vif.bid <= 8'(b_cur.id);
     vif.bresp <= b_cur.err ? 2'd2 : 2'd0;
+    if (host) ocn_model_host_cycle(cycle, int'(vif.awvalid && !vif.awready));
 
     // random back-pressure
     vif.arready <= !ar_hold && !chance(stall_pct);

@@ -113,6 +113,15 @@ package tb_ocn_pkg;
     input int seq,
     input int resp
   );
+  import "DPI-C" function void ocn_model_host_aw(
+    input longint cycle,
+    input int seq,
+    input int beats
+  );
+  import "DPI-C" function void ocn_model_host_cycle(
+    input longint cycle,
+    input int aw_stall
+  );
   import "DPI-C" function void ocn_model_buf_wbeat(
     input longint cycle,
     input int seq,
