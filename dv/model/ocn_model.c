@@ -722,8 +722,8 @@ static void hold_mark(long long cycle) {
   nholds++;
 }
 
-/* whether a cycle in [from, to) held writes off */
-static int write_hold_within(long long from, long long to) {
+/* the last cycle before to that held writes off, or -1 */
+static long long write_hold_last(long long to) {
   int lo = 0, hi = nholds - 1, last = -1;
   while (lo <= hi) {
     int mid = (lo + hi) / 2;
@@ -734,8 +734,11 @@ static int write_hold_within(long long from, long long to) {
       hi = mid - 1;
     }
   }
-  return last >= 0 && hold_hi[last] >= from;
+  if (last < 0) return -1;
+  return hold_hi[last] < to ? hold_hi[last] : to - 1;
 }
+
+static int write_hold_within(long long from, long long to) { return write_hold_last(to) >= from; }
 
 void ocn_model_host_aw(long long cycle, int seq, int beats) {
   wport_t *w = &wport[seq & (NBURST - 1)];
@@ -2658,8 +2661,10 @@ static void msix_write_seen(long long cycle, burst_t *bu, int gv, uint64_t addr,
       fail(cycle, "MSI-X write for vector %d at cycle %lld, before its aggregation time can run out at %lld", gv,
            bu->aw_cycle, v->t_lo);
     else if (bu->aw_cycle > v->t_hi + FIRE_SLACK && !write_hold_within(v->t_start, bu->aw_cycle))
-      fail(cycle, "MSI-X write for vector %d at cycle %lld, after its aggregation time ran out at %lld", gv,
-           bu->aw_cycle, v->t_hi);
+      fail(cycle,
+           "MSI-X write for vector %d at cycle %lld, after its aggregation time ran out at %lld (first CQE at %lld, "
+           "writes last held off at %lld)",
+           gv, bu->aw_cycle, v->t_hi, v->t_start, write_hold_last(bu->aw_cycle));
     timer_fired(v->t_lo, bu->func, gv);
     v->fires[v->nfires - 1].due = -1;
     before++;
@@ -2673,8 +2678,11 @@ static void msix_write_seen(long long cycle, burst_t *bu, int gv, uint64_t addr,
          gv, bu->aw_cycle, v->sent, before);
   else if (!v->approx && v->fires[v->sent].due >= 0 && bu->aw_cycle > v->fires[v->sent].due &&
            !write_hold_within(v->fires[v->sent].from, bu->aw_cycle))
-    fail(cycle, "MSI-X write for vector %d at cycle %lld, later than cycle %lld for its firing at %lld", gv,
-         bu->aw_cycle, v->fires[v->sent].due, v->fires[v->sent].cycle);
+    fail(cycle,
+         "MSI-X write for vector %d at cycle %lld, later than cycle %lld for its firing at %lld (writes last held off "
+         "at %lld, %d host writes and %d MSI-X writes outstanding now)",
+         gv, bu->aw_cycle, v->fires[v->sent].due, v->fires[v->sent].cycle, write_hold_last(bu->aw_cycle), writes_out,
+         msix_out);
   v->sent++;
   for (i = 0; i < 4; i++) img_sw_write(&host_img, addr + (uint64_t)i, (uint8_t)(data >> (8 * i)));
 }
