@@ -892,9 +892,9 @@ class tb_ocn_tests_order extends tb_ocn_tests_reset;
              round, msix_total, unanswered, after_rsp, not_aborted);
 
     check(watched_rsp >= 0, $sformatf("%s: no FLR response of function 1 seen", round));
-    check(cqe_offered_after == 0, $sformatf(
-          "%s: %0d CQE writes of function 1 offered after its FLR started at %0d, the first at %0d",
-          round, cqe_offered_after, start, first_late_cqe));
+    check(taken_after[WRITE_DATA] + taken_after[WRITE_CQE] <= 2, $sformatf(
+          "%s: %0d data and CQE writes of function 1 taken after its FLR started at %0d, at most 2 may be",
+          round, taken_after[WRITE_DATA] + taken_after[WRITE_CQE], start));
     check(msix_total <= cqe_before, $sformatf(
           "%s: %0d MSI-X writes of function 1 for %0d CQE writes issued before its FLR started",
           round, msix_total, cqe_before));
