@@ -175,36 +175,38 @@ last two cycles of a controller reset, and regs absorbs into an FLR a
 controller reset request raised during it.
 
 make formal runs SymbiYosys on single units at four I/O queues and eight
-tags (doc/formal.rst and doc/formal_fetch.rst). Three properties are proved
+tags (doc/formal.rst and doc/formal_fetch.rst). Five properties are proved
 unbounded: the completion engine writes CQEs in slot order and never into a
 full CQ (cpl_tail, by k-induction with the auxiliary invariants that it
-needs, for one watched CQ created once), the interrupt unit writes no more
-MSI-X messages for a vector than it has taken CQE events for it, and the
-fetch engine passes no SQE of an SQ behind its delete marker. The others
-hold as bounded proofs from reset, each with the depth given: the
-completion engine tells the interrupt unit only after a CQE's write
-response (13 cycles), the tag pool holds a completion while its transfer is
-with the data mover (15) and gives one completion per allocated tag, with
-the completion context written at allocation (12), the parser takes one tag
-and gives at most one command per SQE (15), the completion engine makes at
-most one CQE and one release per completion request (13) and refuses a CQ
-head past a CQE whose beat is not yet sent (13), the fetch arbiter grants
-no SQ after its delete is reported idle (12), and the data mover ends a
-host-bound transfer only after the write responses of all its bursts and a
-buffer-bound transfer only after the buffer's write responses, and carries
-an error response to its status (12 each). Bounded service is proved for
-the fetch arbiter at two functions (30 cycles) and at three functions (20
-cycles, with a cover run that reaches a whole grant refunded, an idle
-function coming back and a count equal to the bound), both in SQEs and
-grants with quanta and bursts of at most 2, and for the data mover's
-byte deficit round robin at two functions (30 cycles) and at three
-functions with charges, cuts and resets (40 cycles, with a cover run that
-reaches a reset, a cut and a charge of each function). tag_order also
-closes unbounded, but in 1,260 s, over the 600 s limit of make formal, so
-it runs in make formal-open. Every property and assumption is also bound
-into the top-level testbench as a concurrent assertion, except those of
-the buffer-side data mover proof (see Known issues), so an assumption that
-the rest of the design breaks fails a test.
+needs, for one watched CQ created once), the tag pool holds a completion
+while its transfer is with the data mover and hands out no transfer between
+a completion request and its release (tag_order), the tag pool hands a tag
+out only when free, completes it once per allocation and passes the
+completion context written at allocation (tag_pool_once), both by
+induction over one cycle on the tag pool's invariants, the interrupt unit
+writes no more MSI-X messages for a vector than it has taken CQE events
+for it, and the fetch engine passes no SQE of an SQ behind its delete
+marker. The others hold as bounded proofs from reset, each with the depth
+given: the completion engine tells the interrupt unit only after a CQE's
+write response (13 cycles), the parser takes one tag and gives at most one
+command per SQE (15), the completion engine makes at most one CQE and one
+release per completion request (13) and refuses a CQ head past a CQE whose
+beat is not yet sent (13), the fetch arbiter grants no SQ after its delete
+is reported idle (12), the fetch engine reads only granted SQEs of an SQ
+and sends its delete marker only for its request with no grant out
+(sqe_fetch_grant, 12), and the data mover ends a host-bound transfer only
+after the write responses of all its bursts and a buffer-bound transfer
+only after the buffer's write responses, and carries an error response to
+its status (12 each). Bounded service is proved for the fetch arbiter at
+two functions (30 cycles) and at three functions (20 cycles, with a cover
+run that reaches a whole grant refunded, an idle function coming back and
+a count equal to the bound), both in SQEs and grants with quanta and bursts
+of at most 2, and for the data mover's byte deficit round robin at two
+functions (30 cycles) and at three functions with charges, cuts and resets
+(40 cycles, with a cover run that reaches a reset, a cut and a charge of
+each function). Every property and assumption is also bound into the
+top-level testbench as a concurrent assertion, so an assumption that the
+rest of the design breaks fails a test.
 
 ## Measured results
 
