@@ -365,6 +365,27 @@ submodules. Before these runs ocn_fetch_arb failed by 185.4 ps (in2reg) and
 108.3 ps (reg2reg) into the same counts, and ocn_dma had no figure because
 flat mapping did not finish.
 
+The fetch arbiter's per-SQ ready state and list ends now sit in RAM behind
+the three-stage pipeline of ocn_fetch_arb_list. make synth
+TOP=ocn_fetch_arb on the tree with the list unit in RAM:
+
+| Part of ocn_fetch_arb | Cells | Area (um2) | Macros |
+|---|---|---|---|
+| u_sel | 130,526 | 15,330.7 | 0 |
+| u_credit | 44,570 | 5,295.1 | 0 |
+| u_cfg | 29,739 | 4,355.1 | 0 |
+| u_list | 23,060 | 6,174.6 | 12 |
+| the queues at its ports and its own glue | 1,328 | 187.0 | 0 |
+| total | 229,223 | 31,342.5 | 12 |
+
+Its worst setup slack is +249.8 ps reg2reg and +409.2 ps in2reg as
+synthesized. Before, with the list in flops, the arbiter was 275,037 cells
+and its list unit 107,947. A run of the earlier tree for a table by part was
+stopped by the shared machine's memory, so that total is the only figure
+before. The list unit itself went from 107,947 to 23,060 cells, and the
+selector's rework (deficits kept across idle, the age matrix and the refill
+conditions) accounts for the rest.
+
 ### Reduced build
 
 `make synth OCN_LIST=rtl/ocn_small.f` on the tree at the start of this
