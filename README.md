@@ -382,9 +382,9 @@ Its worst setup slack is +249.8 ps reg2reg and +409.2 ps in2reg as
 synthesized. Before, with the list in flops, the arbiter was 275,037 cells
 and its list unit 107,947. A run of the earlier tree for a table by part was
 stopped by the shared machine's memory, so that total is the only figure
-before. The list unit itself went from 107,947 to 23,060 cells, and the
-selector's rework (deficits kept across idle, the age matrix and the refill
-conditions) accounts for the rest.
+before. The list unit itself went from 107,947 to 23,060 cells. With the selector
+before its rework (deficits kept across idle, the age matrix and the refill
+conditions) the same list unit gave 192,022 cells for the whole arbiter.
 
 ### Reduced build
 
