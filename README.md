@@ -506,29 +506,72 @@ syn/pnr_repair.tcl, passed after its detailed routing was resumed from its
 global route. ocn_buf_axi passed at the first attempt, with detailed
 routing taking 1 hour 41 minutes and 9.1 GB at its peak.
 
-make gate synthesizes units of the reduced build on their own (make synth
-TOP=<unit> OCN_LIST=rtl/ocn_small.f), writes a harness from each netlist's
-ports and runs it in Icarus from unknown state, with valid inputs held low,
-ready inputs following the reset and data inputs left unknown. Every valid
-and ready output must be low from the third reset cycle and known for 64
-cycles after the reset. The check fails on copies of the ocn_rst_err and
-ocn_be_if netlists whose reset pins are tied high. Eight units pass:
+make gate runs the netlists of the units of the reduced build, each
+synthesized on its own with `make synth TOP=<unit>
+OCN_LIST=rtl/ocn_small.f`, in two checks. Both simulate the platform's
+standard cells with models that Yosys writes from their liberty files, and
+the RAM macros with the models in syn/models. The reset is left untimed by
+synthesis, which does not matter in simulation.
+
+The reset check writes a harness from each netlist's ports and runs it in
+Icarus from unknown state, with valid inputs held low, ready inputs
+following the reset and data inputs left unknown. Every valid and ready
+output must be low from the third reset cycle, and every control output
+must be known for 64 cycles after the reset. A control output is any output
+that is not the payload of a valid, that is an output whose name, after its
+i_ or o_ prefix, begins with the name of a valid port (o_fetch_fatal_qid
+beside o_fetch_fatal_valid, or o_db_ctx_rd_data answering
+i_db_ctx_rd_valid). The check fails on copies of the ocn_rst_db_track and
+ocn_rst_err netlists whose reset pins are tied high.
 
 | make gate UNITS= | Cells | Result |
 |---|---|---|
+| ocn_rst_db_track | 899 | pass |
 | ocn_rst_err | 2,117 | pass |
 | ocn_be_if | 9,029 | pass |
-| ocn_host_wr | 11,062 | pass |
+| ocn_host_wr | 9,528 | pass |
 | ocn_buf_axi | 13,928 | pass |
-| ocn_fetch_arb | 15,982 | pass |
+| ocn_fetch_arb | 17,579 | pass |
 | ocn_sqe_fetch | 18,657 | pass |
 | ocn_intr | 21,844 | pass |
+| ocn_regs | 23,961 | pass |
+| ocn_qctx | 24,981 | pass |
+| ocn_host_rd | 26,092 | pass |
+| ocn_cpl | 29,715 | pass |
+| ocn_sgl | 32,483 | pass |
 | ocn_fw_if | 36,152 | pass |
+| ocn_cmd_parse | 42,735 | CMDPARSE_RESULT |
+| ocn_prp | 64,718 | pass |
+| ocn_tag_pool | 71,876 | pass |
+| ocn_dma | 292,311 | not run to the end |
 
-These are unit netlists, run before the last changes to the completion
-engine, the tag pool, the host write port and the data mover. The whole
-reduced build did not compile in Icarus (stopped at 7.9 GB after 14
-minutes), and no netlist has run a top-level test (see Known issues).
+The netlists were synthesized from the tree before the list unit of
+ocn_fetch_arb moved to RAM and before the host write port dropped the
+writes of a function in reset, so the ocn_fetch_arb and ocn_host_wr rows are
+of the earlier RTL. CMDPARSE_NOTE The Icarus compile of the ocn_dma netlist
+was stopped after 18 minutes at 3.0 GB, with 3.6 minutes of processor time
+on the loaded machine, and its submodules were not run on their own.
+
+The top-level check builds the testbench of the reduced build in Verilator
+with the netlists of GATE_NETLISTS in place of their RTL and runs one test
+(GATE_TEST, top_enable unless set) against the reference model. The glue
+logic of ocn_top stays RTL. The testbench's assertions and cover points that
+are bound inside the units, or that read signals inside them, are left out,
+because the netlists do not have those signals. The C++ is compiled at -O0.
+
+| make gate GATE_NETLISTS= | Netlist cells | GATE_TEST | Result |
+|---|---|---|---|
+| ocn_rst_db_track ocn_rst_err ocn_be_if ocn_host_wr ocn_buf_axi ocn_fetch_arb | 53,080 | top_enable | pass |
+| ocn_rst_db_track | 899 | top_enable | pass |
+| the six above and ocn_sqe_fetch ocn_intr ocn_fw_if ocn_regs ocn_qctx | 178,675 | top_enable | not run to the end |
+
+The run on six netlists is the default of make gate. Its C++ was compiled
+at -O1, before the script changed to -O0, and the build took 20 minutes
+with a peak of 1.3 GB. The build on eleven netlists took 18 minutes of
+processor time in Verilator and 3.9 GB, and its C++ compile was stopped
+unfinished. All 18 netlists (738,605 cells) were not put into one build,
+because at that rate they would need about 15 GB, more than the shared
+machine had free. No traffic test has run on netlists.
 
 ## Build and test
 
@@ -548,7 +591,7 @@ the targets below and closes with one line `N passed, N failed`.
 | make model | the two Murphi models in dv/murphi (outside CI; needs the rumur package) |
 | make synth | synthesis of the full-size default build for ASAP7 in the stock OpenROAD flow, then OpenSTA at 533 MHz at the slow corner (outside CI; needs the flow in FLOW_HOME) |
 | make pnr | the stock OpenROAD flow for ASAP7 from synthesis to the final report on the reduced build, or on one unit at reduced sizes with TOP=<module>, then its routing, router DRC and slack figures at both corners (outside CI) |
-| make gate | synthesized unit netlists of the reduced build through reset from unknown state (Icarus), UNITS=<module> for some, outside CI |
+| make gate | the reset check of every unit netlist of the reduced build from unknown state in Icarus (UNITS=<module> for some), then one top-level test (GATE_TEST, top_enable unless set) in Verilator with the netlists of GATE_NETLISTS in place of their RTL, outside CI |
 
 make test runs its builds and tests in one queue of JOBS slots (JOBS is the
 number of cores unless set). The three top-level builds go first, then the
