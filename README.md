@@ -148,21 +148,26 @@ With two or more functions:
 | Constrained-random traffic on fixed seeds: many functions and queues, queue sizes from 2 entries, lengths up to MDTS, PRP lists, random host latency, back-end completions out of order with transfers cut at random byte offsets, error statuses and back-pressure | top_random_1, top_random_2, top_random_3 |
 | Constrained-random traffic over every feature on fixed seeds: CC.MPS 0 to 4 per function with PRP lists chained at each page size, SGLs of every descriptor type, PI types 1 to 3 and metadata without PI at 512 and 4096 bytes with PRACT 0 and 1 and random PRCHK in both directions, SQ and CQ deletes with commands outstanding, aborts, controller resets and FLRs of random functions while the others run, and coalescing thresholds and timers on random vectors | top_random_full_1, top_random_full_2, top_random_full_3 |
 
-make test-seeds ran top_random_full on seeds 1 to 50 on commit 2247078, the
-tree of the CI run under Build and test, with COVERAGE=0 (assertions and
-bind modules on): 43 seeds passed and 7 failed. Seeds 4 and 17 failed on an
-MSI-X write that the reference model saw 116 and 618 cycles after the
-latest time at which the vector's aggregation time could run out, seed 9 on
-a host write of function 43 issued as the 9th after its FLR started, where
-the model allows 8, and seeds 21, 23, 33 and 39 on the test's own check of
-its stimulus, that at least one command in twenty with PRP lists enters its
-list in the last 8 entries of a page and chains. The causes of the first
-three were not found (see Known issues). On the tree before the abort fix
-the 44 seeds that passed completed 17,503 I/O commands, among them 10,112
-PRP commands spread over the five page sizes, 4,812 SGL commands and 4,899
-commands on PI or metadata namespaces, and ran 132 controller resets, 132
-FLRs, 216 SQ deletes, 83 CQ deletes and 506 aborts (369 answered
-CR_ABORTED).
+top_random_full now makes the first command with a PRP list, and every
+tenth after it, enter its list in the last 8 entries of a list page and
+chain over at least two list pages, so its own check that one command in
+twenty does so holds on every seed. That changed the draws of every seed.
+make test-seeds has not run on this tree. On the tree with the new draw,
+before the host write port dropped writes of a function in reset and
+before the reference model followed the rules below (COVERAGE=0, seeds 1
+to 36 of 50), 31 seeds passed. Seeds 4 and 17 failed on an MSI-X write
+later than the aggregation-time bound while writes were held off at the
+host port, and seed 36, as seed 9 did before, on a data write of a
+function issued after its FLR had started, where the model allowed 8 and
+the specification stated no number. The interface specification now states
+when writes count as held off, which lifts the bound, and that at most the
+2 writes in the host write port's AW register follow a reset start, and
+the RTL and the model follow both. On that tree seeds 4 and 9 pass, and
+seed 17 fails on an immediate firing whose MSI-X write came 89 cycles
+after its CQE write response, a bound the specification no longer states.
+Seed 10 reached the watchdog with four admin commands dispatched to
+firmware and no CQE, and seed 26 failed the fetch arbiter's bind check
+that no function has slot room past its limit (see Known issues).
 
 Tests that fail are listed in dv/known_issues.txt and under Known issues
 below. Every unit also has its own testbench in dv/unit. Among them, qctx
