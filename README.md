@@ -162,9 +162,10 @@ function issued after its FLR had started, where the model allowed 8 and
 the specification stated no number. The interface specification now states
 when writes count as held off, which lifts the bound, and that at most the
 2 writes in the host write port's AW register follow a reset start, and
-the RTL and the model follow both. On that tree seeds 4 and 9 pass, and
-seed 17 fails on an immediate firing whose MSI-X write came 89 cycles
-after its CQE write response, a bound the specification no longer states.
+the RTL and the model follow both. With these, seeds 4 and 9 passed, and
+seed 17 failed only on a 64-cycle bound from an immediate firing to its
+MSI-X write (89 cycles seen), which the specification has since dropped;
+it has not been run again.
 Seed 10 reached the watchdog with four admin commands dispatched to
 firmware and no CQE, and seed 26 failed the fetch arbiter's bind check
 that no function has slot room past its limit (see Known issues).
