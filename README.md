@@ -717,9 +717,10 @@ or measured, or a weakness found by a test or by reading the RTL.
   broadcast is offered, because the list unit takes pops and broadcasts
   ahead of a grant done, and a run of broadcasts between pops held a done
   back 22 cycles. The specification bounds no such wait.
-- Mutant m040 was taken out of the table, because the selector rewrite
-  removed its line. The table holds 51 rows, 25 of them on data lines, one
-  short of half, and no new row was drawn.
+- The selector of ocn_fetch_arb is now its largest part (130,526 of
+  229,223 cells in make synth TOP=ocn_fetch_arb), for the per-function
+  deficits, the age matrix of the least-recently-granted pick and the
+  refill conditions over 64 functions. It was not reduced.
 - The tag pool tells a tag allocated since reset from one that is not by an
   allocation mark that relies on allocation order, and its state RAM is not
   cleared by reset. An earlier form of the tag pool's bind module failed
@@ -745,108 +746,113 @@ or measured, or a weakness found by a test or by reading the RTL.
   check, and the list and fetch read slot counts must sit on boundaries of
   their own size, because the reorder RAM takes its bank address from the
   low bits of the host read ID. ocn_top checks both at elaboration.
-- Place and route has passed on four units at reduced sizes, ocn_host_wr,
-  ocn_rst_db_track, ocn_rst_err and ocn_be_if (see Place and route). The
-  other units have not been laid out, and ocn_dma, at 292,852 cells, would
-  need its submodules laid out one by one.
-- make gate checks eight unit netlists of the reduced build through reset
-  from unknown state, not the whole netlist, whose Icarus compile was
-  stopped at 7.9 GB. No netlist has run a top-level test in Verilator. A
-  harness that runs top_prp_page with one unit's netlist in place of its RTL
-  was begun and has no result.
-- The latest full-size make synth is of commit f444732, which meets 533 MHz
-  at the slow corner with +81.9 ps (reg2reg) and no failing endpoint.
-  Before placement the flow builds no buffer tree, so the figures are
-  without wire load and without buffering of nets into macro pins.
-- ocn_fetch_arb takes 275,736 cells of the full-size design for its ready
-  lists and credit checks. A list unit that keeps the per-SQ ready state and
-  the list ends in RAM behind a three-stage pipeline took the arbiter to
-  192,022 cells (the list unit from 107,947 to 23,165) in make synth
-  TOP=ocn_fetch_arb with +225.8 ps reg2reg and +446.8 ps in2reg, but it is
-  not merged. With the selector change of the arbiter it failed 13
-  top-level tests on the selector's refund check, because it returns a
-  grant done's credits a cycle later than that check expects, and
-  top_throughput on a host write issued 9 cycles after its function's
-  controller reset started, whose cause was not found.
+- Place and route has passed on five units at reduced sizes, ocn_host_wr,
+  ocn_rst_db_track, ocn_rst_err, ocn_be_if and ocn_buf_axi (see Place and
+  route). Two attempts at ocn_sqe_fetch were stopped in detailed routing,
+  the first by the end of a session and the second by the machine running
+  out of memory beside other runs (6.7 GB at its peak), and a third was
+  resumed from its global route. ocn_fetch_arb, ocn_intr, ocn_regs,
+  ocn_qctx, ocn_host_rd, ocn_cpl, ocn_sgl, ocn_fw_if, ocn_cmd_parse,
+  ocn_prp and ocn_tag_pool have not been laid out, and ocn_dma, at 292,311
+  cells, would need its submodules laid out one by one.
+- make gate's reset check has not run to the end on the ocn_dma netlist
+  (its Icarus compile was stopped at 3.0 GB after 18 minutes on the loaded
+  machine), and the netlists of ocn_fetch_arb and ocn_host_wr it ran are of
+  the RTL before their last changes. The top-level netlist test has run
+  top_enable with six unit netlists at once (53,080 cells). All 18 would
+  need about 15 GB in Verilator, and no traffic test has run on netlists.
+- The latest complete full-size make synth is of commit f444732, which
+  meets 533 MHz at the slow corner with +81.9 ps (reg2reg) and no failing
+  endpoint. A run on this tree was started and is described under
+  Synthesis. Before placement the flow builds no buffer tree, so the
+  figures are without wire load and without buffering of nets into macro
+  pins.
 - The reduced build has not been synthesized whole since its data mover
-  depths were sized to the slot counts. The data mover alone went from
-  328,656 to 292,852 cells, and about 49,000 more would go if its segment
-  queues were kept as RAM macros, which they fell below the size of.
+  depths were sized to the slot counts. Its 18 units synthesized one by one
+  (make synth TOP=<unit> OCN_LIST=rtl/ocn_small.f, for make gate) add up to
+  738,605 cells, of which ocn_dma is 292,311, against 774,741 for the whole
+  build before. About 49,000 cells of the data mover would go if its
+  segment queues were kept as RAM macros, which they fell below the size of.
 - The data mover's byte deficit round robin puts a transfer back at the
   tail of its function's list after each chunk, so a function's transfers
   finish together and its turns then go to the other function.
   top_dma_drr passes with shares of 0.3415 (reads) and 0.3495 (writes)
-  against 1/3 plus or minus 0.03. Putting a returning transfer at the head of its list gave 0.3285 to
-  0.3355 over seeds 1 to 3 but made top_random_full_3 fail on a transfer
-  done status (0x4006 against 0x4004 for tag 166), whose cause was not
-  found, so it is not merged.
-- dma_done_buf, the buffer-side proof of the data mover's completion, has no
-  bind module in the testbench. A first form failed in top_random_full_1
-  and 2 on its check that an H2B transfer without an error response ends
-  without error, and whether the check or the pipe is wrong was not found.
-  Its unbounded form did not close (abc pdr 1,200 s, k-induction at depth 6
-  failed its step).
-- The two-core time of .ci/run has not been measured since the changes to
-  cut it. One .ci/run of commit 4178226 pinned to two cores with JOBS=2,
-  while the other six cores ran builds at a load of 30 to 50, took 6,344 s
-  (make test 4,156 s, make mutants-ci 1,922 s), far above the half hour
-  aimed at and close to the 120-minute limit. Since then ccache keeps the
-  compiled objects, so mutant copies recompile only what their line
-  changes, make test queues the three top-level builds first and the
-  top-level tests longest first, and the unit testbenches are built
-  without line coverage of their own lines. On samples pinned to two cores
-  at a load of 40 to 58, seven mutant runs took 177 s of CPU time against
-  371 s before, with the same kills, and the sqe_fetch unit build 56 s
-  against 90 s. The whole suite has more tests and proofs than the measured
-  run, and nothing was cut from it.
+  against 1/3 plus or minus 0.03. Putting a returning transfer at the head
+  of its list gave 0.3285 to 0.3355 over seeds 1 to 3 but made
+  top_random_full_3 fail on a transfer done status (0x4006 against 0x4004
+  for tag 166), whose cause was not found, so it is not merged.
+- .ci/run on two cores is estimated at 101 minutes (12,170 s of processor
+  time), well above the half hour aimed at, and was not measured on two
+  cores after the cuts. The unit testbenches that run for under ten seconds
+  are now built at -O0, which cut their build and run from 1,071 s to 624 s
+  and six sampled mutant runs from 347 s to 178 s. The top-level test runs
+  (5,458 s) and builds (1,549 s) were not cut. A change that samples only
+  the indexed entries in four property modules, instead of their whole
+  arrays, cut top_cq_wrap from over 647 s to 411 s of processor time and
+  top_random_full_1 from 183 s to 160 s, but is not merged, because it was
+  not yet shown that each changed check still fails on a planted fault.
 - The buf_axi unit test follows another random run since its testbench is
   built without line coverage of its own lines. It still passes and hits
   the same RTL points.
-- tag_pool_once does not close unbounded (k-induction at depth 3 undecided
-  after 1,500 s with each solver, abc pdr at frame 11 after 1,200 s) and is
-  kept bounded at 12 cycles. tag_order closes unbounded in 1,260 s, over the
-  600 s limit of make formal, and runs in make formal-open. The unbounded
-  cpl_tail proof creates its watched CQ only once and assumes that a CQ
-  invalidate never meets a completion request for that CQ in one cycle,
-  which tb_ocn_props_cpl_tail checks in every top-level test. The unbounded
-  forms of cmd_parse_once, cpl_once, fetch_arb_delete and dma_done are kept
-  in dv/formal/open. cpl_once_bmc at 13 cycles no longer reaches a replayed
-  completion since the CQ head rule, and depth 14 did not finish.
-- The first invariant is composed in doc/formal_fetch.rst with two steps
-  that rest on no proof: that the fetch engine reads only for grants, sends
-  its delete marker only after the idle report and carries the bound CQ,
-  and that every request is eventually answered and released. The step
-  that the tag pool passes the completion context from allocation to the
-  completion request is now proved to 12 cycles.
-- make test-seeds fails on 7 of 50 seeds of top_random_full on this tree
-  (see Status). Seeds 4 and 17 fail on an MSI-X write later than the
-  interface specification's bound for an aggregation time running out.
-  That bound assumes MSI-X writes not held off at the host port, and
-  whether they were held in these runs was not checked. Seed 9 fails on a
-  ninth host write of a function after its FLR started, where the model
-  allows the 8 that can be queued at the host port, and arblist's
-  top_throughput failed the same way. Seeds 21, 23, 33 and 39 fail the
-  test's own stimulus check for PRP lists entered near a page end and
-  chained, so its draw of the list offset does not meet one in twenty on
-  every seed. No cause of the first three was found.
+- tag_pool_once, proved unbounded in make formal, needs 310 to 360 s of
+  processor time and took 879 s of wall time on a core shared with a C++
+  build, so on a loaded machine it can pass the 600 s limit of make formal
+  and fail. The new tag pool bind checks that its induction needs were run
+  in top_tag_full_depth and top_tag_partition before this tree, and in the
+  whole of make test with this tree. The unbounded cpl_tail proof creates
+  its watched CQ only once and assumes that a CQ invalidate never meets a
+  completion request for that CQ in one cycle, which tb_ocn_props_cpl_tail
+  checks in every top-level test. The unbounded forms of cmd_parse_once,
+  cpl_once, fetch_arb_delete and dma_done are kept in dv/formal/open.
+  cpl_once_bmc at 13 cycles does not reach a replayed completion since the
+  CQ head rule, and depth 14 did not finish.
+- The first invariant is composed in doc/formal_fetch.rst with one step
+  that rests on no proof: that every allocation is eventually answered and
+  released (liveness). The fetch engine step is proved only to 12 cycles
+  (sqe_fetch_grant_bmc), which covers reads for grants and the delete
+  marker but reaches no SQE leaving the engine, so the SQE's order and its
+  CQ rest on tb_ocn_props_fetch_grant in simulation. A fault planted in the
+  SQE's CQ passes the proof.
+- The dma_done proof ties the host write port's function reset input to 0,
+  so writes dropped for a function in reset are checked only by the
+  tb_ocn_props_dma_done bind module and the host_wr unit test.
+- make test-seeds has not run on this tree (see Status). On the tree with
+  the new PRP list draw, seed 10 reached the watchdog after its traffic
+  ended with four admin commands dispatched to firmware and no CQE, and
+  seed 26 failed the fetch arbiter's bind check that function 56 had slot
+  room past its limit. Neither cause was found.
+- The interface specification gives no cycle bound from a firing other
+  than a timer's (a CQE write response, a threshold or an unmask by a
+  table write) to its MSI-X write. With a bound of 64 cycles, the reference
+  model saw 68 to 164 cycles with no write held off at the host port in
+  top_coalescing_sweep, top_reset_admin_held and seeds 1, 9 and 17 of
+  top_random_full, and the cause in the interrupt unit was not found.
+- The aggregation-time bound holds only while MSI-X writes are not held off
+  at the host port, as the interface specification defines it, so under
+  heavy write traffic few timers are checked. The interrupt unit keeps 4
+  decided MSI-X writes and sends one at a time, each behind the W beats of
+  every write granted before it, and its sweep slows and stops while they
+  wait. Issuing MSI-X AWs ahead of their W beats and keeping a write slot
+  for MSI-X would let the bound hold under load, and was not done.
 - The interface specification does not say in which cycle an invalid
   doorbell's event counts as raised, so the reference model accepts an
   event dropped while its type was disarmed when the rearm request comes
   within 8 cycles of it.
-- The reference model allows at most 8 host writes of a function to have
-  their AW handshake more than 8 cycles after its reset starts, the writes
-  that can be queued at the host port, but the interface specification
-  states no such number. Nor does it bound the start of a controller reset
-  when several functions clear CC.EN in the same cycles, where the model
-  takes 8 cycles for each.
+- The reference model allows at most 2 data or CQE writes of a function to
+  have their AW handshake more than 8 cycles after its reset or FLR
+  handshake, the latest start the specification allows. The specification
+  does not bound the start of a controller reset when several functions
+  clear CC.EN in the same cycles, where the model takes 8 cycles for each.
+  With the host write port as it is, no test reaches 2 such writes, so that
+  limit is shown only by the model's own cases.
 - The BAR0 driver's stress mode is used by top_bar_stress and top_random_1
   to 3. top_random_full stays in the default mode (stress mode is its
-  +BAR_STRESS option): in stress mode seeds 1, 2, 3 and 5 passed and seed 6
-  failed on the fetch arbiter's service assumption that a pick finds its SQ
-  at the list head, after an FLR and a controller reset of function 21. The
-  model limit that kept it in the default mode before (an AER dispatched
-  within the 8 cycles after a controller reset started at the CC write) is
-  fixed.
+  +BAR_STRESS option). In stress mode seed 6 failed on an earlier tree, on
+  the fetch arbiter's check that a pick finds its SQ at the list head after
+  an FLR and a controller reset of function 21. That check has since been
+  replaced by the checks of grant dones and refunds, and seed 6 passes in
+  stress mode on the tree before the list unit was moved to RAM. Stress
+  mode has not been run on seeds beyond 6.
 - When a write error response and another error of the same transfer lie
   in one write burst or the 128 bytes after it, the interface specification
   (Transfer errors) leaves free which status is recorded, because the data
@@ -867,13 +873,14 @@ or measured, or a weakness found by a test or by reading the RTL.
   field-by-field assembly of ocn_intr's 103-bit CQE operation into one
   shift that lost its upper word. The places where a packed struct wider
   than 64 bits is filled field by field in combinational logic were listed
-  from the elaborated design. Those in regs, qctx, intr, pi, sqe_fetch,
-  cmd_parse, buf_axi and host_wr were checked: their unit tests, built with
-  coverage, pass and fail on a copy that loses the upper word of each place,
-  except two places, which were fixed (ocn_intr_send builds its MSI-X write
-  address in one assignment, and the regs test now checks functions 8 to 11).
-  The parser's namespace table output and 36 places in fetch_arb, dma,
-  host_rd, prp, sgl, tag_pool and cpl were not checked.
+  from Verilator's JSON output of the default build. Every such place
+  outside ocn_fetch_arb was checked: its unit test, built with coverage,
+  passes, and fails on a copy that clears the bits of that struct above bit
+  63. Three were fixed in the tests or the RTL: ocn_intr_send builds its
+  MSI-X write address in one assignment, the regs test checks functions 8
+  to 11, and the completion unit test places its CQs above 2^48 and checks
+  each CQE address in full. The one place in ocn_fetch_arb, the arbitration
+  settings word of ocn_fetch_arb_cfg, is now written in one assignment.
 - top_wrr (about 140 s of CPU time) runs longer than the two minutes aimed
   at for a top-level test. Its 20,000 SQEs take about 500,000 cycles,
   because the host write port lets at most 24 CQE writes be outstanding,
@@ -883,3 +890,7 @@ or measured, or a weakness found by a test or by reading the RTL.
   unit tests and are proved equivalent by eqy (dv/mutants/m037.eqy and
   m049.eqy), which the mutant run repeats. m049's proof splits ocn_sqe_fetch
   into about 4,800 partitions and took 10.5 minutes of CPU time.
+- make gate's reset check treats an output as the payload of a valid when
+  its name, after the i_ or o_ prefix, begins with the name of a valid
+  port, so a control output whose name happens to begin that way is not
+  checked for a known value.
