@@ -605,12 +605,17 @@ unit tests with the largest sources first, then the top-level tests in
 falling order of their watchdog time, each waiting for its build. A test
 named lean/TEST or small/TEST runs TEST on the lean or the reduced build.
 The Verilator run-time library is compiled once per build folder and linked
-into every testbench. Generated C++ is compiled at -O1 and code that
-Verilator marks as run once at -O0, in 8 groups for the top level and in 2
-for a unit testbench, and a unit testbench built without coverage, as in the
-mutant copies, is split into files of 5,000 statements. ccache, which
-.ci/run installs, keeps the objects in build/ccache, so a mutant copy
-recompiles only the files that its line changes. Tracing is off and random
+into every testbench. Generated C++ is compiled at -O1 for the top level
+and for the unit testbenches that run for ten seconds or more (dma,
+fetch_arb, pi and sgl, each set by a -MAKEFLAGS line in its tb.f). The
+other unit testbenches run for under a second and are compiled at -O0,
+which halves their build and leaves their coverage data unchanged. Code
+that Verilator marks as run once is compiled at -O0 everywhere. The top
+level is compiled in 8 groups and a unit testbench in 2, in the mutant
+copies too. ccache, which .ci/run installs, keeps the objects in
+build/ccache. A mutant copy still recompiles every group that its line
+touches, and in four of twelve sampled rows the line also changed the root
+header that every generated file includes. Tracing is off and random
 initial state stays on. Every build counts Verilator's line, branch and user
 coverage points in rtl/ (toggle coverage is off, and the unit testbenches'
 own lines are left out by dv/tb/tb_coverage.vlt), so each test leaves
