@@ -546,7 +546,7 @@ ocn_rst_err netlists whose reset pins are tied high.
 | ocn_cpl | 29,715 | pass |
 | ocn_sgl | 32,483 | pass |
 | ocn_fw_if | 36,152 | pass |
-| ocn_cmd_parse | 42,735 | pass |
+| ocn_cmd_parse | 43,218 | pass |
 | ocn_prp | 64,718 | pass |
 | ocn_tag_pool | 71,876 | pass |
 | ocn_dma | 292,311 | not run to the end |
@@ -557,8 +557,7 @@ writes of a function in reset, so the ocn_fetch_arb and ocn_host_wr rows are
 of the earlier RTL. The first check of ocn_cmd_parse failed, because its
 control, flush marker and free tag readies were high in reset and its queue
 broadcast ready was tied high, as in its RTL. The readies are now gated by
-the reset, and the netlist of this tree passes (the cell count is of the
-first netlist). The Icarus compile of the ocn_dma netlist
+the reset, and the netlist of this tree passes. The Icarus compile of the ocn_dma netlist
 was stopped after 18 minutes at 3.0 GB, with 3.6 minutes of processor time
 on the loaded machine, and its submodules were not run on their own.
 
