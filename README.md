@@ -572,6 +572,7 @@ because the netlists do not have those signals. The C++ is compiled at -O0.
 |---|---|---|---|
 | ocn_rst_db_track ocn_rst_err ocn_be_if ocn_host_wr ocn_buf_axi ocn_fetch_arb | 53,080 | top_enable | pass |
 | ocn_rst_db_track | 899 | top_enable | pass |
+| ocn_cmd_parse (readies gated in reset) | 43,218 | top_enable | pass |
 | the six above and ocn_sqe_fetch ocn_intr ocn_fw_if ocn_regs ocn_qctx | 178,675 | top_enable | not run to the end |
 
 The run on six netlists is the default of make gate. Its C++ was compiled
@@ -825,10 +826,24 @@ or measured, or a weakness found by a test or by reading the RTL.
   so writes dropped for a function in reset are checked only by the
   tb_ocn_props_dma_done bind module and the host_wr unit test.
 - make test-seeds has not run on this tree (see Status). On the tree with
-  the new PRP list draw, seed 10 reached the watchdog after its traffic
-  ended with four admin commands dispatched to firmware and no CQE, and
-  seed 26 failed the fetch arbiter's bind check that function 56 had slot
-  room past its limit. Neither cause was found.
+  the new PRP list draw and the RTL before the host write port's drop,
+  seed 10 reached the watchdog after its traffic ended. The four commands
+  the message names are asynchronous event requests, which the firmware
+  model holds by design until the end of the test, and the model lists only
+  four pending items, so the one that was stuck is hidden. Its cause was
+  not found. Seed 10 passes with this tree's RTL and model, but its traffic
+  differs from about cycle 29,450, so that shows nothing about the cause.
+- Seed 26 of top_random_full fails the fetch arbiter's bind check that a
+  function has no slot room past its fetch limit. Function 56, at a fetch
+  limit of 1, got a grant of one SQE that was already fetched. The fetch
+  engine read nothing and returned the slot in the cycle of the grant
+  done, so slot room rose before the check, which follows the
+  fetch_arb_service proof's assumption that a grant holds its slot until
+  its grant done has passed the list unit, counted the grant as ended. The
+  specification's rule, no more SQE reads of a function outstanding than
+  its limit, is met. The assumption is too narrow for a grant that reads
+  nothing: the proof must count slot returns as the credit unit does, and
+  the bind check must then follow it. Neither was changed in this tree.
 - The interface specification gives no cycle bound from a firing other
   than a timer's (a CQE write response, a threshold or an unmask by a
   table write) to its MSI-X write. With a bound of 64 cycles, the reference
