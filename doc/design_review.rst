@@ -419,3 +419,13 @@ exist yet.
      - The service count falls in the list lookup stage, in the cycle of
        the refund.
      - fetch_arb unit test (doorbell to grant latency)
+   * - 37
+     - A function at a fetch limit of 1 gets a grant of one SQE that was
+       already fetched. The fetch engine reads nothing and returns the slot
+       in the cycle of the grant done, so slot room rises while the service
+       proof's assumption still counts the grant as holding its slot.
+     - minor
+     - None yet. The specification's rule on reads outstanding is met; the
+       proof's assumption must count slot returns as the credit unit does,
+       and its bind check with it.
+     - top_random_full seed 26 (make test-seeds), which fails the bind check
