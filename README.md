@@ -142,6 +142,8 @@ With two or more functions:
 | SQE fetch reads held at the host port by ARREADY when a controller reset or FLR starts, at most 2 issued after it (the host monitor counts the reads of every client after a reset in every test) | top_reset_fetch_hold |
 | PRP list and SGL segment reads held at the host port by ARREADY when a controller reset or FLR starts, at most 2 reads of the function issued after it, the other function unaffected and the function usable again | top_reset_list_hold |
 | FLR offered around the end of a controller reset, and a BAR write in the first cycle after an FLR response followed by a controller reset | top_reset_edges |
+| FLR of one function while the host holds AWREADY, or holds its B responses, with that function's data, CQE and MSI-X writes waiting and two other functions running: at most 2 data or CQE writes after the start, MSI-X writes only for CQEs written before it, every write answered before the FLR response | top_flr_aw_hold, top_flr_b_hold |
+| Coalescing threshold and timer of a vector while the host holds the CQE write responses, or holds AWREADY over the timer's window | top_coalescing_b_hold, top_coalescing_aw_hold |
 | All 4,096 tags held over 64 functions, the next I/O and admin command refused by their credits, then every command released at once | top_tag_full_depth |
 | Data mover deficit round robin in bytes by DMA weight, both directions | top_dma_drr |
 | A flooding function and one never draining its CQ beside a light function | top_isolation |
