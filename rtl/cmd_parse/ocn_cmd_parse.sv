@@ -234,7 +234,7 @@ module ocn_cmd_parse
   assign entry_open = !stall && !gap_r && !ctl_in_s1;
   assign pick_fmark = entry_open && fmark_pend_r;
   assign pick_ctl = entry_open && !fmark_pend_r && ctl_pend_r;
-  assign o_sqe_ready = entry_open && !fmark_pend_r && !ctl_pend_r && tag_valid_r;
+  assign o_sqe_ready = entry_open && !fmark_pend_r && !ctl_pend_r && tag_valid_r && i_rst_n;
   assign sqe_go = i_sqe_valid && o_sqe_ready;
   assign entry = pick_fmark || pick_ctl || sqe_go;
 
