@@ -380,13 +380,15 @@ exist yet.
        small/top_arb_burst
    * - 33
      - A control request, flush marker, free tag or queue broadcast offered
-       to ocn_cmd_parse during reset saw its ready high, so the sender
+       to ocn_cmd_parse during reset saw its ready high, and so did an SQE in
+       the first cycle of a hardware reset in mid-traffic, so the sender
        counted it as taken while the parser's state was held in reset.
      - major
-     - The four readies are gated by the reset, as at every other port, and
-       an assertion checks that no ready of the parser is high in reset.
+     - Every ready of the parser is gated by the reset, as at every other
+       port, and an assertion checks that none is high in reset.
      - make gate UNITS=ocn_cmd_parse (the netlist reset check that found
-       it), cmd_parse unit test
+       the first four), top_hw_reset and small/top_hw_reset (whose run
+       with that assertion found the SQE ready), cmd_parse unit test
    * - 34
      - FLR of a function with host-bound data queued in the data mover and
        the host write port: about ten data writes of the function reached
