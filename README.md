@@ -558,8 +558,11 @@ ocn_fetch_arb moved to RAM and before the host write port dropped the
 writes of a function in reset, so the ocn_fetch_arb and ocn_host_wr rows are
 of the earlier RTL. The first check of ocn_cmd_parse failed, because its
 control, flush marker and free tag readies were high in reset and its queue
-broadcast ready was tied high, as in its RTL. The readies are now gated by
-the reset, and the netlist of this tree passes. The Icarus compile of the ocn_dma netlist
+broadcast ready was tied high, as in its RTL. These readies are now gated by
+the reset, and the netlist with that change passes. The SQE ready, which
+the check cannot see high because its register is cleared by the third
+reset cycle, was gated after that run, when an assertion in top_hw_reset
+found it high in the first cycle of a hardware reset. The Icarus compile of the ocn_dma netlist
 was stopped after 18 minutes at 3.0 GB, with 3.6 minutes of processor time
 on the loaded machine, and its submodules were not run on their own.
 
