@@ -659,8 +659,20 @@ test-seeds ran at low priority.
 | make mutants-ci (47 killed, 2 proved equivalent, 2 waived) | 1,031 s | 3,849 s |
 | whole .ci/run, closing with 237 passed, 0 failed | 63.9 min | 225.7 min |
 
-The two-core time of .ci/run is far above the half hour aimed at (see
-Known issues).
+The two-core time of .ci/run has not been measured since the cuts. One
+.ci/run of an earlier tree pinned to two cores with JOBS=2, while the other
+six cores ran builds at a load of 30 to 50, took 6,344 s. Building the unit
+testbenches that run for under ten seconds at -O0 was measured on two cores
+of the shared machine at a load of 21 to 34, against the CI run before it:
+
+| Change | Measured on | CPU before | CPU after |
+|---|---|---|---|
+| Unit testbenches other than dma, fetch_arb, pi and sgl built at -O0 | build and run of those 20 | 1,071 s | 624 s |
+| The same rule in mutant copies | m005, m011, m013, m017, m027, m035 | 347 s | 178 s |
+
+With these savings the CI run before this tree would take about 12,170 s of
+CPU time, so about 101 minutes on two cores, well above the half hour aimed
+at (see Known issues).
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
 abc and yices, and rumur from Debian for make model. make synth, make pnr and
