@@ -281,44 +281,48 @@ the RTL.
 
 ### Full-size runs
 
-The latest full-size make synth was run on commit f444732 and took 75
-minutes on the shared machine. It meets 533 MHz at the slow corner before
-placement. The changes described under Known issues as made after it have
-not been synthesized at full size. The unit table below is of commit
-f444732.
+The latest full-size make synth was run on commit f9f0981, the RTL of
+this tree except the gating of the parser's SQE ready by the reset (one
+gate), and took 1 hour 59 minutes on the shared machine with a peak of 6.5
+GB. It meets 533 MHz at the slow corner before placement. The unit table
+below is of commit f9f0981.
 
-| make synth, full-size default build | Commit f444732 | Commit 4178226 | Commit 5b72e5e |
-|---|---|---|---|
-| cells | 1,422,544 | 1,419,772 | 1,413,687 |
-| area | 424,738.9 um2 | 424,292.5 um2 | 423,621.6 um2 |
-| macros | 879 | 879 | 879 |
-| worst setup slack, reg2reg, as synthesized and resized | +81.9 ps, +81.9 ps | +81.9 ps, +81.9 ps | -146.7 ps, -146.7 ps |
-| worst setup slack, in2reg, as synthesized and resized | +562.0 ps, +663.3 ps | +562.0 ps, +663.3 ps | +562.0 ps, +663.3 ps |
-| worst setup slack, reg2out, as synthesized and resized | +837.9 ps, +837.9 ps | +837.9 ps, +837.9 ps | +837.9 ps, +837.9 ps |
-| in2out | no paths | no paths | no paths |
-| failing endpoints after resizing | 0 | 0 | 586, all in ocn_fetch_arb from ocn_fetch_arb |
+| make synth, full-size default build | Commit f9f0981 | Commit f444732 | Commit 4178226 | Commit 5b72e5e |
+|---|---|---|---|---|
+| cells | 1,402,321 | 1,422,544 | 1,419,772 | 1,413,687 |
+| area | 421,408.7 um2 | 424,738.9 um2 | 424,292.5 um2 | 423,621.6 um2 |
+| macros | 879 | 879 | 879 | 879 |
+| worst setup slack, reg2reg, as synthesized and resized | +81.9 ps, +81.9 ps | +81.9 ps, +81.9 ps | +81.9 ps, +81.9 ps | -146.7 ps, -146.7 ps |
+| worst setup slack, in2reg, as synthesized and resized | +562.0 ps, +663.3 ps | +562.0 ps, +663.3 ps | +562.0 ps, +663.3 ps | +562.0 ps, +663.3 ps |
+| worst setup slack, reg2out, as synthesized and resized | +842.5 ps, +842.5 ps | +837.9 ps, +837.9 ps | +837.9 ps, +837.9 ps | +837.9 ps, +837.9 ps |
+| in2out | no paths | no paths | no paths | no paths |
+| failing endpoints after resizing | 0 | 0 | 0 | 586, all in ocn_fetch_arb from ocn_fetch_arb |
 
 | Unit | Instance | Cells | Area (um2) | Macros |
 |---|---|---|---|---|
-| ocn_dma | u_dma | 421,536 | 121,051.7 | 240 |
-| ocn_fetch_arb | u_fetch_arb | 275,736 | 37,215.4 | 8 |
-| ocn_tag_pool | u_tag_pool | 88,340 | 97,262.5 | 315 |
+| ocn_dma | u_dma | 445,323 | 123,272.0 | 236 |
+| ocn_fetch_arb | u_fetch_arb | 229,416 | 31,384.7 | 12 |
+| ocn_tag_pool | u_tag_pool | 88,118 | 97,212.9 | 315 |
 | ocn_qctx | u_qctx | 72,659 | 27,733.2 | 68 |
-| ocn_prp | u_prp | 69,272 | 10,658.4 | 7 |
-| ocn_host_rd | u_host_rd | 60,499 | 25,319.8 | 64 |
-| ocn_regs | u_regs | 59,019 | 8,069.7 | 2 |
-| ocn_intr | u_intr | 57,978 | 13,883.1 | 24 |
-| ocn_cpl | u_cpl | 53,130 | 30,658.6 | 87 |
-| ocn_fw_if | u_fw_if | 51,962 | 9,616.9 | 9 |
-| ocn_cmd_parse | u_cmd_parse | 48,141 | 9,417.3 | 9 |
-| ocn_sgl | g_sgl.u_sgl | 40,228 | 11,435.7 | 23 |
-| ocn_rst_err | u_rst_err | 39,926 | 4,745.6 | 0 |
-| ocn_sqe_fetch | u_sqe_fetch | 30,157 | 6,278.4 | 8 |
-| ocn_host_wr | u_host_wr | 23,229 | 3,096.3 | 0 |
-| ocn_buf_axi | u_buf_axi | 13,934 | 3,389.8 | 5 |
+| ocn_prp | u_prp | 68,658 | 10,589.9 | 7 |
+| ocn_host_rd | u_host_rd | 60,340 | 25,309.7 | 64 |
+| ocn_intr | u_intr | 59,060 | 13,932.1 | 24 |
+| ocn_regs | u_regs | 56,947 | 7,874.3 | 2 |
+| ocn_cpl | u_cpl | 56,403 | 31,049.2 | 87 |
+| ocn_fw_if | u_fw_if | 52,250 | 9,633.0 | 9 |
+| ocn_cmd_parse | u_cmd_parse | 47,564 | 9,393.5 | 9 |
+| ocn_sgl | g_sgl.u_sgl | 40,241 | 11,441.3 | 23 |
+| ocn_rst_err | u_rst_err | 39,722 | 4,733.5 | 0 |
+| ocn_sqe_fetch | u_sqe_fetch | 29,699 | 6,243.1 | 8 |
+| ocn_host_wr | u_host_wr | 25,142 | 3,296.7 | 0 |
+| ocn_buf_axi | u_buf_axi | 13,927 | 3,394.4 | 5 |
 | ocn_be_if | u_be_if | 7,670 | 3,869.8 | 10 |
-| ocn_rst_db_track | u_db_track | 5,533 | 719.2 | 0 |
-| ocn_top's own cells | | 3,595 | 317.4 | 0 |
+| ocn_rst_db_track | u_db_track | 5,498 | 725.0 | 0 |
+| ocn_top's own cells | | 3,684 | 320.4 | 0 |
+
+The data mover grew from 421,536 cells at commit f444732, as its depths now
+follow the slot counts and chunk ids of the full-size build. The fetch
+arbiter fell from 275,736, because its ready lists moved to RAM.
 
 The run on commit 5b72e5e failed only in the arbiter.
 Every failing endpoint lay on one path of the arbiter: from the list unit's
