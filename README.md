@@ -320,9 +320,10 @@ below is of commit f9f0981.
 | ocn_rst_db_track | u_db_track | 5,498 | 725.0 | 0 |
 | ocn_top's own cells | | 3,684 | 320.4 | 0 |
 
-The data mover grew from 421,536 cells at commit f444732, as its depths now
-follow the slot counts and chunk ids of the full-size build. The fetch
-arbiter fell from 275,736, because its ready lists moved to RAM.
+The data mover grew from 421,536 cells at commit f444732, which predates
+the change that derives its queue depths from the slot counts and chunk
+ids. The fetch arbiter fell from 275,736, because its ready lists moved to
+RAM.
 
 The run on commit 5b72e5e failed only in the arbiter.
 Every failing endpoint lay on one path of the arbiter: from the list unit's
@@ -507,6 +508,7 @@ the repair steps of clock tree synthesis and global routing insert up to
 | ocn_rst_err | f444732 | 2,117 | 2,341, 0 | 0 | +372.5 ps, +78.1 ps | +578.7 ps, +49.8 ps | pass |
 | ocn_be_if | f444732 | 9,029 | 14,760, 0 | 0 | +432.6 ps, +46.3 ps | +600.2 ps, +22.8 ps | pass |
 | ocn_buf_axi | f444732 | 13,928 | 20,857, 0 | 0 | +311.5 ps, +67.9 ps | +580.7 ps, +11.0 ps | pass |
+| ocn_sqe_fetch | 33dd2bd | 18,657 | 21,075, 0 | 0 | +322.7 ps, +45.4 ps | +548.5 ps, -5.1 ps | fail (BC hold) |
 
 The first attempt on ocn_host_wr, with a minimum input delay of 0, stopped
 in clock tree synthesis as described above. The second passed with 43 hold
@@ -516,7 +518,10 @@ syn/pnr_repair.tcl, and stopped in clock tree synthesis with -19.4 ps of
 hold left at macro data pins after 2,465 hold buffers. The second, with
 syn/pnr_repair.tcl, passed after its detailed routing was resumed from its
 global route. ocn_buf_axi passed at the first attempt, with detailed
-routing taking 1 hour 41 minutes and 9.1 GB at its peak.
+routing taking 1 hour 41 minutes and 9.1 GB at its peak. Of three attempts
+at ocn_sqe_fetch, two were stopped in detailed routing (by the end of a
+session and by the machine running out of memory), and the third, resumed
+from the global route, missed hold at the BC corner by 5.1 ps.
 
 make gate runs the netlists of the units of the reduced build, each
 synthesized on its own with `make synth TOP=<unit>
@@ -780,8 +785,10 @@ or measured, or a weakness found by a test or by reading the RTL.
   ocn_rst_db_track, ocn_rst_err, ocn_be_if and ocn_buf_axi (see Place and
   route). Two attempts at ocn_sqe_fetch were stopped in detailed routing,
   the first by the end of a session and the second by the machine running
-  out of memory beside other runs (6.7 GB at its peak), and a third was
-  resumed from its global route. ocn_fetch_arb, ocn_intr, ocn_regs,
+  out of memory beside other runs (6.7 GB at its peak). The third, resumed
+  from its global route, routed every net with no DRC violation and met
+  setup at both corners and hold at WC, but failed hold at BC by 5.1 ps.
+  ocn_fetch_arb, ocn_intr, ocn_regs,
   ocn_qctx, ocn_host_rd, ocn_cpl, ocn_sgl, ocn_fw_if, ocn_cmd_parse,
   ocn_prp and ocn_tag_pool have not been laid out, and ocn_dma, at 292,311
   cells, would need its submodules laid out one by one.
@@ -791,12 +798,11 @@ or measured, or a weakness found by a test or by reading the RTL.
   the RTL before their last changes. The top-level netlist test has run
   top_enable with six unit netlists at once (53,080 cells). All 18 would
   need about 15 GB in Verilator, and no traffic test has run on netlists.
-- The latest complete full-size make synth is of commit f444732, which
-  meets 533 MHz at the slow corner with +81.9 ps (reg2reg) and no failing
-  endpoint. A run on this tree was started and is described under
-  Synthesis. Before placement the flow builds no buffer tree, so the
-  figures are without wire load and without buffering of nets into macro
-  pins.
+- The full-size make synth of this tree's RTL (commit f9f0981, before the
+  one-gate change to the parser's SQE ready) meets 533 MHz at the slow
+  corner with +81.9 ps (reg2reg) and no failing endpoint, but before
+  placement the flow builds no buffer tree, so the figures are without
+  wire load and without buffering of nets into macro pins.
 - The reduced build has not been synthesized whole since its data mover
   depths were sized to the slot counts. Its 18 units synthesized one by one
   (make synth TOP=<unit> OCN_LIST=rtl/ocn_small.f, for make gate) add up to
