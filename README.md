@@ -249,8 +249,8 @@ top_throughput ends with a controller reset after its window, so the
 commands still in flight end with the drain, and every CQE and byte written
 before it is still compared with the model. top_wrr takes more than the two
 minutes of CPU time aimed at for a top-level test (see Known issues). The
-specified windows are kept. The coverage figures are from the .ci/run of
-this tree described under Build and test.
+specified windows are kept. The figures and the coverage are from the .ci/run
+of this tree described under Build and test.
 
 ## Synthesis
 
@@ -652,21 +652,21 @@ time) stays as a backstop. It was 600 s until top_cq_wrap reached it in a
 two-core run.
 
 .ci/run prints the wall and CPU time of each target. The figures below are
-from one .ci/run of this tree, less its last README, document and
-known-issue edits, on a fresh clone with an empty HOME, on the eight-core
-machine with JOBS=4, while a second .ci/run of the tree without the fetch
-arbiter's selector change ran beside it for its first 36 minutes and make
-test-seeds ran at low priority.
+from one .ci/run of commit 64d8028, this tree less its later README and
+document edits, on a fresh clone with an empty HOME, on the eight-core
+machine with JOBS=6, while a full-size make synth, a layout and make
+test-seeds (two cores, at low priority) ran beside it. CPU time grows on a
+loaded machine, so these figures are high.
 
 | Target | Wall time | CPU time (user and system) |
 |---|---|---|
-| make lint | 41 s | 48 s |
-| make test (151 passed, none listed as known issues) | 2,477 s | 8,789 s |
-| make elab | 73 s | 153 s |
-| make coverage | 15 s | 14 s |
-| make formal (28 proofs) | 197 s | 689 s |
-| make mutants-ci (47 killed, 2 proved equivalent, 2 waived) | 1,031 s | 3,849 s |
-| whole .ci/run, closing with 237 passed, 0 failed | 63.9 min | 225.7 min |
+| make lint | 39 s | 55 s |
+| make test (155 passed, none listed as known issues) | 2,031 s | 10,223 s |
+| make elab | 101 s | 189 s |
+| make coverage | 27 s | 23 s |
+| make formal (32 proofs) | 631 s | 1,557 s |
+| make mutants-ci (48 killed, 2 proved equivalent, 2 waived) | 907 s | 3,745 s |
+| whole .ci/run, closing with 246 passed, 0 failed | 62.3 min | 263.2 min |
 
 The two-core time of .ci/run has not been measured since the cuts. One
 .ci/run of an earlier tree pinned to two cores with JOBS=2, while the other
@@ -679,9 +679,10 @@ of the shared machine at a load of 21 to 34, against the CI run before it:
 | Unit testbenches other than dma, fetch_arb, pi and sgl built at -O0 | build and run of those 20 | 1,071 s | 624 s |
 | The same rule in mutant copies | m005, m011, m013, m017, m027, m035 | 347 s | 178 s |
 
-With these savings the CI run before this tree would take about 12,170 s of
-CPU time, so about 101 minutes on two cores, well above the half hour aimed
-at (see Known issues).
+With these savings the CI run before this tree would have taken about
+12,170 s of CPU time, about 101 minutes on two cores. This tree's run above
+took 15,792 s on a loaded machine, which on two cores would be at least 132
+minutes, above the 120-minute limit (see Known issues).
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
 abc and yices, and rumur from Debian for make model. make synth, make pnr and
@@ -817,9 +818,11 @@ or measured, or a weakness found by a test or by reading the RTL.
   of its list gave 0.3285 to 0.3355 over seeds 1 to 3 but made
   top_random_full_3 fail on a transfer done status (0x4006 against 0x4004
   for tag 166), whose cause was not found, so it is not merged.
-- .ci/run on two cores is estimated at 101 minutes (12,170 s of processor
-  time), well above the half hour aimed at, and was not measured on two
-  cores after the cuts. The unit testbenches that run for under ten seconds
+- .ci/run does not keep within the limit on two cores. Its CPU time in
+  this tree's run was 15,792 s on a loaded machine, at least 132 minutes on
+  two cores against the 120-minute limit and the half hour aimed at, and it
+  was not measured on two cores after the cuts. Without the load the CI
+  run before this tree came to about 12,170 s, or 101 minutes. The unit testbenches that run for under ten seconds
   are now built at -O0, which cut their build and run from 1,071 s to 624 s
   and six sampled mutant runs from 347 s to 178 s. The top-level test runs
   (5,458 s) and builds (1,549 s) were not cut. A change that samples only
