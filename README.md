@@ -154,23 +154,24 @@ top_random_full now makes the first command with a PRP list, and every
 tenth after it, enter its list in the last 8 entries of a list page and
 chain over at least two list pages, so its own check that one command in
 twenty does so holds on every seed. That changed the draws of every seed.
-make test-seeds has not run on this tree. On the tree with the new draw,
-before the host write port dropped writes of a function in reset and
-before the reference model followed the rules below (COVERAGE=0, seeds 1
-to 36 of 50), 31 seeds passed. Seeds 4 and 17 failed on an MSI-X write
-later than the aggregation-time bound while writes were held off at the
-host port, and seed 36, as seed 9 did before, on a data write of a
-function issued after its FLR had started, where the model allowed 8 and
-the specification stated no number. The interface specification now states
-when writes count as held off, which lifts the bound, and that at most the
-2 writes in the host write port's AW register follow a reset start, and
-the RTL and the model follow both. With these, seeds 4 and 9 passed, and
-seed 17 failed only on a 64-cycle bound from an immediate firing to its
-MSI-X write (89 cycles seen), which the specification has since dropped;
-it has not been run again.
-Seed 10 reached the watchdog with four admin commands dispatched to
-firmware and no CQE, and seed 26 failed the fetch arbiter's bind check
-that no function has slot room past its limit (see Known issues).
+make test-seeds on this tree's RTL and testbench (commit 77bda86, which
+differs from this tree only in the gating of the parser's SQE ready and in
+documents), with COVERAGE=0 and at low priority beside the CI run, had
+finished seeds 1 to 43 when this was written: 42 passed, among them seeds
+4, 9, 10, 17, 21, 23, 26, 33, 36 and 39, which failed on earlier trees,
+and seed 25 failed (see Known issues). Seeds 44 to 50 were still running.
+
+Before this tree, with the new draw but before the host write port dropped
+writes of a function in reset and before the reference model followed the
+rules below (seeds 1 to 36), seeds 4 and 17 failed on an MSI-X write later
+than the aggregation-time bound while writes were held off at the host
+port, seed 36, as seed 9 did before, on a data write of a function issued
+after its FLR had started, where the model allowed 8 and the specification
+stated no number, seed 10 on the watchdog and seed 26 on a fetch arbiter
+bind check. The interface specification now states when writes count as
+held off, which lifts the bound, and that at most the 2 writes in the host
+write port's AW register follow a reset start, and the RTL and the model
+follow both.
 
 Tests that fail are listed in dv/known_issues.txt and under Known issues
 below. Every unit also has its own testbench in dv/unit. Among them, qctx
@@ -855,15 +856,22 @@ or measured, or a weakness found by a test or by reading the RTL.
 - The dma_done proof ties the host write port's function reset input to 0,
   so writes dropped for a function in reset are checked only by the
   tb_ocn_props_dma_done bind module and the host_wr unit test.
-- make test-seeds has not run on this tree (see Status). On the tree with
-  the new PRP list draw and the RTL before the host write port's drop,
+- Seed 25 of top_random_full fails on this tree: the reference model
+  still counts vector 18's aggregation timer as running at the end of the
+  run, long after its latest expiry at cycle 23,571, so the test never sees
+  the model idle. The model leaves a timer running past its latest expiry
+  when writes were held off at the host port in its interval, and whether
+  the vector fired or was lost was not found.
+- On the tree with the new PRP list draw and the RTL before the host write
+  port's drop,
   seed 10 reached the watchdog after its traffic ended. The four commands
   the message names are asynchronous event requests, which the firmware
   model holds by design until the end of the test, and the model lists only
   four pending items, so the one that was stuck is hidden. Its cause was
   not found. Seed 10 passes with this tree's RTL and model, but its traffic
   differs from about cycle 29,450, so that shows nothing about the cause.
-- Seed 26 of top_random_full fails the fetch arbiter's bind check that a
+- Seed 26 of top_random_full failed, on the tree before the list unit
+  moved to RAM, the fetch arbiter's bind check that a
   function has no slot room past its fetch limit. Function 56, at a fetch
   limit of 1, got a grant of one SQE that was already fetched. The fetch
   engine read nothing and returned the slot in the cycle of the grant
@@ -873,7 +881,8 @@ or measured, or a weakness found by a test or by reading the RTL.
   specification's rule, no more SQE reads of a function outstanding than
   its limit, is met. The assumption is too narrow for a grant that reads
   nothing: the proof must count slot returns as the credit unit does, and
-  the bind check must then follow it. Neither was changed in this tree.
+  the bind check must then follow it. Neither was changed in this tree,
+  where seed 26 passes on different timing.
 - The interface specification gives no cycle bound from a firing other
   than a timer's (a CQE write response, a threshold or an unmask by a
   table write) to its MSI-X write. With a bound of 64 cycles, the reference
