@@ -430,4 +430,6 @@ exist yet.
      - None yet. The specification's rule on reads outstanding is met; the
        proof's assumption must count slot returns as the credit unit does,
        and its bind check with it.
-     - top_random_full seed 26 (make test-seeds), which fails the bind check
+     - top_random_full seed 26 (make test-seeds), which failed the bind
+       check on the tree before the list unit moved to RAM and passes on
+       later timing
