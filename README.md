@@ -156,10 +156,9 @@ chain over at least two list pages, so its own check that one command in
 twenty does so holds on every seed. That changed the draws of every seed.
 make test-seeds on this tree's RTL and testbench (commit 77bda86, which
 differs from this tree only in the gating of the parser's SQE ready and in
-documents), with COVERAGE=0 and at low priority beside the CI run, had
-finished seeds 1 to 43 when this was written: 42 passed, among them seeds
-4, 9, 10, 17, 21, 23, 26, 33, 36 and 39, which failed on earlier trees,
-and seed 25 failed (see Known issues). Seeds 44 to 50 were still running.
+documents), with COVERAGE=0 and at low priority beside the CI run: 49 of
+50 seeds passed, among them seeds 4, 9, 10, 17, 21, 23, 26, 33, 36 and 39,
+which failed on earlier trees, and seed 25 failed (see Known issues).
 
 Before this tree, with the new draw but before the host write port dropped
 writes of a function in reset and before the reference model followed the
