@@ -9,7 +9,7 @@ list=${OCN_LIST:-rtl/ocn.f}
 work=$(realpath -m "${BUILD:-build}")/synth/$top
 [ "$list" != rtl/ocn.f ] && work=$(realpath -m "${BUILD:-build}")/synth/$(basename "$list" .f)/$top
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work"
-  NUM_CORES="$(nproc)" OCN_TOP="$top" OCN_LIST="$list")
+  NUM_CORES="${NUM_CORES:-$(nproc)}" OCN_TOP="$top" OCN_LIST="$list")
 export TMPDIR=/tmp
 export OCN_RESET_UNTIMED=1
 mkdir -p "$work"
@@ -46,5 +46,19 @@ done
 for unit in $units; do
   awk -v line="unit $unit " 'index($0, line) == 1 {found = 1} END {exit !found}' "$work/sta.log" || status=1
 done
-[ "$status" -eq 0 ] || echo "FAIL synth: timing report incomplete, see $work/sta.log"
-exit "$status"
+if [ "$status" -ne 0 ]; then
+  echo "FAIL synth: timing report incomplete, see $work/sta.log"
+  exit 1
+fi
+
+slack=$(sed -n 's/^resized worst setup slack \([-0-9.]*\) ps$/\1/p' "$work/sta.log")
+failing=$(sed -n 's/^failing endpoints \([0-9]*\)$/\1/p' "$work/sta.log")
+if [ -z "$slack" ] || [ -z "$failing" ]; then
+  echo "FAIL synth: no resized slack or failing endpoint count in $work/sta.log"
+  exit 1
+fi
+if ! awk -v slack="$slack" 'BEGIN { exit !(slack >= 0) }' || [ "$failing" -ne 0 ]; then
+  echo "FAIL synth: negative setup slack, $failing failing endpoints, see $work/timing.rpt"
+  exit 1
+fi
+echo "PASS synth $top"

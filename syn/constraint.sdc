@@ -1,5 +1,13 @@
 set clk_period 1876
-set io_delay_max [expr {0.3 * $clk_period}]
+
+# The maximum input and output delays add up to the period, so a path from
+# one unit through a port into another meets the clock when both units meet
+# their own budgets. A port passing straight through a unit has no time left.
+# The receiving unit gets 65% of the period, because most unit outputs come
+# from flops or after little logic.
+set io_delay_in_max [expr {0.35 * $clk_period}]
+set io_delay_out_max [expr {$clk_period - $io_delay_in_max}]
+
 # The minimum input delay stands for a launching flop on the same clock
 # tree, whose insertion delay the flops here also see once the tree is
 # built. With 0, every input path to a flop fails hold by the insertion
@@ -7,18 +15,24 @@ set io_delay_max [expr {0.3 * $clk_period}]
 set io_delay_in_min [expr {0.1 * $clk_period}]
 set io_delay_out_min 0
 
+# Each output drives four inputs of the receiving unit, at the 0.51 fF of a
+# BUFx2 or DFFHQNx1 input at the slow corner.
+set out_load [expr {4 * 0.51}]
+
 create_clock -name clk -period $clk_period [get_ports i_clk]
 
-set_input_delay -clock clk -max $io_delay_max [all_inputs -no_clocks]
+set_input_delay -clock clk -max $io_delay_in_max [all_inputs -no_clocks]
 set_input_delay -clock clk -min $io_delay_in_min [all_inputs -no_clocks]
-set_output_delay -clock clk -max $io_delay_max [all_outputs]
+set_output_delay -clock clk -max $io_delay_out_max [all_outputs]
 set_output_delay -clock clk -min $io_delay_out_min [all_outputs]
+set_load $out_load [all_outputs]
 
 # The synchronous reset fans out to every control register and gets no
-# buffer tree before placement, so make synth (OCN_RESET_UNTIMED=1) leaves it
-# untimed. Place and route builds the tree and times it.
+# buffer tree before placement, so make synth (OCN_RESET_UNTIMED=1) leaves
+# its paths to register data pins untimed. Its paths to outputs stay timed.
+# Place and route builds the tree and times it all.
 if {[info exists ::env(OCN_RESET_UNTIMED)] && $::env(OCN_RESET_UNTIMED)} {
-  set_false_path -from [get_ports i_rst_n]
+  set_false_path -from [get_ports i_rst_n] -to [all_registers -data_pins]
 }
 
 group_path -name in2reg -from [all_inputs -no_clocks] -to [all_registers]

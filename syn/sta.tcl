@@ -102,6 +102,13 @@ set worst [group_slacks ""]
 # failing endpoints by unit and source unit
 set failing [find_timing_paths -path_delay max -slack_max 0 -group_path_count 100000 \
   -endpoint_path_count 1]
+set negative {}
+foreach path $failing {
+  if {[get_property $path slack] < 0} {
+    lappend negative $path
+  }
+}
+set failing $negative
 array set unit_count {}
 array set unit_worst {}
 foreach path $failing {

@@ -256,28 +256,42 @@ of this tree described under Build and test.
 
 make synth runs the synthesis step of the stock OpenROAD flow for ASAP7 on
 the full-size default build (syn/config.mk, Yosys with the slang front end),
-then OpenSTA at the slow corner with syn/constraint.sdc: one 533 MHz clock,
-input and output delays of 30% of the period on every port as maximum, and
-10% for inputs and 0 for outputs as minimum. It prints the cell count, the
-area, the macro count, the worst
-setup slack of each path group (reg2reg, in2reg, reg2out, in2out) and the
-failing endpoints by unit and source unit. It also prints one line per unit
-with its cells, area and macros, where a unit is an instance in the top
-module of the elaborated design and the cells of the top module itself get a
-line of their own. It fails when a figure or a unit's line is missing. The
-flow runs in `$(BUILD)/synth`, and the path details are written to
-`$(BUILD)/synth/timing.rpt`.
+then OpenSTA at the slow corner with syn/constraint.sdc. The SDC gives one
+533 MHz clock (1,876 ps) and, on every port, a maximum input delay of 35% of
+the period (656.6 ps) and a maximum output delay of the other 65%
+(1,219.4 ps). The minimum delays are 10% for inputs and 0 for outputs, and
+every output drives a load of 2.04 fF, four ASAP7 input pins of 0.51 fF
+(BUFx2 or DFFHQNx1 at the slow corner). Because the two maximum delays add
+up to the period, a path from a register of one unit to a register of
+another meets the clock when both units meet their own budgets, and a path
+from an input straight to an output (in2out) has no time at all. make synth
+prints the cell count, the area, the macro count, the worst setup slack of
+each path group (reg2reg, in2reg, reg2out, in2out) and the failing endpoints
+by unit and source unit. It also prints one line per unit with its cells,
+area and macros, where a unit is an instance in the top module of the
+elaborated design and the cells of the top module itself get a line of
+their own. It fails when a figure or a unit's line is missing, when the
+worst setup slack of any group after repair is negative, and when any
+endpoint fails. The flow runs in `$(BUILD)/synth`, and the path details are
+written to `$(BUILD)/synth/timing.rpt`.
 
-The reset input is left untimed, because its buffer tree is only built at
-placement. Place and route is not part of make synth. `make synth
-TOP=<module>` runs the same flow, config and SDC on one unit, whose ports
-then get the same 30% budgets. The design is mapped hierarchically, each
-unit above the flow's keep size on its own and with the flow's area script,
-because flat mapping with the speed script did not finish in several hours.
-The slack is printed as synthesized and again after the flow's electrical
-repair (repair_design). Without placement that repair only resizes gates
-and builds no buffer tree, so a net of hundreds of loads must be split in
-the RTL.
+The paths from the reset input to register data pins are left untimed,
+because its buffer tree is only built at placement. Its paths to outputs
+stay timed and are reported as in2out. Place and route is not part of make
+synth. `make synth TOP=<module>` runs the same flow, config and SDC on one
+unit, whose ports then get the same budgets. The design is mapped
+hierarchically, each unit above the flow's keep size on its own and with the
+flow's area script, because flat mapping with the speed script did not
+finish in several hours. The slack is printed as synthesized and again after
+the flow's electrical repair (repair_design). Without placement that repair
+only resizes gates and builds no buffer tree, so a net of hundreds of loads
+must be split in the RTL.
+
+The runs below were made with earlier constraints, which gave every port a
+maximum input and output delay of 30% of the period, put no load on the
+outputs and left every path from the reset untimed. Their in2reg and
+reg2out slack is therefore higher than the present constraints give, and
+their in2out figures leave out the reset.
 
 ### Full-size runs
 
@@ -474,21 +488,25 @@ the macro, bank, slice and packing chosen for each.
 make pnr runs the stock OpenROAD flow for ASAP7 from synthesis to its final
 report, with the config and SDC of make synth (syn/config.mk and
 syn/constraint.sdc), on the reduced build unless OCN_LIST names another. The
-SDC gives one 533 MHz clock and, on every port, a maximum input and output
-delay of 30% of the period and a minimum of 10% for inputs and 0 for
-outputs. The minimum input delay stands for a launching flop on the same
-clock tree. With 0 instead, the first layout of ocn_host_wr stopped in clock
-tree synthesis after 2,580 hold buffers with -177.4 ps of hold slack left at
-its input flops, about the tree's insertion delay. The reset is timed here,
-because placement builds its buffer tree, while make synth sets
-OCN_RESET_UNTIMED and leaves it out. Timing is checked at the WC and BC
-corners, and the RAM wrappers map their larger arrays to the platform's
-macros (OCN_RAM_MACROS). At the end of the final report syn/pnr_report.tcl
-writes the signal nets without a wire and the worst setup and hold slack of
-each corner. scripts/pnr.sh then prints these figures and the router's DRC
-count from the detailed-route log and 5_route_drc.rpt, and fails when a
-report or one of its lines is missing, when a net is unrouted, on any DRC
-violation, or on negative slack.
+SDC gives one 533 MHz clock and, on every port, a maximum input delay of 35%
+of the period (656.6 ps), a maximum output delay of 65% (1,219.4 ps), a
+minimum of 10% for inputs and 0 for outputs, and a load of 2.04 fF on every
+output. The two maximum delays add up to the period, so the unit layouts
+together time every path between units. The insertion delay is not taken off
+this sum, because the launching and the capturing flop of such a path both
+see it. The minimum input delay stands for a launching flop on the
+same clock tree. With 0 instead, the first layout of ocn_host_wr stopped in
+clock tree synthesis after 2,580 hold buffers with -177.4 ps of hold slack
+left at its input flops, about the tree's insertion delay. The reset is
+timed here, because placement builds its buffer tree, while make synth sets
+OCN_RESET_UNTIMED and leaves its paths to registers out. Timing is checked
+at the WC and BC corners, and the RAM wrappers map their larger arrays to
+the platform's macros (OCN_RAM_MACROS). At the end of the final report
+syn/pnr_report.tcl writes the signal nets without a wire and the worst setup
+and hold slack of each corner. scripts/pnr.sh then prints these figures and
+the router's DRC count from the detailed-route log and 5_route_drc.rpt, and
+fails when a report or one of its lines is missing, when a net is unrouted,
+on any DRC violation, or on negative slack.
 
 The whole reduced build does not fit a layout on this machine. `make synth
 OCN_LIST=rtl/ocn_small.f` gives it 774,741 cells (see Synthesis), where
@@ -500,6 +518,10 @@ pins of the RAM macros, whose hold time is 50 ps, needs more buffers than
 the flow's default cap of 20% of the instances, so syn/pnr_repair.tcl lets
 the repair steps of clock tree synthesis and global routing insert up to
 60%.
+
+The layouts below were run with the earlier constraints named under
+Synthesis (30% budgets and no output load). None has been run with the
+present ones.
 
 | make pnr TOP= | Commit | Cells after synthesis | Signal nets, unrouted | Router DRC | WC setup, hold | BC setup, hold | Result |
 |---|---|---|---|---|---|---|---|
