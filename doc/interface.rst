@@ -67,7 +67,7 @@ changes on the rising edge of ``i_clk``.
    * - Namespaces
      - ``OCN_NUM_NS``
      - 256
-     - 4
+     - 8
      - NSID 1 to NUM_NS, nsidx = NSID - 1
    * - Tags (commands in flight)
      - ``OCN_NUM_TAG``
@@ -124,7 +124,7 @@ index below its count (at least one): function (``FUNC_W``), queue slot
 (``QIDX_W``, over NUM_IOQ + NUM_FUNC slots), vector (``VEC_W``), tag
 (``TAG_W``), nsidx (``NSIDX_W``) and host AXI ID (``HOST_ID_W``, over the
 larger of the read and write slot counts). The BAR0 address has 16 +
-``FUNC_W`` bits. The widths of the reduced build are 2, 4, 4, 6, 2 and 5,
+``FUNC_W`` bits. The widths of the reduced build are 2, 4, 4, 6, 3 and 5,
 and its BAR0 address has 18 bits. The fields of control requests, events and
 registers keep the layout of the default build, and every limit below that
 is stated for the default sizes (1,024 queues or vectors, 256 namespaces,
@@ -936,10 +936,12 @@ CSTS.CFS is then set, RDY stays 0 and firmware gets ``EVT_FATAL`` with cause
 3. Otherwise the hardware creates the admin SQ and admin CQ of the function
 from AQA, ASQ and ACQ, sets CSTS.RDY, and then raises ``EVT_CC_CHANGE`` with
 the CC value. The admin CQ is bound to global vector vbase (local vector 0)
-with interrupts enabled. This holds even for a function without vectors,
-whose admin CQ then raises no interrupt (see `Interrupts`_). Doorbells are
-accepted from the cycle RDY reads 1. No cycle bound is given for the sequence other than CAP.TO, and
-it normally takes a few tens of cycles.
+with interrupts enabled. It keeps that global vector until the next enable,
+even when ``CTL_FUNC_RES`` moves vbase. This holds even for a function
+without vectors, whose admin CQ then raises no interrupt (see `Interrupts`_).
+Doorbells are accepted from the cycle RDY reads 1. No cycle bound is given
+for the sequence other than CAP.TO, and it normally takes a few tens of
+cycles.
 
 A CC write that clears EN while EN is 1 starts a controller reset, whose steps
 are described under `Resets`_. ``EVT_CC_CHANGE`` is raised at its start with
@@ -1258,7 +1260,9 @@ order.
      - Meaning
    * - ``XD_OK``
      - Every byte was moved and every write has its response (host B for
-       B2H, buffer B for H2B).
+       B2H, buffer B for H2B). Host write responses are taken in issue order
+       for each kind of write, so the done of a B2H transfer also waits for
+       the B responses of every data write issued before its last.
    * - ``XD_ERROR``
      - The transfer stopped on an error, or the tag already had an error
        recorded. ``status`` holds the recorded status, which the CQE will
@@ -1326,7 +1330,8 @@ requests. Bits of ``index``, ``arg0`` and ``arg1`` not named below are
 ignored, and so is ``func`` for ``CTL_NS_FORMAT``, ``CTL_OPCODE_ATTR``,
 ``CTL_HOST_LIMITS`` and ``CTL_TICK``. Any other request naming a function
 other than 0 with ``VIRT_EN`` = 0 is answered ``CR_INVALID``, and so is a
-value outside the range given in the table. Requests for a function in
+value outside the range given in the table. An op above 20 is answered
+``CR_INVALID`` and has no effect. Requests for a function in
 controller reset or FLR follow `Controller reset and FLR`_.
 
 .. list-table:: Control operations
@@ -1471,7 +1476,7 @@ The operations have these further rules.
   while it has no I/O queues. The block does not check either rule.
 * ``CTL_TAG_PART`` is INVALID when the sum of all functions' reserved tags
   would exceed the I/O tag pool (4,096 minus 6 per function, so 3,712 with
-  64 functions).
+  64 functions and 4,090 with ``VIRT_EN`` = 0).
   The overflow pool is the I/O pool less every reservation. A function may
   hold its reserved tags plus at most the cap from the overflow pool. Its I/O
   commands count against its reservation first, and only those beyond it
@@ -1508,6 +1513,8 @@ arbitration, fetch limit, namespaces, opcode attributes, coalescing
 settings, tick, host limits) are kept across controller reset and FLR and
 return to the defaults below only at a hardware reset. A new setting applies
 to commands parsed, grants made and transfers admitted after its response.
+Reads of grants made before it may therefore exceed a lowered fetch limit,
+and the host limits hold for every data read issued after it.
 
 .. list-table:: Defaults after a hardware reset
    :header-rows: 1
@@ -2068,17 +2075,19 @@ vector. A vector fires:
 
 Firing clears the vector's count and timer. A vector that fires while
 unmasked issues one MSI-X write: 4 bytes of the entry's Message Data to the
-entry's address, one beat, with ``o_host_awuser`` the function. A vector is
-masked when its entry's mask bit is 1, when ``i_func_mask`` of its function
-is 1, or when ``i_msix_en`` of its function is 0. A vector that fires while
-masked sets its PBA bit instead. When a vector with its PBA bit set becomes
-unmasked, one MSI-X write is issued and the bit cleared. Unmasking by a
-table write takes effect at once, and a table write that unmasks an entry
-and writes its Message Data in the same access sends the new data.
-Unmasking by the configuration levels takes effect within 2,048 cycles. The
-MSI-X write of a firing on the aggregation time has its AW handshake at most
-64 cycles after the latest time given above. No cycle bound is given from
-any other firing to its MSI-X write.
+entry's address, one beat, with ``o_host_awuser`` the function. A decided
+write that is not yet in the host port's AW register when its vector becomes
+masked is not issued and sets the PBA bit instead, as PCIe forbids a message
+while masked. A vector is masked when its entry's mask bit is 1, when
+``i_func_mask`` of its function is 1, or when ``i_msix_en`` of its function
+is 0. A vector that fires while masked sets its PBA bit instead. When a
+vector with its PBA bit set becomes unmasked, one MSI-X write is issued and
+the bit cleared. Unmasking by a table write takes effect at once, and a table
+write that unmasks an entry and writes its Message Data in the same access
+sends the new data. Unmasking by the configuration levels takes effect within
+2,048 cycles. The MSI-X write of a firing on the aggregation time has its AW
+handshake at most 64 cycles after the latest time given above. No cycle bound
+is given from any other firing to its MSI-X write.
 
 The 2,048-cycle and 64-cycle bounds hold only while MSI-X writes are not
 held off at the host port. They do not apply to an interval, from a CQE or
@@ -2090,16 +2099,17 @@ contains a cycle in which any of the following is true:
 * a host write whose AW handshake has taken place still has W beats to
   send.
 
-Here a write is outstanding from its AW handshake until it and every
-earlier write of the same kind (data, CQE or MSI-X) have had their B
-handshake, because the host port frees write slots in that order. The block
-holds 64 host write slots, of which MSI-X writes may take 16, and the limits
-above leave room for the writes waiting inside the host port. The interrupt
-unit keeps at most 4 decided MSI-X writes and issues them one at a time.
-Each waits for the W beat of the one before it, and that beat goes out only
-after the W beats of every host write granted earlier. The sweep slows as
-decided writes queue up and stops when 4 are queued, so a held write can
-delay every running timer.
+Here a write is outstanding from its AW handshake until it and every earlier
+write of the same kind (data, CQE or MSI-X) have had their B handshake,
+because the host port frees write slots in that order. The block holds 64
+host write slots, of which MSI-X writes may take 16, and the limits above
+leave room for the writes waiting inside the host port. The interrupt unit
+keeps at most 4 decided MSI-X writes and issues them one at a time. Each
+waits for the W beat of the one before it, and that beat goes out only after
+the W beats of every host write granted earlier. This order holds inside the
+host port, so at the port an MSI-X AW can come before the W beats of up to
+two earlier MSI-X writes. The sweep slows as decided writes queue up and
+stops when 4 are queued, so a held write can delay every running timer.
 
 The interrupt unit checks the vector of each posted CQE against the current
 vector range of its function. A CQE whose vector lies outside that range
@@ -2124,8 +2134,10 @@ Host errors
      - The SQEs of that read are dropped without CQE. CSTS.CFS of the
        function is set, ``EVT_FATAL`` (cause 1, with the SQ's local QID) is
        raised, and no further SQE read is issued for the function until a
-       controller reset or FLR. SQEs of reads that return without error are
-       processed.
+       controller reset or FLR. Until the failed read is handled, after
+       every SQE read issued before it, at most the function's fetch limit
+       less one further reads can still be issued. SQEs of reads that return
+       without error are processed.
    * - PRP or SGL list read, data read or data write
      - command status Data Transfer Error, see `Transfer errors`_
    * - CQE write
@@ -2228,14 +2240,14 @@ earlier ones are unanswered.
 Queue deletion
 ~~~~~~~~~~~~~~
 
-``CTL_SQ_DELETE`` stops new fetches from the SQ at once. SQEs already fetched
-that have not passed the command checks complete with Command Aborted due to
-SQ Deletion, and commands already dispatched complete through firmware or
-the back end as usual. SQEs not fetched by then are not fetched later and
-get no CQE. When every fetched command of the SQ has its CQE the
-SQ is removed and the request is answered, and the QID can be created again
-by the next request. The CQ stays, and ``CTL_CQ_DELETE`` can remove it once
-no SQ is bound.
+``CTL_SQ_DELETE`` stops new grants of the SQ at once, and the reads of grants
+already made are still issued. SQEs already fetched that have not passed the
+command checks complete with Command Aborted due to SQ Deletion, and commands
+already dispatched complete through firmware or the back end as usual. SQEs
+not fetched by then are not fetched later and get no CQE. When every fetched
+command of the SQ has its CQE the SQ is removed and the request is answered,
+and the QID can be created again by the next request. The CQ stays, and
+``CTL_CQ_DELETE`` can remove it once no SQ is bound.
 
 A delete whose function enters controller reset or FLR is answered
 ``CR_OK`` only after the drain has ended.
@@ -2246,12 +2258,17 @@ Host and buffer AXI rules
 These hold at every cycle and can be checked by a monitor.
 
 * Every burst is INCR with 32-byte beats, and its beat count is that of the
-  32-byte aligned range holding its bytes.
+  32-byte aligned range holding its bytes. Its AxADDR is the address of its
+  first byte or that address rounded down to 32 bytes, which is free, and
+  the write strobes mark the bytes.
 * A host burst is at most 512 bytes and never crosses a 512-byte boundary,
   so it never crosses 4 KB. A buffer burst never crosses 4 KB.
 * No two reads outstanding on one port share an ID, nor do two writes.
   Responses may return in any order between IDs, and read data of different
   IDs may interleave.
+* Read data is handed to each client (SQE fetch, PRP and SGL lists, data) in
+  the order of its reads, so a read that returns late holds back the later
+  reads of that client for every function.
 * W beats follow the order of the AW requests, and each burst has exactly
   AWLEN + 1 beats with WLAST on the last.
 * Write strobes are set for exactly the bytes the block writes.
@@ -2295,13 +2312,14 @@ mask bit is 1, the PBA is clear and every event type is armed.
 Controller reset and FLR
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A controller reset of function f starts when a CC write clears CC.EN, at
-most 8 cycles after the later of its AW and W handshakes when no other
-function clears CC.EN in the same cycles. An FLR of f starts when its
-``CTL_FLR`` reaches the reset manager, at most 8 cycles after the control
-port accepts it, and 2 cycles after it when the control port holds no other
-request. Both run the same drain, and every other function keeps running
-throughout, unaffected.
+A controller reset of function f starts when a CC write clears CC.EN, at most
+8 cycles after the later of its AW and W handshakes when no other function
+clears CC.EN in the same cycles, and 8 cycles later for each other function
+whose controller reset started in the 8 cycles before. An FLR of f starts
+when its ``CTL_FLR`` reaches the reset manager, at most 8 cycles after the
+control port accepts it, and 2 cycles after it when the control port holds no
+other request. Both run the same drain, and every other function keeps
+running throughout, unaffected.
 
 .. list-table:: During the drain of function f
    :header-rows: 1
@@ -2470,8 +2488,9 @@ Where an order is called free, the model must accept either outcome.
      - A doorbell accepted before the delete request may or may not have its
        entries fetched, and each entry fetched gets exactly one CQE, normal
        or with SQ Deletion status. A doorbell after the delete request and
-       before its response is ignored without an event. After the response
-       the SQ does not exist, so a doorbell raises an event.
+       before its response is ignored, with or without the event of a
+       doorbell to a missing queue, which is free. After the response the SQ
+       does not exist, so a doorbell raises an event.
    * - CQ delete and CQ head doorbell
      - A doorbell before the response is either taken or handled as one to a
        missing queue, which is free. After the response it raises an event.
@@ -2481,7 +2500,8 @@ Where an order is called free, the model must accept either outcome.
        dispatched.
    * - Queue create and later doorbells
      - A doorbell whose W handshake follows the create response finds the
-       queue with fresh pointers. One before it finds no queue.
+       queue with fresh pointers, and one before the create request is
+       accepted finds no queue. In between, either is free.
    * - Setting change and commands in flight
      - Commands parsed after the response use the new namespace or opcode
        setting, and commands already parsed keep the old one. For commands
@@ -2490,7 +2510,11 @@ Where an order is called free, the model must accept either outcome.
    * - Event rearm and a new event of that type
      - An event raised after the rearm response is sent. An event raised
        before the rearm request is accepted is handled as disarmed. Between
-       the two the outcome is free.
+       the two the outcome is free. An invalid doorbell's event counts as
+       raised at any cycle from the W handshake of its beat to 16 cycles
+       after the B response of its write. An event sent between the rearm's
+       acceptance and its response disarms the type again until the next
+       rearm.
    * - CC.EN cleared during the enable sequence
      - The enable completes internally, the controller reset follows, and
        CSTS.RDY is never seen set.
@@ -2559,14 +2583,17 @@ cycles plus or minus 25%, and the back end answering at once.
      - 0.98 to 1.02
 
 Each read of a run draws its own latency within the 25%, and a limit that
-adds to L uses its nominal 533 cycles. The host model adds no back-pressure,
-and it answers each write burst a latency drawn the same way after WLAST. A
-command counts as completed at the AW handshake of its CQE. The 99.9th
-percentile is taken by nearest rank, so with fewer than 1,000 samples it is
-the largest sample. An SQ is backlogged while it holds rung entries not yet
-fetched, and a read that takes the last of them ends the backlog.
+adds to L uses its nominal 533 cycles, except doorbell to dispatch, where L
+is the latency of the command's own SQE read. The host model adds no
+back-pressure, and it answers each write burst a latency drawn the same way
+after WLAST. A command counts as completed at the AW handshake of its CQE.
+The 99.9th percentile is taken by nearest rank, so with fewer than 1,000
+samples it is the largest sample. An SQ is backlogged while it holds rung
+entries not yet fetched, and a read that takes the last of them ends the
+backlog.
 
 The light-function limit also holds for the completions of such a function
 while other functions saturate the host write channel. The AW of its CQE
-write follows the handshake of its completion message, and the AW of its
-MSI-X write follows the CQE's B response, each by at most L + 600 cycles.
+write follows the handshake of its completion message, sent after the done
+of the command's last transfer, and the AW of its MSI-X write follows the
+CQE's B response, each by at most L + 600 cycles.
