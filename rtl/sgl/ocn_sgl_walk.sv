@@ -397,7 +397,7 @@ module ocn_sgl_walk
           addr_r <= daddr;
           rem_r <= dlen;
           bucket_r <= dtype == DT_BUCKET;
-          if (dlen != '0) begin
+          if (dtype == DT_DATA && dlen != '0) begin
             loops_r <= '0;
           end
         end

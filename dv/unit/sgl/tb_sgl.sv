@@ -296,7 +296,7 @@ module tb_sgl;
       if (dtype <= T_BUCKET) begin
         longint unsigned lo;
         longint unsigned hi;
-        if (dl != 0) loops = 0;
+        if (dtype == T_DATA && dl != 0) loops = 0;
         lo = (pos > off) ? pos : off;
         hi = (pos + dl < cend) ? pos + dl : cend;
         if (hi > lo) begin
@@ -1035,12 +1035,20 @@ module tb_sgl;
     put_desc(loop_addr, desc(T_DATA, 64'hC1_0000, 5000));
     put_desc(loop_addr + 16, desc(T_SEGMENT, loop_addr + 16, 16));
     x.push_back(new_cmd(63, 3, DIR_H2B, build_single(desc(T_SEGMENT, loop_addr, 32)), 9000));
+
+    // a zero-length data block and a bit bucket do not count as data
+    loop_addr = list_alloc(48);
+    put_desc(loop_addr, desc(T_DATA, 64'hC2_0000, 0));
+    put_desc(loop_addr + 16, desc(T_BUCKET, 64'h0, 16));
+    put_desc(loop_addr + 32, desc(T_SEGMENT, loop_addr, 48));
+    x.push_back(new_cmd(64, 0, DIR_B2H, build_single(desc(T_SEGMENT, loop_addr, 48)), 512));
     foreach (x[i]) start(x[i]);
     wait_done("loop");
     expect_err(x[0], SC_SEG, "loop");
     expect_ok(x[1], "loop 15");
     expect_err(x[2], SC_SEG, "loop 16");
     expect_err(x[3], SC_SEG, "loop late");
+    expect_err(x[4], SC_SEG, "loop of bit buckets");
   endtask
 
   task automatic t_rderr();
