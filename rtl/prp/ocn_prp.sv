@@ -33,8 +33,9 @@ module ocn_prp
   logic       [ PRP_SLOTS-1:0] slot_valid_r;
   logic       [ PRP_SLOTS-1:0] slot_busy_r;
   logic       [ PRP_SLOTS-1:0] slot_err_r;
-  prp_err_e                    slot_err_kind_r[PRP_SLOTS];
-  tag_t                        slot_tag_r     [PRP_SLOTS];
+  prp_err_e                    slot_err_kind_r [PRP_SLOTS];
+  idx_t                        slot_err_index_r[PRP_SLOTS];
+  tag_t                        slot_tag_r      [PRP_SLOTS];
   // packed, so synthesis keeps the slots as registers rather than a RAM
   slot_walk_t [ PRP_SLOTS-1:0] slot_walk_r;
 
@@ -140,14 +141,15 @@ module ocn_prp
   logic                        pdone_continue;
   logic                        pdone_err;
   prp_err_e                    pdone_err_kind;
+  idx_t                        pdone_err_index;
 
   // entry banks
   logic       [     BANKS-1:0] ent_wr_en;
-  logic       [ENT_ADDR_W-1:0] ent_wr_addr    [    BANKS];
-  haddr_t                      ent_wr_data    [    BANKS];
+  logic       [ENT_ADDR_W-1:0] ent_wr_addr     [    BANKS];
+  haddr_t                      ent_wr_data     [    BANKS];
   logic       [     BANKS-1:0] ent_rd_en;
   logic       [ENT_ADDR_W-1:0] ent_rd_addr;
-  haddr_t                      ent_rd_data    [    BANKS];
+  haddr_t                      ent_rd_data     [    BANKS];
 
   // info ram
   logic                        info_wr_en;
@@ -462,9 +464,11 @@ module ocn_prp
         slot_walk_r[s].pos_addr <= chain_addr;
       end
       if (pdone_valid && pdone_err && pdone_slot == slot_t'(s)) begin
-        slot_err_kind_r[s] <= pdone_err_kind;
+        slot_err_kind_r[s]  <= pdone_err_kind;
+        slot_err_index_r[s] <= pdone_err_index;
       end else if (werr_valid && werr_slot == slot_t'(s)) begin
-        slot_err_kind_r[s] <= werr_kind;
+        slot_err_kind_r[s]  <= werr_kind;
+        slot_err_index_r[s] <= '0;
       end
     end
   end
@@ -508,6 +512,7 @@ module ocn_prp
       .o_done_continue       (pdone_continue),
       .o_done_err            (pdone_err),
       .o_done_err_kind       (pdone_err_kind),
+      .o_done_err_index      (pdone_err_index),
       .o_ent_wr_en           (ent_wr_en),
       .o_ent_wr_addr         (ent_wr_addr),
       .o_ent_wr_data         (ent_wr_data)
@@ -529,26 +534,27 @@ module ocn_prp
   end
 
   ocn_prp_gen u_gen (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_gen_valid    (gen_out_valid),
-      .o_gen_ready    (gen_out_ready),
-      .i_gen_chunk    (gen_out_chunk),
-      .o_info_rd_en   (info_rd_en),
-      .o_info_rd_addr (info_rd_addr),
-      .i_info_rd_data (info_rd_data),
-      .o_err_slot     (gen_err_slot),
-      .i_slot_err     (slot_err_r[gen_err_slot]),
-      .i_slot_err_kind(slot_err_kind_r[gen_err_slot]),
-      .o_ent_rd_en    (ent_rd_en),
-      .o_ent_rd_addr  (ent_rd_addr),
-      .i_ent_rd_data  (ent_rd_data),
-      .o_done_valid   (gdone_valid),
-      .o_done_slot    (gdone_slot),
-      .o_done_inval   (gdone_inval),
-      .o_prp_seg_valid(o_prp_seg_valid),
-      .i_prp_seg_ready(i_prp_seg_ready),
-      .o_prp_seg      (o_prp_seg)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_gen_valid     (gen_out_valid),
+      .o_gen_ready     (gen_out_ready),
+      .i_gen_chunk     (gen_out_chunk),
+      .o_info_rd_en    (info_rd_en),
+      .o_info_rd_addr  (info_rd_addr),
+      .i_info_rd_data  (info_rd_data),
+      .o_err_slot      (gen_err_slot),
+      .i_slot_err      (slot_err_r[gen_err_slot]),
+      .i_slot_err_kind (slot_err_kind_r[gen_err_slot]),
+      .i_slot_err_index(slot_err_index_r[gen_err_slot]),
+      .o_ent_rd_en     (ent_rd_en),
+      .o_ent_rd_addr   (ent_rd_addr),
+      .i_ent_rd_data   (ent_rd_data),
+      .o_done_valid    (gdone_valid),
+      .o_done_slot     (gdone_slot),
+      .o_done_inval    (gdone_inval),
+      .o_prp_seg_valid (o_prp_seg_valid),
+      .i_prp_seg_ready (i_prp_seg_ready),
+      .o_prp_seg       (o_prp_seg)
   );
 
 `ifndef SYNTHESIS

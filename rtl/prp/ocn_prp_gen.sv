@@ -16,6 +16,7 @@ module ocn_prp_gen
     output slot_t    o_err_slot,
     input  logic     i_slot_err,
     input  prp_err_e i_slot_err_kind,
+    input  idx_t     i_slot_err_index,
 
     output logic   [       BANKS-1:0] o_ent_rd_en,
     output logic   [SLOT_W+ROW_W-1:0] o_ent_rd_addr,
@@ -59,6 +60,8 @@ module ocn_prp_gen
   logic [1:0] bank_r;
   logic err_r;
   prp_err_e err_kind_r;
+  idx_t err_index_r;
+  logic err_here_r;
   idx_t entry;
 
   // only the bank and row bits of the entry index address the buffer
@@ -84,7 +87,7 @@ module ocn_prp_gen
     unique case (state_r)
       GN_IDLE: if (i_gen_valid) state_nxt = GN_LOAD;
       GN_LOAD: state_nxt = GN_INIT;
-      GN_INIT: state_nxt = err_r ? GN_EMIT : GN_STEP;
+      GN_INIT: state_nxt = GN_STEP;
       GN_STEP: state_nxt = GN_EMIT;
       GN_EMIT: if (seg_push) state_nxt = seg_last ? GN_IDLE : GN_STEP;
       default: state_nxt = GN_IDLE;
@@ -117,11 +120,13 @@ module ocn_prp_gen
         page_r <= idx_t'(info.pos >> (12 + info.mps));
         err_r <= info.err || (info.list && i_slot_err);
         err_kind_r <= info.err ? info.err_kind : i_slot_err_kind;
+        err_index_r <= info.err ? '0 : i_slot_err_index;
       end
       GN_INIT: space_r <= page_bytes(info_r.mps) - page_offset(pos_r[POFF_W-2:0], info_r.mps);
       GN_STEP: begin
         seg_len_r <= (poff_t'(rem_r) < space_r) ? rem_r : clen_t'(space_r);
         bank_r <= entry[1:0];
+        err_here_r <= err_r && page_r > err_index_r;
         if (page_r == '0) begin
           src_r <= SRC_PRP1;
         end else if (info_r.two_page) begin
@@ -158,8 +163,8 @@ module ocn_prp_gen
     endcase
   end
 
-  assign bad_offset = !err_r && src_r != SRC_PRP1 && (base[POFF_W-2:0] & mask_r) != '0;
-  assign fail = err_r || bad_offset;
+  assign bad_offset = !err_here_r && src_r != SRC_PRP1 && (base[POFF_W-2:0] & mask_r) != '0;
+  assign fail = err_here_r || bad_offset;
   assign seg_last = fail || rem_r == seg_len_r;
   assign seg_push = state_r == GN_EMIT && seg_ready;
 
@@ -170,7 +175,7 @@ module ocn_prp_gen
     seg.length = fail ? rem_r : seg_len_r;
     seg.last = seg_last;
     seg.err = fail;
-    seg.status = fail ? prp_status(err_r ? err_kind_r : PE_OFFSET) : STATUS_OK;
+    seg.status = fail ? prp_status(err_here_r ? err_kind_r : PE_OFFSET) : STATUS_OK;
   end
 
   ocn_skid #(
@@ -201,7 +206,7 @@ module ocn_prp_gen
       state_r == GN_EMIT && !fail |-> seg_len_r != '0 && seg_len_r <= rem_r)
   else $error("ocn_prp_gen: segment length out of range");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == GN_EMIT && !err_r && src_r == SRC_PRP2 |-> page_r == idx_t'(1))
+      state_r == GN_EMIT && !err_here_r && src_r == SRC_PRP2 |-> page_r == idx_t'(1))
   else $error("ocn_prp_gen: prp2 used beyond the second page");
 `endif
 

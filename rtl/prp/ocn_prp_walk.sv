@@ -48,6 +48,7 @@ module ocn_prp_walk
     output logic     o_done_continue,
     output logic     o_done_err,
     output prp_err_e o_done_err_kind,
+    output idx_t     o_done_err_index,
 
     output logic   [       BANKS-1:0] o_ent_wr_en,
     output logic   [SLOT_W+ROW_W-1:0] o_ent_wr_addr[BANKS],
@@ -132,6 +133,7 @@ module ocn_prp_walk
   logic fin_chain_r;
   logic fin_err_r;
   haddr_t fin_addr_r;
+  idx_t fin_index_r;
   logic [FUNC_IDX_W-1:0] fin_func_r;
   logic fin_bad_chain;
 
@@ -246,7 +248,7 @@ module ocn_prp_walk
     trk_in.beats = beat_span[7:5] + 3'd1;
     trk_in.first_qword = read_off[4:3];
     trk_in.count = need_chain_r ? 5'd1 : count_r;
-    trk_in.first_index = next_r;
+    trk_in.first_index = need_chain_r ? o_upd.pos_index : next_r;
     trk_in.func = view_r.func;
   end
 
@@ -355,6 +357,7 @@ module ocn_prp_walk
       fin_err_r   <= err_r || i_prp_list_rdata.err;
       fin_addr_r  <= (beat_cnt_r == '0) ? beat_qword[trk_out.first_qword] : chain_val_r;
       fin_func_r  <= FUNC_IDX_W'(trk_out.func);
+      fin_index_r <= trk_out.first_index;
     end
   end
 
@@ -365,6 +368,7 @@ module ocn_prp_walk
   assign o_done_slot = fin_slot_r;
   assign o_done_err = fin_err_r || (fin_chain_r && fin_bad_chain);
   assign o_done_err_kind = fin_err_r ? PE_XFER : PE_OFFSET;
+  assign o_done_err_index = fin_index_r;
   assign o_done_continue = !o_done_err &&
       (fin_chain_r || i_proc_view.need_last >= i_proc_view.pos_index);
   assign o_chain_valid = fin_valid_r && fin_chain_r && !o_done_err;

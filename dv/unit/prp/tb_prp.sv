@@ -201,7 +201,8 @@ module tb_prp;
       err_list_page = -1;
       if (err_kind == E_READ || err_kind == E_CHAIN) begin
         // pick which list page carries the fault, by chain count
-        err_list_page = (err_kind == E_CHAIN) ? 0 : $urandom_range(0, 1);
+        err_list_page = (err_kind == E_CHAIN || remaining <= int'(slots)) ? 0 :
+            $urandom_range(0, 1);
       end
       if (err_kind == E_READ && err_list_page == 0) begin
         mark_page(list_page, psz, 1'b1, 0);
@@ -312,13 +313,13 @@ module tb_prp;
           e.err_at = e.addr.size();
           e.err_status = st(SC_PRP_OFFSET_INVALID);
         end else if (x.err_kind == E_PRP2 && x.npages > 2) begin
-          e.err_at = 0;
+          e.err_at = e.addr.size();
           e.err_status = st(SC_PRP_OFFSET_INVALID);
         end else if (x.err_kind == E_CHAIN && page_no - 1 >= x.err_index) begin
-          e.err_at = 0;
+          e.err_at = e.addr.size();
           e.err_status = st(SC_PRP_OFFSET_INVALID);
         end else if (x.err_kind == E_READ && page_no - 1 >= x.err_index) begin
-          e.err_at = 0;
+          e.err_at = e.addr.size();
           e.err_status = st(SC_DATA_XFER_ERROR);
         end
       end
@@ -371,6 +372,14 @@ module tb_prp;
             if (seg.status != e.err_status)
               fail($sformatf("chunk %0d status %h expected %h", seg.id, seg.status, e.err_status));
             if (k > e.err_at) fail($sformatf("chunk %0d error after bad page", seg.id));
+            if (k < e.err_at)
+              fail($sformatf(
+                   "chunk %0d tag %0d error at segment %0d, ahead of the bad page at %0d",
+                   seg.id,
+                   e.x.tag,
+                   k,
+                   e.err_at
+                   ));
           end
           if (!seg.last) fail($sformatf("chunk %0d error segment not last", seg.id));
           if (longint'(seg.length) != longint'(e.length) - e.got_bytes)
@@ -927,11 +936,16 @@ module tb_prp;
     one(0, 0, 60 * 1024, 0, 4096 - 24, E_CHAIN, 0, 60 * 1024, "chain offset error");
     one(0, 0, 60 * 1024, 0, 16, E_PRP2, 0, 60 * 1024, "prp2 list alignment error");
     one(3, 0, 60 * 1024, 0, 4096 - 32, E_READ, 0, 60 * 1024, "list read error");
+    one(3, 0, 16 * 1024, 2048, 0, E_READ, 0, 16 * 1024, "list read error after prp1");
+    mover_chunks(3, 0, 16 * 1024, 2048, 0, E_READ, "4 KB chunks, list read error after prp1");
+    mover_chunks(1, 0, 40 * 1024, 512, 256, E_PRP2, "4 KB chunks, prp2 alignment error after prp1");
     // prp2 two slots before the page end, so one entry and then the chain
     mover_chunks(0, 0, 29 * 512, 2048, 4096 - 16, E_NONE, "29 blocks, list at ff0");
     mover_chunks(0, 0, 127 * 512, 2048, 4096 - 16, E_NONE, "127 blocks, list at ff0");
     chain_err_off = 4096 - 16;
     mover_chunks(0, 0, 39 * 512, 2048, 4096 - 16, E_CHAIN, "39 blocks, list at ff0, chain to ff0");
+    one(0, 0, 39 * 512, 2048, 4096 - 16, E_CHAIN, 0, 39 * 512,
+        "one transfer, list at ff0, chain to ff0");
     chain_err_off = 0;
     hit_case();
     bp_seg = 1'b1;
