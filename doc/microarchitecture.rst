@@ -321,6 +321,12 @@ overdraws by part of a burst sits out refills until the debt is paid, so the
 class shares hold in SQEs fetched whatever the burst and however short the
 SQs run.
 
+An urgent SQ is off its list from its pick to its grant done, so the urgent
+list can be empty while the SQ still has entries. A function that has picked
+its urgent list therefore offers no weighted class until it has no grant in
+service. Its weighted classes wait for the urgent SQ to be drained, and for
+one service time after its last grant, while other functions go on.
+
 The ready lists are kept by ``ocn_fetch_arb_list``, whose words sit in RAM
 behind ``ocn_fetch_arb_list_store``. Only the SQ valid flags and the
 non-empty flag of each list are flops, because reset must clear them.
@@ -574,6 +580,19 @@ PI unit in the order of the chunks' beats. A chunk that does not carry PI
 gets a pass setup. A PI setup carries the tag and a resume flag, set when
 the chunk starts inside a block after a cut, and the PI unit then continues
 the block from the state it kept under that tag.
+
+PRP engine
+~~~~~~~~~~
+
+A chunk whose pages need list entries takes a cursor slot, and the walker
+reads the entries it needs into the slot's window of 16, one read at a time
+per slot. A failed list read, or a pointer to the next list page with a page
+offset, marks the slot with the index of the first entry it stands for: the
+first entry of the read, or the first entry of the page behind the pointer.
+A misaligned PRP2 list pointer stands for entry 0. The generator moves the
+chunk's pages up to that entry, PRP1's page always among them, and ends the
+chunk with an error segment at the first page whose entry is at or past the
+index.
 
 SGL engine
 ~~~~~~~~~~

@@ -47,6 +47,7 @@ module fv_fetch_arb_service
   logic pick_valid;
   pick_t pick;
   logic [FUNCS-1:0][LISTS-1:0] list_nonempty;
+  logic [FUNCS-1:0] func_idle;
 
   always_comb begin
     list_nonempty = i_list_nonempty;
@@ -108,6 +109,7 @@ module fv_fetch_arb_service
       .i_refund_list  (i_refund_list),
       .i_refund_count (i_refund_count),
       .i_service      (i_service),
+      .i_func_idle    (func_idle),
       .i_hold         (i_hold),
       .o_pick_valid   (pick_valid),
       .o_pick         (pick)
@@ -119,7 +121,9 @@ module fv_fetch_arb_service
   logic                ent_valid_r  [FUNCS][LIMIT];
   fcnt_t               ent_count_r  [FUNCS][LIMIT];
   logic                ent_window_r [FUNCS][LIMIT];
+  logic                ent_urgent_r [FUNCS][LIMIT];
   logic  [  FUNCS-1:0] busy;
+  logic  [  FUNCS-1:0] urgent_out;
   logic  [  FUNCS-1:0] full_prev_r;
   logic  [  FUNCS-1:0] done_prev_r;
   logic  [  FUNCS-1:0] idle_seen_r;
@@ -160,14 +164,18 @@ module fv_fetch_arb_service
       free_any = 1'b0;
       free_index = '0;
       busy[f] = 1'b0;
+      urgent_out[f] = 1'b0;
       for (int e = LIMIT - 1; e >= 0; e--) begin
         if (!ent_valid_r[f][e]) begin
           free_any   = 1'b1;
           free_index = ($clog2(LIMIT + 1))'(e);
         end
         busy[f] = busy[f] || ent_valid_r[f][e];
+        urgent_out[f] = urgent_out[f] || (ent_valid_r[f][e] && ent_urgent_r[f][e]);
       end
     end
+
+    assign func_idle[f] = !busy[f];
 
     always_comb begin
       if (rst_n && picked) begin
@@ -183,6 +191,7 @@ module fv_fetch_arb_service
         for (int e = 0; e < LIMIT; e++) begin
           ent_valid_r[f][e]  <= 1'b0;
           ent_window_r[f][e] <= 1'b0;
+          ent_urgent_r[f][e] <= 1'b0;
           ent_count_r[f][e]  <= '0;
         end
       end else begin
@@ -201,6 +210,7 @@ module fv_fetch_arb_service
           ent_valid_r[f][free_index]  <= 1'b1;
           ent_count_r[f][free_index]  <= pick.count;
           ent_window_r[f][free_index] <= !restart;
+          ent_urgent_r[f][free_index] <= !pick.admin && pick.list == LIST_URGENT;
         end
       end
     end
@@ -252,6 +262,13 @@ module fv_fetch_arb_service
     if (rst_n) begin
       assert (sqes_r <= bound);
       assert (grants_r <= bound);
+    end
+  end
+
+  // no weighted class is picked while an urgent grant of its function is out
+  always_comb begin
+    if (rst_n && pick_valid && !pick.admin && pick.list >= LIST_HIGH && 32'(pick.func) < FUNCS) begin
+      assert (!urgent_out[pick.func]);
     end
   end
 

@@ -186,6 +186,7 @@ module ocn_fetch_arb
       .i_refund_list  (ret_list),
       .i_refund_count (ret.count),
       .i_service      (service),
+      .i_func_idle    (o_func_idle),
       .i_hold         (hold),
       .o_pick_valid   (pick_valid),
       .o_pick         (pick)

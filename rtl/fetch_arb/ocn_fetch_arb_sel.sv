@@ -33,7 +33,8 @@ module ocn_fetch_arb_sel
     input fcnt_t i_refund_count,
 
     // a pop or a granted SQ has not had its grant done yet
-    input logic i_service,
+    input logic             i_service,
+    input logic [FUNCS-1:0] i_func_idle,
 
     // no pick while the grant queue may fill or settings settle
     input logic i_hold,
@@ -92,6 +93,8 @@ module ocn_fetch_arb_sel
   func_deficit_t                              total_r        [FUNCS];
   class_credit_t [WCLASSES-1:0]               class_credit_r [FUNCS];
   logic          [   FUNCS-1:0][WCLASSES-1:0] class_ready;
+  logic          [   FUNCS-1:0]               urgent_r;
+  logic          [   FUNCS-1:0]               urgent_hold;
 
   // credits left after the pick still being applied
   logic          [         3:0]               take_io;
@@ -162,7 +165,7 @@ module ocn_fetch_arb_sel
       end else if (io_ok && nonempty[LIST_URGENT]) begin
         elig = 1'b1;
         cand = '{func: func_t'(f), list: LIST_URGENT, count: fcnt_t'(io_count), admin: 1'b0};
-      end else if (io_ok && wrr_any) begin
+      end else if (io_ok && wrr_any && !urgent_hold[f]) begin
         elig = 1'b1;
         cand = '{func: func_t'(f), list: wrr_list, count: fcnt_t'(io_count), admin: 1'b0};
       end
@@ -319,6 +322,20 @@ module ocn_fetch_arb_sel
     end
 
     assign lock[f] = lock_r[f] != '0;
+
+    // An urgent grant holds back the weighted classes until the function has
+    // no grant in service, because its SQ is off the urgent list until its
+    // grant done requeues it. The service count rises two cycles after the
+    // pick, which the lock covers.
+    assign urgent_hold[f] = urgent_r[f] && !(i_func_idle[f] && !lock[f]);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        urgent_r[f] <= 1'b0;
+      end else begin
+        urgent_r[f] <= (hit && !pick_r.admin && pick_r.list == LIST_URGENT) || urgent_hold[f];
+      end
+    end
     assign positive[f] = deficit_r[f] > 0;
     assign handed_back[f] = back_r[f] != '0;
 

@@ -497,6 +497,13 @@ module tb_fetch_arb;
     end
   endfunction
 
+  // grants of other I/O SQs of the watched urgent SQ's function, made after
+  // its first grant while it still had entries
+  int strict_watch = -1;
+  bit strict_seen = 1'b0;
+  int strict_misses = 0;
+  int strict_grants = 0;
+
   function automatic void check_grant();
     qidx_t q = grant.qidx;
     func_t f = grant.func;
@@ -505,6 +512,14 @@ module tb_fetch_arb;
     int fetched;
     int ovf;
     grant_log.push_back(q);
+    if (strict_watch >= 0 && f == func_m[strict_watch] && !adm) begin
+      if (int'(q) == strict_watch) begin
+        strict_seen = 1'b1;
+        strict_grants++;
+      end else if (strict_seen && depth[strict_watch] > 0) begin
+        strict_misses++;
+      end
+    end
     if (f != func_m[q] || grant.admin_pool != adm)
       fail($sformatf("grant of %0d: function or pool wrong", q));
     if (adm && c != 1) fail($sformatf("admin grant of %0d SQEs", c));
@@ -1102,6 +1117,45 @@ module tb_fetch_arb;
     send_ctl(CTL_FETCH_LIMIT, f, 64'd6);
   endtask
 
+  // An urgent SQ rung while the weighted classes are backlogged gets every
+  // grant of its function from its first one until it has nothing left, also
+  // with a fetch weight above the burst.
+  task automatic test_urgent();
+    func_t f = 28;
+    qclass_e classes[3] = '{CLASS_HIGH, CLASS_MEDIUM, CLASS_LOW};
+    qidx_t urg = ioq(f, 0);
+    longint start;
+    phase = "urgent";
+    set_cfg(f, 1);
+    send_ctl(CTL_ARB, f, 64'({8'd15, 8'd7, 8'd3, 8'd1}));
+    send_ctl(CTL_FETCH_WEIGHT, f, 64'd8);
+    send_ctl(CTL_FETCH_LIMIT, f, 64'd32);
+    create(urg, f, CLASS_URGENT);
+    for (int c = 0; c < 3; c++) begin
+      for (int s = 0; s < 2; s++) begin
+        create(ioq(f, 1 + 2 * c + s), f, classes[c]);
+        ring(ioq(f, 1 + 2 * c + s), 200);
+      end
+    end
+    wait_grants(20);
+    strict_watch = int'(urg);
+    strict_seen = 1'b0;
+    strict_misses = 0;
+    strict_grants = 0;
+    ring(urg, 600);
+    start = cycle;
+    while (depth[urg] > 0 && cycle - start < 50000) tick();
+    $display("urgent: %0d grants fetched its 600 SQEs in %0d cycles, %0d other grants meanwhile",
+             strict_grants, cycle - start, strict_misses);
+    if (depth[urg] > 0) fail($sformatf("urgent SQ still holds %0d entries", depth[urg]));
+    if (strict_misses != 0)
+      fail($sformatf(
+           "%0d grants of weighted classes while the urgent SQ had entries", strict_misses));
+    strict_watch = -1;
+    drain();
+    send_ctl(CTL_FETCH_LIMIT, f, 64'd6);
+  endtask
+
   // deficit round robin across functions, in fetched commands, by quantum
   task automatic test_drr(int ab, int unit, int grants);
     func_t fs[4] = '{10, 11, 12, 13};
@@ -1565,6 +1619,7 @@ module tb_fetch_arb;
     test_link_hazards();
     test_rearm();
     test_priority();
+    test_urgent();
     test_drr(0, 1, 8000);
     test_drr(3, 8, 3000);
     test_wrr(20000, 1, 3'b000, 5, 2, 0);
