@@ -26,6 +26,7 @@ module tb_ocn_props_fetch
   typedef struct {
     int count;
     longint picked;
+    bit urgent;
   } grant_rec_t;
 
   grant_rec_t grants[FUNCS][$];
@@ -114,7 +115,7 @@ module tb_ocn_props_fetch
       // the grant answered in this cycle
       answered = 1'b0;
       answered_func = 0;
-      rec = '{count: 0, picked: 0};
+      rec = '{count: 0, picked: 0, urgent: 1'b0};
       if (ret_valid && ret.slot) begin
         answered_func = int'(ret.func);
         assert (pick_prev_r && pick_prev_r_msg.func == ret.func && pick_prev_r_msg.count == ret.count &&
@@ -190,8 +191,22 @@ module tb_ocn_props_fetch
         end
       end
 
+      // no weighted class is picked while an urgent grant of its function is out
+      if (pick_valid && !pick.admin && pick.list >= LIST_HIGH) begin
+        foreach (grants[int'(pick.func)][i]) begin
+          assert (!grants[int'(pick.func)][i].urgent)
+          else
+            $error(
+                "tb_ocn_props_fetch: function %0d picked class list %0d with an urgent grant out",
+                pick.func,
+                pick.list
+            );
+        end
+      end
+
       if (pick_valid) begin
-        grants[int'(pick.func)].push_back('{count: int'(pick.count), picked: cycle});
+        grants[int'(pick.func)].push_back('{count: int'(pick.count), picked: cycle,
+                                          urgent: !pick.admin && pick.list == LIST_URGENT});
       end
     end
   end
