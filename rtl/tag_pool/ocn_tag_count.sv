@@ -139,7 +139,8 @@ module ocn_tag_count
   end
 
   // an allocation marks its SQ busy when accepted, ahead of its count update, so
-  // a release that brings the RAM count to zero keeps the flag while one is pending
+  // a release that brings the RAM count to zero, or an SQ create that clears
+  // it, keeps the flag while one is pending
   always_comb begin
     pend_hit = 1'b0;
     for (int p = 0; p < PEND; p++) begin
@@ -147,7 +148,7 @@ module ocn_tag_count
     end
   end
 
-  assign busy_next = !i_upd_clear && (pend_hit || i_upd_inc || (i_upd_dec ? !cur_one : !cur_zero));
+  assign busy_next = pend_hit || (!i_upd_clear && (i_upd_inc || (i_upd_dec ? !cur_one : !cur_zero)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
