@@ -67,7 +67,7 @@ always_comb begin
   end
 end
 
-// events of each tag in the pipeline and the input skids
+// events of each tag in the pipeline, the input skids and the end lookup
 logic stage_valid[3];
 event_t stage_event[3];
 
@@ -90,18 +90,23 @@ cpl_release_t rel_out;
 cpl_release_t rel_skid;
 xfer_end_t end_out;
 xfer_end_t end_skid;
+xfer_end_t end_look;
 
 assign rel_out = dut.u_intake.u_rel_skid.out_data_r;
 assign rel_skid = dut.u_intake.u_rel_skid.skid_data_r;
 assign end_out = dut.u_intake.u_end_skid.out_data_r;
 assign end_skid = dut.u_intake.u_end_skid.skid_data_r;
+assign end_look = dut.u_intake.end_look_r;
 
 always_comb begin
   cpl_pushers = 4'(dut.p4_cpl_r);
   xfer_pushers = 4'(dut.p4_xfer_r);
   for (int s = 0; s < 3; s++) begin
-    if (stage_valid[s] && stage_event[s].kind != EV_REL) begin
+    if (stage_valid[s] && (stage_event[s].kind inside {EV_CPL, EV_END}
+        || (stage_event[s].kind == EV_ALLOC && stage_event[s].akind == TA_ERROR))) begin
       cpl_pushers = cpl_pushers + 1'b1;
+    end
+    if (stage_valid[s] && stage_event[s].kind == EV_XFER) begin
       xfer_pushers = xfer_pushers + 1'b1;
     end
   end
@@ -126,6 +131,9 @@ always_comb begin
       end_fly[t] = end_fly[t] + 1'b1;
     end
     if (dut.u_intake.u_end_skid.skid_valid_r && end_skid.tag == tag_t'(t)) begin
+      end_fly[t] = end_fly[t] + 1'b1;
+    end
+    if (dut.u_intake.end_look_valid_r && end_look.tag == tag_t'(t)) begin
       end_fly[t] = end_fly[t] + 1'b1;
     end
 

@@ -95,7 +95,9 @@ module tb_ocn_props_tag_inv
     input logic                                   end_out_valid,
     input xfer_end_t                              end_out,
     input logic                                   end_skid_valid,
-    input xfer_end_t                              end_skid
+    input xfer_end_t                              end_skid,
+    input logic                                   end_look_valid,
+    input xfer_end_t                              end_look
 );
 
   localparam int PTR_W = $clog2(OUT_DEPTH);
@@ -152,15 +154,19 @@ module tb_ocn_props_tag_inv
   int cpl_pushers;
   int xfer_pushers;
 
+  function automatic logic cpl_pusher(event_t ev);
+    return ev.kind inside {EV_CPL, EV_END} || (ev.kind == EV_ALLOC && ev.akind == TA_ERROR);
+  endfunction
+
   always_comb begin
     cpl_pushers  = int'(p4_cpl_r);
     xfer_pushers = int'(p4_xfer_r);
-    if (p1_valid_r && p1_r.kind != EV_REL) cpl_pushers++;
-    if (p2_valid_r && p2_r.kind != EV_REL) cpl_pushers++;
-    if (p3_valid_r && p3_r.kind != EV_REL) cpl_pushers++;
-    if (p1_valid_r && p1_r.kind != EV_REL) xfer_pushers++;
-    if (p2_valid_r && p2_r.kind != EV_REL) xfer_pushers++;
-    if (p3_valid_r && p3_r.kind != EV_REL) xfer_pushers++;
+    if (p1_valid_r && cpl_pusher(p1_r)) cpl_pushers++;
+    if (p2_valid_r && cpl_pusher(p2_r)) cpl_pushers++;
+    if (p3_valid_r && cpl_pusher(p3_r)) cpl_pushers++;
+    if (p1_valid_r && p1_r.kind == EV_XFER) xfer_pushers++;
+    if (p2_valid_r && p2_r.kind == EV_XFER) xfer_pushers++;
+    if (p3_valid_r && p3_r.kind == EV_XFER) xfer_pushers++;
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -236,7 +242,8 @@ module tb_ocn_props_tag_inv
     ) + int'(rel_out_valid && rel_out.tag == t) + int'(rel_skid_valid && rel_skid.tag == t);
     int end_fly = stage_count(
         t, EV_END
-    ) + int'(end_out_valid && end_out.tag == t) + int'(end_skid_valid && end_skid.tag == t);
+    ) + int'(end_out_valid && end_out.tag == t) + int'(end_skid_valid && end_skid.tag == t) +
+        int'(end_look_valid && end_look.tag == t);
     int alloc_fly = stage_count(t, EV_ALLOC);
     int cpl_n = cpl_occ(t);
     int moves = xfer_occ(t) + int'(moving_r[t]) + end_fly;
@@ -502,5 +509,7 @@ bind ocn_tag_pool tb_ocn_props_tag_inv #(
     .end_out_valid      (u_intake.u_end_skid.out_valid_r),
     .end_out            (u_intake.u_end_skid.out_data_r),
     .end_skid_valid     (u_intake.u_end_skid.skid_valid_r),
-    .end_skid           (u_intake.u_end_skid.skid_data_r)
+    .end_skid           (u_intake.u_end_skid.skid_data_r),
+    .end_look_valid     (u_intake.end_look_valid_r),
+    .end_look           (u_intake.end_look_r)
 );

@@ -5,8 +5,13 @@ module ocn_tag_intake
     input logic i_clk,
     input logic i_rst_n,
 
-    // every output queue has room for the events in flight
-    input logic i_room_ok,
+    // output queues with room for the events in flight
+    input room_t i_room,
+
+    // source of each tag's transfers, written at allocation
+    input logic i_owner_wr_valid,
+    input tag_t i_owner_wr_tag,
+    input logic i_owner_wr_fw,
 
     // allocations from the parser
     input  logic       i_tag_alloc_valid,
@@ -70,12 +75,21 @@ module ocn_tag_intake
   qbcast_t                  qb_msg;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic                     end_load;
+  logic                     end_take;
+  logic                     end_look_valid_r;
+  xfer_end_t                end_look_r;
+  logic                     end_fw;
+  logic                     fw_room;
+  logic                     be_room;
+  logic                     end_room;
+
   logic         [SRC_N-1:0] src_req;
   logic                     src_pick_valid;
   logic         [SRC_N-1:0] src_grant;
   logic         [SRC_W-1:0] src_index;
   logic                     alloc_go;
-  logic                     src_open;
+  logic                     msg_open;
   logic                     src_go;
   xfer_msg_t                pick_msg;
   logic         [  TAG_W:0] alloc_mark_r;
@@ -146,22 +160,66 @@ module ocn_tag_intake
       .o_out_data (qb_msg)
   );
 
-  // allocations go first so that a transfer or completion for a freshly
-  // dispatched tag can never be handled ahead of the tag's allocation
-  assign o_tag_alloc_ready = i_rst_n && i_room_ok;
+  // Transfer ends carry no source, so each end looks up the source of its tag
+  // before it competes, to need room only in that source's done queue.
+  assign end_take  = src_go && src_grant[SRC_END];
+  assign end_load  = end_valid && (!end_look_valid_r || end_take);
+  assign end_ready = end_load;
+
+  ocn_ram_1r1w #(
+      .WIDTH(1),
+      .DEPTH(NUM_TAG)
+  ) u_owner_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (i_owner_wr_valid),
+      .i_wr_addr(i_owner_wr_tag),
+      .i_wr_data(i_owner_wr_fw),
+      .i_rd_en  (end_load),
+      .i_rd_addr(end_msg.tag),
+      .o_rd_data(end_fw)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      end_look_valid_r <= 1'b0;
+    end else if (end_load) begin
+      end_look_valid_r <= 1'b1;
+    end else if (end_take) begin
+      end_look_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (end_load) begin
+      end_look_r <= end_msg;
+    end
+  end
+
+  // room in the queues each event can push
+  assign fw_room = (fw_msg.kind == XM_XFER) ? i_room.xfer && i_room.fw_done
+      : i_room.cpl && i_room.evt;
+  assign be_room = (be_msg.kind == XM_XFER) ? i_room.xfer && i_room.be_done
+      : i_room.cpl && i_room.evt;
+  assign end_room = i_room.cpl && (end_fw ? i_room.fw_done : i_room.be_done);
+
+  // A waiting SQ create goes ahead of allocations. Its count clear would
+  // otherwise erase the count of an allocation of the new SQ taken first.
+  assign qb_create = qb_valid && qb_msg.kind == QB_SQ_CREATE;
+  assign o_tag_alloc_ready = i_rst_n && !qb_create && (i_tag_alloc.kind != TA_ERROR || i_room.cpl);
   assign alloc_go = i_tag_alloc_valid && o_tag_alloc_ready;
 
-  // Round robin over the other sources. A release pushes no output queue and
-  // frees what the completion engine needs to take the next completion, so it
-  // is taken without room and ahead of a waiting allocation. Holding it back
-  // behind a full completion queue deadlocks the two units.
-  assign qb_create = qb_msg.kind == QB_SQ_CREATE;
-  assign src_open = i_room_ok && !i_tag_alloc_valid;
-  assign src_req[SRC_FW] = fw_valid && src_open;
-  assign src_req[SRC_BE] = be_valid && src_open;
-  assign src_req[SRC_END] = end_valid && src_open;
+  // Round robin over the other sources. A message can reach the input ahead
+  // of the allocation of its tag, so messages and ends wait for a waiting
+  // allocation. A release pushes no output queue and frees what the
+  // completion engine needs to take the next completion, so it is taken
+  // without room and ahead of a waiting allocation. Holding it back behind a
+  // full completion queue deadlocks the two units.
+  assign msg_open = !i_tag_alloc_valid;
+  assign src_req[SRC_FW] = fw_valid && fw_room && msg_open;
+  assign src_req[SRC_BE] = be_valid && be_room && msg_open;
+  assign src_req[SRC_END] = end_look_valid_r && end_room && msg_open;
   assign src_req[SRC_REL] = rel_valid && !alloc_go;
-  assign src_req[SRC_QB] = qb_valid && qb_create && src_open;
+  assign src_req[SRC_QB] = qb_create;
 
   ocn_rr_pick #(
       .N(SRC_N)
@@ -178,10 +236,9 @@ module ocn_tag_intake
   assign src_go = src_pick_valid;
   assign fw_ready = src_go && src_grant[SRC_FW];
   assign be_ready = src_go && src_grant[SRC_BE];
-  assign end_ready = src_go && src_grant[SRC_END];
   assign rel_ready = src_go && src_grant[SRC_REL];
   // other broadcasts carry nothing for the tag pool
-  assign qb_ready = (src_go && src_grant[SRC_QB]) || (qb_valid && !qb_create);
+  assign qb_ready = (src_go && src_grant[SRC_QB]) || (qb_valid && qb_msg.kind != QB_SQ_CREATE);
 
   assign pick_msg = (src_index == SRC_BE) ? be_msg : fw_msg;
 
@@ -221,9 +278,10 @@ module ocn_tag_intake
         end
         SRC_END: begin
           o_event.kind = EV_END;
-          o_event.tag = end_msg.tag;
-          o_event.code = end_msg.code;
-          o_event.status = end_msg.status;
+          o_event.tag = end_look_r.tag;
+          o_event.from_fw = end_fw;
+          o_event.code = end_look_r.code;
+          o_event.status = end_look_r.status;
         end
         SRC_REL: begin
           o_event.kind = EV_REL;
@@ -255,8 +313,23 @@ module ocn_tag_intake
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({alloc_go, src_go}))
   else $error("ocn_tag_intake: two events admitted at once");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      src_go && !src_grant[SRC_REL] |-> i_room_ok && !i_tag_alloc_valid)
-  else $error("ocn_tag_intake: event admitted ahead of an allocation or without room");
+      src_go && (src_grant[SRC_FW] || src_grant[SRC_BE] || src_grant[SRC_END])
+      |-> !i_tag_alloc_valid)
+  else $error("ocn_tag_intake: message admitted ahead of an allocation");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_go |-> !qb_create)
+  else $error("ocn_tag_intake: allocation admitted ahead of an SQ create");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      alloc_go && i_tag_alloc.kind == TA_ERROR |-> i_room.cpl)
+  else $error("ocn_tag_intake: error allocation admitted without completion room");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      src_go && src_grant[SRC_END] |-> i_room.cpl && (o_event.from_fw ? i_room.fw_done
+      : i_room.be_done))
+  else $error("ocn_tag_intake: transfer end admitted without room");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      src_go && (src_grant[SRC_FW] || src_grant[SRC_BE]) |-> (o_event.kind == EV_XFER
+      ? i_room.xfer && (o_event.from_fw ? i_room.fw_done : i_room.be_done)
+      : i_room.cpl && i_room.evt))
+  else $error("ocn_tag_intake: message admitted without room");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       alloc_go && !o_seen |-> {1'b0, i_tag_alloc.tag} == alloc_mark_r)
   else $error("ocn_tag_intake: fresh tags allocated out of order");

@@ -86,7 +86,7 @@ module ocn_tag_pool
   logic         [OUT_COUNT_W-1:0] be_done_count;
   logic         [OUT_COUNT_W-1:0] cpl_count;
   logic         [OUT_COUNT_W-1:0] evt_count;
-  logic                           room_ok;
+  room_t                          room;
   logic                           a_valid;
   event_t                         a_event;
   tag_info_t                      a_info;
@@ -101,6 +101,7 @@ module ocn_tag_pool
   tag_t                           p1_info_tag_r;
   tag_t                           p1_words_tag_r;
   tag_t                           p1_ctx_tag_r;
+  tag_t                           p1_owner_tag_r;
   tag_info_t                      p1_info_r;
   tag_cmd_ctx_t                   p1_cmd_r;
   logic                           p1_count_inc_r;
@@ -210,17 +211,23 @@ module ocn_tag_pool
   logic                           cpl_in_ready;
   logic                           evt_in_ready;
 
-  // admission: every output queue keeps room for each event in flight
-  assign room_ok = xfer_count <= OUT_COUNT_W'(OUT_DEPTH - OUT_ROOM)
-      && fw_done_count <= OUT_COUNT_W'(OUT_DEPTH - OUT_ROOM)
-      && be_done_count <= OUT_COUNT_W'(OUT_DEPTH - OUT_ROOM)
-      && cpl_count <= OUT_COUNT_W'(OUT_DEPTH - OUT_ROOM)
-      && evt_count <= OUT_COUNT_W'(OUT_DEPTH - OUT_ROOM);
+  // admission: each output queue keeps room for every event in flight, and
+  // an event needs room only in the queues it can push
+  assign room = '{
+          xfer: xfer_count <= OUT_COUNT_W'(OUT_DEPTH - OUT_ROOM),
+          fw_done: fw_done_count <= OUT_COUNT_W'(OUT_DEPTH - OUT_ROOM),
+          be_done: be_done_count <= OUT_COUNT_W'(OUT_DEPTH - OUT_ROOM),
+          cpl: cpl_count <= OUT_COUNT_W'(OUT_DEPTH - OUT_ROOM),
+          evt: evt_count <= OUT_COUNT_W'(OUT_DEPTH - OUT_ROOM)
+      };
 
   ocn_tag_intake u_intake (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_room_ok          (room_ok),
+      .i_room             (room),
+      .i_owner_wr_valid   (p1_valid_r && p1_r.kind == EV_ALLOC),
+      .i_owner_wr_tag     (p1_owner_tag_r),
+      .i_owner_wr_fw      (p1_info_r.cpl.admin),
       .i_tag_alloc_valid  (i_tag_alloc_valid),
       .o_tag_alloc_ready  (o_tag_alloc_ready),
       .i_tag_alloc        (i_tag_alloc),
@@ -275,6 +282,7 @@ module ocn_tag_pool
       p1_info_tag_r  <= a_event.tag;
       p1_words_tag_r <= a_event.tag;
       p1_ctx_tag_r   <= a_event.tag;
+      p1_owner_tag_r <= a_event.tag;
     end
   end
 

@@ -70,6 +70,15 @@ package ocn_tag_pool_pkg;
     qidx_t        qidx;
   } event_t;
 
+  // output queues with room for every event in flight
+  typedef struct packed {
+    logic xfer;
+    logic fw_done;
+    logic be_done;
+    logic cpl;
+    logic evt;
+  } room_t;
+
   // block alignment of an offset or length for the four host block sizes
   typedef struct packed {
     logic b512;
