@@ -29,6 +29,12 @@ module tb_tag_pool;
     V_ERRXFER
   } viol_e;
 
+  typedef enum int {
+    CMD_ANY,
+    CMD_FW,
+    CMD_BE
+  } cmd_src_e;
+
   typedef struct {
     tag_t        tag;
     xdone_code_e code;
@@ -241,6 +247,12 @@ module tb_tag_pool;
   logic                     focus_on = 1'b0;
   int                       focus_k = 0;
   int                       max_in_flight = MAX_IN_FLIGHT;
+  logic                     hold_fw_done = 1'b0;
+  logic                     hold_be_done = 1'b0;
+  logic                     hold_evt = 1'b0;
+  logic                     hold_alloc = 1'b0;
+  cmd_src_e                 cmd_source = CMD_ANY;
+  logic                     clean = 1'b0;
   int                       ctx_check_pending             [        $];
   tag_t                     ctx_check_tag                 [        $];
 
@@ -458,7 +470,11 @@ module tb_tag_pool;
     a = '0;
     a.tag = t;
     f = rst_window ? RST_FUNC : used_func(focus_on ? focus_k : rnd(USED_FUNCS));
-    admin = !focus_on && chance(20);
+    case (cmd_source)
+      CMD_FW:  admin = 1'b1;
+      CMD_BE:  admin = 1'b0;
+      default: admin = !focus_on && chance(20);
+    endcase
     a.cpl.func = func_t'(f);
     a.cpl.sqidx = admin ? admin_qidx(func_t'(f)) : io_qidx(f, focus_on ? 0 : rnd(SQS_PER_FUNC));
     a.cpl.cqidx = qidx_t'(rnd(NUM_QSLOT));
@@ -513,7 +529,9 @@ module tb_tag_pool;
         endcase
       end
     end
-    if (!rst_window && chance(focus_on ? 50 : 8)) begin
+    if (clean) begin
+      a.kind = TA_DISPATCH;
+    end else if (!rst_window && chance(focus_on ? 50 : 8)) begin
       a.kind   = TA_ERROR;
       a.status = rnd_err_status();
     end else if (!rst_window && chance(5)) begin
@@ -578,7 +596,7 @@ module tb_tag_pool;
 
     s_mode_b[t] = s_pieces[t] != 0 && chance(45);
     s_viol[t]   = V_NONE;
-    if (chance(40)) begin
+    if (!clean && chance(40)) begin
       case (rnd(
           8
       ))
@@ -939,6 +957,7 @@ module tb_tag_pool;
   task automatic drive();
     int   open;
     logic drop_now;
+    logic alloc_open;
     drop_now = 1'b0;
     open = (bp_level == 0) ? 100 : (bp_level == 1) ? 70 : 35;
 
@@ -955,7 +974,8 @@ module tb_tag_pool;
     // allocation: a drop only while no release waits for its free, and never
     // alongside a release, so that frees have one known order
     if (tag_alloc_valid && tag_alloc_ready) tag_alloc_valid <= 1'b0;
-    if ((!tag_alloc_valid || tag_alloc_ready) && alloc_q.size() != 0 && chance(70)) begin
+    alloc_open = (!tag_alloc_valid || tag_alloc_ready) && alloc_q.size() != 0 && !hold_alloc;
+    if (alloc_open && chance(70)) begin
       if (alloc_q[0].kind != TA_DROP || (pend_rel_frees == 0 && !cpl_release_valid)) begin
         drop_now = alloc_q[0].kind == TA_DROP;
         tag_alloc <= alloc_q.pop_front();
@@ -1024,10 +1044,10 @@ module tb_tag_pool;
 
     // random back-pressure
     xfer_ready <= chance(open);
-    fw_done_ready <= chance(open);
-    be_done_ready <= chance(open);
+    fw_done_ready <= !hold_fw_done && chance(open);
+    be_done_ready <= !hold_be_done && chance(open);
     cpl_req_ready <= chance(open);
-    evt_ready <= chance(open);
+    evt_ready <= !hold_evt && chance(open);
 
     // lookups
     sq_outst_rd_valid <= focus_on || chance(50);
@@ -1193,6 +1213,124 @@ module tb_tag_pool;
     max_in_flight = MAX_IN_FLIGHT;
   endtask
 
+  // requests refused into the done queue of one source
+  task automatic fill_done(logic to_fw, int n);
+    xfer_msg_t m = '0;
+    m.kind = XM_XFER;
+    m.tag = tag_t'(NUM_TAG - 1);
+    m.length = 24'd512;
+    m.total_len = 24'd512;
+    repeat (n) send(to_fw, m);
+  endtask
+
+  // stray completions into the event queue
+  task automatic fill_evt(int n);
+    xfer_msg_t m = '0;
+    m.kind = XM_CPL;
+    m.tag  = tag_t'(NUM_TAG - 1);
+    repeat (n) fw_q.push_back(m);
+  endtask
+
+  // the held allocation is let go in the cycle the create is offered
+  task automatic send_create(qidx_t q);
+    @(negedge clk);
+    hold_alloc = 1'b0;
+    qbcast_valid = 1'b1;
+    qbcast = '0;
+    qbcast.kind = QB_SQ_CREATE;
+    qbcast.qidx = q;
+    qbcast.size_m1 = 12'd63;
+    @(posedge clk);
+    while (!qbcast_ready) @(posedge clk);
+    @(negedge clk);
+    qbcast_valid = 1'b0;
+  endtask
+
+  task automatic wait_alloc_ready();
+    while (cmds_left > 0 || alloc_q.size() == 0) @(posedge clk);
+  endtask
+
+  // An SQ create that waits in the broadcast input must reach the count ahead
+  // of an allocation of its SQ, first with the pool held off by a full done
+  // queue and then with both offered in the same cycles. The lookups of the SQ
+  // in every cycle see a clear that follows the allocation.
+  task automatic create_case();
+    qidx_t q;
+    $display("phase SQ create ahead of its first allocation");
+    wait_drained();
+    focus_on = 1'b1;
+    focus_k = 3;
+    clean = 1'b1;
+    q = io_qidx(used_func(focus_k), 0);
+
+    hold_fw_done = 1'b1;
+    fill_done(1'b1, 6);
+    wait_cycles(100);
+    hold_alloc = 1'b1;
+    cmds_left  = 1;
+    wait_alloc_ready();
+    send_create(q);
+    wait_cycles(300);
+    hold_fw_done = 1'b0;
+    wait_drained();
+
+    repeat (8) begin
+      hold_alloc = 1'b1;
+      cmds_left  = 1;
+      wait_alloc_ready();
+      send_create(q);
+      wait_drained();
+    end
+    focus_on = 1'b0;
+    clean = 1'b0;
+  endtask
+
+  function automatic logic transfers_settled(cmd_src_e source);
+    if (cmds_left != 0 || alloc_q.size() != 0 || tag_alloc_valid || end_q.size() != 0
+        || xfer_end_valid) begin
+      return 1'b0;
+    end
+    if (source != CMD_FW && (be_q.size() != 0 || be_xfer_valid)) return 1'b0;
+    if (source != CMD_BE && (fw_q.size() != 0 || fw_xfer_valid)) return 1'b0;
+    foreach (live_tags[i]) begin
+      if (s_step[live_tags[i]] < s_pieces[live_tags[i]] || s_wait[live_tags[i]] != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // One output queue is held full by its consumer while commands of the other
+  // source, or of both when the event queue is held, move their data. Every
+  // transfer must be admitted and answered, and completions wait to the end.
+  task automatic isolation_case(string name, logic fw_done_held, logic be_done_held, logic evt_held,
+                                cmd_src_e source);
+    longint deadline;
+    $display("phase %s", name);
+    wait_drained();
+    bp_level = 0;
+    hold_fw_done = fw_done_held;
+    hold_be_done = be_done_held;
+    hold_evt = evt_held;
+    if (evt_held) fill_evt(4);
+    else fill_done(fw_done_held, 6);
+    wait_cycles(100);
+
+    hold_cpl = 1'b1;
+    clean = 1'b1;
+    cmd_source = source;
+    cmds_left = 10;
+    deadline = cycle + 3000;
+    while (!transfers_settled(source) && cycle < deadline) @(posedge clk);
+    if (!transfers_settled(source)) fail($sformatf("%s: transfers stopped", name));
+    cmds_left = 0;
+    hold_fw_done = 1'b0;
+    hold_be_done = 1'b0;
+    hold_evt = 1'b0;
+    hold_cpl = 1'b0;
+    clean = 1'b0;
+    cmd_source = CMD_ANY;
+    wait_drained();
+  endtask
+
   initial begin
     for (int t = 0; t < NUM_TAG; t++) begin
       m_phase[t] = M_FREE;
@@ -1240,6 +1378,10 @@ module tb_tag_pool;
     wait_drained();
     check_counts_zero("after first phase");
     single_sq();
+    create_case();
+    isolation_case("firmware done queue held", 1'b1, 1'b0, 1'b0, CMD_BE);
+    isolation_case("back-end done queue held", 1'b0, 1'b1, 1'b0, CMD_FW);
+    isolation_case("event queue held", 1'b0, 1'b0, 1'b1, CMD_ANY);
     held_checkpoint(30);
     reset_window();
     traffic(1500, 1, "light back-pressure");
