@@ -414,17 +414,14 @@ Tag pool
 ~~~~~~~~
 
 Every tag event runs through one read-modify-write pipeline of four stages
-after admission. Allocations are admitted first, and the other sources
-(firmware and back-end transfer messages, transfer ends, releases and SQ
-create broadcasts) take turns. An event is admitted only while each of the
-five output queues of 8 entries has room for every event in flight.
+after admission, and one event is admitted per cycle.
 
 =====  ==================================================================
 Stage  Work
 =====  ==================================================================
-1      reads the state, info and completion word RAMs, writes the info and
-       command context of an allocation, computes the transfer end and the
-       block alignment of offset and length
+1      reads the state, info and completion word RAMs, writes the info,
+       command context and source of an allocation, computes the transfer
+       end and the block alignment of offset and length
 2      registers the RAM data, looks up the function reset and compares the
        tag with the three events ahead
 3      steps the tag state, with the three last results forwarded into it,
@@ -442,6 +439,44 @@ same reason, so the step sees three forwarded results and not two. The
 length and direction word read by the ``cmd_ctx`` lookup is cut into four
 RAMs of at most 7 bits. Each folds eight tags into a macro row, so a lane
 of its write mask drives 28 macro pins.
+
+The pool has five output queues of 8 entries (``xfer``, ``fw_done``,
+``be_done``, ``cpl_req`` and the event queue). An event is admitted only
+while each queue that it can push has room for every event in flight, so a
+queue held by its consumer stops only the events that can push it.
+
+================================  ==========================================
+Event                             Needs room in
+================================  ==========================================
+allocation with an error status   ``cpl_req``
+other allocation                  none
+transfer request                  ``xfer`` and the done queue of its source
+completion                        ``cpl_req`` and the event queue
+transfer end                      ``cpl_req`` and the done queue of its tag
+release                           none
+SQ create broadcast               none
+================================  ==========================================
+
+A transfer end does not name its source, so it reads the source of its tag
+from a one-bit RAM written at allocation, in a register stage ahead of
+admission. A completion needs room in the event queue because it raises
+``EVT_STRAY_CPL`` when its tag is not dispatched to its source, which is
+known only in stage 3.
+
+A waiting SQ create broadcast is admitted ahead of every allocation. It
+clears the SQ's count of outstanding tags, and an allocation of the new SQ
+admitted ahead of it would be erased by that clear. An allocation that is
+still on its way to the count when the clear is written keeps the SQ busy.
+A message from the back end or firmware can reach the input while the
+parser still holds the allocation of its tag in its output queue, so a
+message or transfer end is never admitted while an allocation waits.
+Releases and SQ creates take turns with the messages and transfer ends. A
+release pushes no output queue, so it is admitted without room and ahead of
+a waiting allocation. The completion engine takes a completion only when it
+has room for its CQE write, and that room comes back only as releases are
+taken, so a release held behind a full ``cpl_req`` queue would deadlock the
+two units under a burst of completions. The free tag output and the
+allocation ready are low while ``i_rst_n`` is low.
 
 Completion engine
 ~~~~~~~~~~~~~~~~~
@@ -481,24 +516,6 @@ separately. Stage 2 takes the slot of the oldest of these as the end of the
 range, or the tail when there is none. A beat sent while the doorbell is in
 stage 1 or 2 still counts as unsent, which can only refuse a head that the
 host rang before it could read the entry.
-
-Tag pool
-~~~~~~~~
-
-The tag pool admits one event per cycle into its pipeline. Allocations go
-first, and every other event waits until each output queue has room for the
-events already in the pipeline. A release from ``cpl_release`` is the
-exception. It pushes no output queue, so it is admitted without room and
-ahead of a waiting allocation. The completion engine takes a completion
-only when it has room for its CQE write, and that room comes back only as
-releases are taken, so a release held behind a full ``cpl_req`` queue would
-deadlock the two units under a burst of completions.
-
-A message from the back end or firmware can reach the input while the
-parser still holds the allocation of its tag in its output queue, so
-allocations go ahead only from the pipeline entry on, and a message is
-never admitted while an allocation waits. The free tag output and the
-allocation ready are low while ``i_rst_n`` is low.
 
 Data mover
 ~~~~~~~~~~
