@@ -233,6 +233,14 @@ module ocn_formal_tag
     end
   end
 
+  // a transfer end is admitted with the source that owns its tag, so it had
+  // room in the done queue it pushes
+  always_comb begin
+    if (i_rst_n && dut.p3_valid_r && dut.p3_r.kind == EV_END) begin
+      assert (dut.p3_r.from_fw == dut.cur.admin);
+    end
+  end
+
   // the harness sets agree with the reference phases
   always_comb begin
     if (INDUCT && i_rst_n) begin
