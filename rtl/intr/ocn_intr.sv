@@ -218,6 +218,7 @@ module ocn_intr
   logic                           ctl_apply_r;
   ctl_op_e                        ctl_op_r;
   func_t                          ctl_func_r;
+  logic        [      FIDX_W-1:0] ctl_fidx;
   logic        [            15:0] ctl_index_r;
   logic        [            31:0] ctl_arg_r;
   vec_t                           ctl_vbase;
@@ -823,6 +824,9 @@ module ocn_intr
   assign o_intr_clear_done_valid = clear_done_r;
   assign o_intr_clear_done = clear_done_func_r;
 
+  // the tick request carries no function
+  assign ctl_fidx = 32'(ctl_func_r) < FUNCS ? FIDX_W'(ctl_func_r) : '0;
+
   // coalescing tick
   // a new tick length starts a fresh tick at once
   always_ff @(posedge i_clk) begin
@@ -841,8 +845,8 @@ module ocn_intr
 
   // control requests: coalescing settings and the tick
   assign o_ctl_ready = i_rst_n && !ctl_busy_r;
-  assign ctl_vbase = i_func_res[FIDX_W'(ctl_func_r)].vbase;
-  assign ctl_vcount = (VEC_W + 1)'(i_func_res[FIDX_W'(ctl_func_r)].vcount);
+  assign ctl_vbase = i_func_res[ctl_fidx].vbase;
+  assign ctl_vcount = (VEC_W + 1)'(i_func_res[ctl_fidx].vcount);
   assign ctl_vector = ctl_vbase + ctl_index_r[VEC_W-1:0];
   assign ctl_vec_ok = 32'(ctl_func_r) < FUNCS && ctl_index_r < 16'(ctl_vcount);
   assign ctl_tick_ok = ctl_arg_r != '0;
