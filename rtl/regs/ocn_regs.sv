@@ -138,6 +138,7 @@ module ocn_regs
   logic        [       FUNCS-1:0] crst_pend_r;
   logic        [       FUNCS-1:0] cc_evt_pend_r;
   logic        [       FUNCS-1:0] fatal_pend_r;
+  logic        [       FUNCS-1:0] resetting;
 
   // beat intake
   logic                           acc_valid;
@@ -154,6 +155,7 @@ module ocn_regs
   // stage 1
   logic                           s1_valid_r;
   bar_acc_t                       s1_r;
+  logic                           s1_func_ok;
   logic        [      FIDX_W-1:0] s1_fidx;
   region_e                        s1_region;
   logic                           s1_cc;
@@ -167,8 +169,6 @@ module ocn_regs
   logic        [       IOQ_W-1:0] s2_qbase_r;
   logic        [ IOQ_COUNT_W-1:0] s2_qcount_r;
   logic        [ VEC_COUNT_W-1:0] s2_vcount_r;
-  logic                           s2_rst_r;
-  logic                           s2_flr_r;
   logic                           s2_cc_r;
   logic                           s2_msix_r;
   logic        [      FIDX_W-1:0] s2_fidx;
@@ -251,12 +251,14 @@ module ocn_regs
   // control requests
   logic                           ctl_take;
   logic                           ctl_ok;
+  logic                           ctl_func_ok;
   logic        [      FIDX_W-1:0] ctl_fidx;
   logic                           ctl_rsp_valid_r;
   ctl_rsp_t                       ctl_rsp_r;
 
   // AXI side
   ocn_regs_bar #(
+      .FUNCS   (FUNCS),
       .INFLIGHT(3)
   ) u_bar (
       .i_clk           (i_clk),
@@ -299,7 +301,9 @@ module ocn_regs
       .i_r_push        (r_push),
       .i_r             (r_entry),
       .i_msix_rsp_valid(i_msix_rsp_valid),
-      .i_msix_rsp      (i_msix_rsp)
+      .i_msix_rsp      (i_msix_rsp),
+      .i_func_flr      (i_func_flr),
+      .i_func_rst      (i_func_rst | resetting)
   );
 
   // Beats enter only with room for them in every queue they may fill, so the
@@ -328,12 +332,13 @@ module ocn_regs
     end
   end
 
-  assign s1_fidx = FIDX_W'(s1_r.func);
-  assign s1_cc   = s1_r.write && s1_r.word == WORD_CC;
+  assign s1_func_ok = 32'(s1_r.func) < FUNCS;
+  assign s1_fidx = s1_func_ok ? FIDX_W'(s1_r.func) : '0;
+  assign s1_cc = s1_r.write && s1_r.word == WORD_CC;
   assign s1_msix = s1_r.word >= WORD_MSIX_FIRST;
 
   always_comb begin
-    if (32'(s1_r.func) >= FUNCS) begin
+    if (!s1_func_ok) begin
       s1_region = RG_NONE;
     end else if (s1_r.word < WORD_DB_FIRST) begin
       s1_region = RG_REG;
@@ -356,7 +361,7 @@ module ocn_regs
       .i_wr_en  (asq_wr || acq_wr),
       .i_wr_addr(s2_fidx),
       .i_wr_data(aq_next),
-      .i_rd_en  (s1_valid_r),
+      .i_rd_en  (s1_valid_r && s1_func_ok),
       .i_rd_addr(s1_fidx),
       .o_rd_data(aq_rd_data)
   );
@@ -373,20 +378,20 @@ module ocn_regs
     if (s1_valid_r) begin
       s2_r         <= s1_r;
       s2_region_r  <= s1_region;
-      s2_func_ok_r <= 32'(s1_r.func) < FUNCS;
+      s2_func_ok_r <= s1_func_ok;
       s2_qbase_r   <= i_func_res[s1_fidx].qbase;
       s2_qcount_r  <= i_func_res[s1_fidx].qcount;
       s2_vcount_r  <= i_func_res[s1_fidx].vcount;
-      s2_rst_r     <= i_func_rst[s1_fidx];
-      s2_flr_r     <= i_func_flr[s1_fidx];
       s2_cc_r      <= s1_cc;
       s2_msix_r    <= s1_msix;
     end
   end
 
-  // stage 2: register state of the function
-  assign s2_fidx = FIDX_W'(s2_r.func);
-  assign s2_blocked = s2_r.err || s2_flr_r || !s2_func_ok_r;
+  // Stage 2 judges a beat by the FLR and reset state taken at its handshake. A
+  // reset that starts later is seen through the controller state, which every
+  // beat ahead has already passed.
+  assign s2_fidx = s2_func_ok_r ? FIDX_W'(s2_r.func) : '0;
+  assign s2_blocked = s2_r.err || s2_r.flr || !s2_func_ok_r;
   assign s2_lo_wr = s2_r.write && &s2_r.wstrb[3:0];
   assign s2_hi_wr = s2_r.write && &s2_r.wstrb[7:4];
   assign s2_state = state_r[s2_fidx];
@@ -439,8 +444,8 @@ module ocn_regs
   end
 
   // register writes
-  assign cc_wr = s2_valid_r && !s2_blocked && s2_region_r == RG_REG && s2_r.word == WORD_CC
-      && s2_hi_wr;
+  assign cc_wr = s2_valid_r && !s2_blocked && !s2_r.rst && s2_region_r == RG_REG
+      && s2_r.word == WORD_CC && s2_hi_wr;
   assign aq_wr_ok = s2_valid_r && !s2_blocked && s2_region_r == RG_REG && !s2_cc.en && !s2_rdy;
   assign aqa_wr = aq_wr_ok && s2_r.word == WORD_AQA && s2_hi_wr;
   assign asq_wr = aq_wr_ok && s2_r.word == WORD_ASQ && (s2_lo_wr || s2_hi_wr);
@@ -591,7 +596,7 @@ module ocn_regs
   // doorbells
   assign db_inflight = 2'(s1_valid_r) + 2'(s2_valid_r);
   assign db_any = s2_valid_r && !s2_blocked && s2_region_r == RG_DB && s2_state == CS_READY
-      && !s2_rst_r && (s2_lo_wr || s2_hi_wr);
+      && !s2_r.rst && (s2_lo_wr || s2_hi_wr);
 
   ocn_regs_db #(
       .FUNCS(FUNCS)
@@ -633,8 +638,9 @@ module ocn_regs
   // control requests: shutdown status
   assign o_ctl_ready = i_rst_n && (!ctl_rsp_valid_r || i_ctl_rsp_ready);
   assign ctl_take = i_ctl_valid && o_ctl_ready;
-  assign ctl_fidx = FIDX_W'(i_ctl.func);
-  assign ctl_ok = i_ctl.op == CTL_SHN_STATUS && 32'(i_ctl.func) < FUNCS && !i_func_flr[ctl_fidx];
+  assign ctl_func_ok = 32'(i_ctl.func) < FUNCS;
+  assign ctl_fidx = ctl_func_ok ? FIDX_W'(i_ctl.func) : '0;
+  assign ctl_ok = i_ctl.op == CTL_SHN_STATUS && ctl_func_ok && !i_func_flr[ctl_fidx];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -769,6 +775,7 @@ module ocn_regs
       end
     end
 
+    assign resetting[f] = state_r[f] == CS_RESETTING;
     assign o_func_cfg[f].enabled = rdy_r[f];
     assign o_func_cfg[f].mps = cc_r[f].mps;
     assign o_func_cfg[f].ams = cc_r[f].ams;

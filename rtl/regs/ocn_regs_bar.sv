@@ -2,6 +2,7 @@ module ocn_regs_bar
   import ocn_pkg::*;
   import ocn_regs_pkg::*;
 #(
+    parameter int FUNCS = NUM_FUNC,
     parameter int INFLIGHT = 4
 ) (
     input logic i_clk,
@@ -52,9 +53,14 @@ module ocn_regs_bar
 
     // msix read data
     input logic                  i_msix_rsp_valid,
-    input logic [BAR_DATA_W-1:0] i_msix_rsp
+    input logic [BAR_DATA_W-1:0] i_msix_rsp,
+
+    // function states that gate accesses, sampled at the handshakes
+    input logic [FUNCS-1:0] i_func_flr,
+    input logic [FUNCS-1:0] i_func_rst
 );
 
+  localparam int FIDX_W = (FUNCS > 1) ? $clog2(FUNCS) : 1;
   localparam int RESP_DEPTH = 8;
   localparam int COUNT_W = $clog2(RESP_DEPTH + 1);
 
@@ -64,12 +70,16 @@ module ocn_regs_bar
     logic [7:0]            len;
     logic [2:0]            size;
     logic [1:0]            burst;
+    logic                  flr;
+    logic                  rst;
   } bar_addr_t;
 
   typedef struct packed {
     logic [BAR_DATA_W-1:0] data;
     logic [7:0]            strb;
     logic                  last;
+    logic [FUNCS-1:0]      flr;
+    logic [FUNCS-1:0]      rst;
   } bar_w_t;
 
   logic                       aw_in_ready;
@@ -113,6 +123,15 @@ module ocn_regs_bar
   logic                       m_in_ready;
   logic                       m_valid;
   logic      [BAR_DATA_W-1:0] m_q;
+  logic                       wr_flr;
+  logic                       wr_rst;
+
+  // state of the function of an address, 0 for a reserved window
+  function automatic logic func_state(logic [FUNCS-1:0] state, func_t func);
+    logic [FIDX_W-1:0] index;
+    index = 32'(func) < FUNCS ? FIDX_W'(func) : '0;
+    return 32'(func) < FUNCS && state[index];
+  endfunction
 
   // address of the beat after this one
   function automatic logic [BAR_ADDR_W-1:0] next_addr(logic [BAR_ADDR_W-1:0] addr,
@@ -122,22 +141,34 @@ module ocn_regs_bar
     return (addr & ~(step - 1'b1)) + step;
   endfunction
 
-  // channel intake
+  // Every address and data beat keeps the FLR and reset state of its function
+  // at its handshake, because beats taken before an FLR reaches this unit may
+  // still wait here and must be handled as before it.
   assign aw_in = '{
           id: i_bar_awid,
           addr: i_bar_awaddr,
           len: i_bar_awlen,
           size: i_bar_awsize,
-          burst: i_bar_awburst
+          burst: i_bar_awburst,
+          flr: func_state(i_func_flr, i_bar_awaddr[BAR_ADDR_W-1:16]),
+          rst: func_state(i_func_rst, i_bar_awaddr[BAR_ADDR_W-1:16])
       };
   assign ar_in = '{
           id: i_bar_arid,
           addr: i_bar_araddr,
           len: i_bar_arlen,
           size: i_bar_arsize,
-          burst: i_bar_arburst
+          burst: i_bar_arburst,
+          flr: func_state(i_func_flr, i_bar_araddr[BAR_ADDR_W-1:16]),
+          rst: func_state(i_func_rst, i_bar_araddr[BAR_ADDR_W-1:16])
       };
-  assign w_in = '{data: i_bar_wdata, strb: i_bar_wstrb, last: i_bar_wlast};
+  assign w_in = '{
+          data: i_bar_wdata,
+          strb: i_bar_wstrb,
+          last: i_bar_wlast,
+          flr: i_func_flr,
+          rst: i_func_rst
+      };
 
   ocn_skid #(
       .WIDTH($bits(bar_addr_t))
@@ -229,6 +260,10 @@ module ocn_regs_bar
 
   assign o_acc_valid = wr_avail || rd_avail;
 
+  // a write takes the state at the later of its AW and W handshakes
+  assign wr_flr = aw_q.flr || func_state(w_q.flr, wr_addr[BAR_ADDR_W-1:16]);
+  assign wr_rst = aw_q.rst || func_state(w_q.rst, wr_addr[BAR_ADDR_W-1:16]);
+
   always_comb begin
     o_acc.write = pick_write;
     o_acc.err   = pick_write ? aw_q.burst != BURST_INCR : ar_q.burst != BURST_INCR;
@@ -238,6 +273,8 @@ module ocn_regs_bar
     o_acc.wstrb = pick_write ? w_q.strb : '0;
     o_acc.id    = pick_write ? aw_q.id : ar_q.id;
     o_acc.last  = pick_write ? wr_last : rd_last;
+    o_acc.flr   = pick_write ? wr_flr : ar_q.flr;
+    o_acc.rst   = pick_write ? wr_rst : ar_q.rst;
   end
 
   // response queues, sized so every beat in the pipeline finds room

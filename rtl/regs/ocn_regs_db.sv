@@ -18,7 +18,7 @@ module ocn_regs_db
     input logic  [      IOQ_W-1:0] i_qbase,
     input logic  [IOQ_COUNT_W-1:0] i_qcount,
 
-    // room for the beats in flight ahead of this unit and one more
+    // room in the doorbell queues for the beats in flight ahead of this unit and one more
     input  logic [1:0] i_inflight,
     output logic       o_room,
 
@@ -52,6 +52,7 @@ module ocn_regs_db
 
   localparam int DEPTH = 8;
   localparam int COUNT_W = $clog2(DEPTH + 1);
+  localparam int INFO_W = 30;
 
   typedef struct packed {
     func_t       func;
@@ -68,7 +69,7 @@ module ocn_regs_db
   logic      [      QIDX_W:0] sum;
   db_stage_t                  entry;
   logic      [LOOKUP_LAT-1:0] pipe_valid_r;
-  db_stage_t                  pipe_r          [LOOKUP_LAT];
+  db_stage_t                  pipe_r         [LOOKUP_LAT];
   logic                       last_valid;
   db_stage_t                  last;
   logic      [           3:0] inflight;
@@ -86,10 +87,13 @@ module ocn_regs_db
   logic      [   COUNT_W-1:0] sq_db_count;
   logic                       cq_db_in_ready;
   logic      [   COUNT_W-1:0] cq_db_count;
-  logic                       sq_evt_in_ready;
-  logic      [   COUNT_W-1:0] sq_evt_count;
-  logic                       cq_evt_in_ready;
-  logic      [   COUNT_W-1:0] cq_evt_count;
+  logic      [    FIDX_W-1:0] last_fidx;
+  logic      [           1:0] evt_raise;
+  logic      [    INFO_W-1:0] evt_info       [         2];
+  logic      [           1:0] evt_ready;
+  logic      [           1:0] out_valid;
+  func_t                      out_func       [         2];
+  logic      [    INFO_W-1:0] out_info       [         2];
 
   // local QID to qidx through the function's range, QID 0 is the admin queue
   assign qid = i_word - 12'h200;
@@ -135,7 +139,8 @@ module ocn_regs_db
 
   // A reset may have started after the register stage checked the function.
   // Such a doorbell is dropped here, so none is forwarded once func_rst is high.
-  assign last_rst = i_func_rst[FIDX_W'(last.func)];
+  assign last_fidx = FIDX_W'(last.func);
+  assign last_rst = i_func_rst[last_fidx];
 
   // The looked-up deleting flag is a cycle old. The current one is checked as
   // well, so no tail doorbell of an SQ is forwarded once its delete has begun,
@@ -178,10 +183,10 @@ module ocn_regs_db
   assign o_pass_valid = {cq_ok, sq_ok};
   assign o_pass_func = last.func;
 
-  // output queues, each beat may leave one entry in every one of them
+  // doorbell queues, each beat may leave one entry in both
   assign inflight = 4'(i_inflight) + 4'($countones(pipe_valid_r));
-  assign o_room = 32'(sq_db_count) + 32'(inflight) < DEPTH && 32'(cq_db_count) + 32'(inflight) < DEPTH
-      && 32'(sq_evt_count) + 32'(inflight) < DEPTH && 32'(cq_evt_count) + 32'(inflight) < DEPTH;
+  assign o_room = 32'(sq_db_count) + 32'(inflight) < DEPTH
+      && 32'(cq_db_count) + 32'(inflight) < DEPTH;
 
   ocn_fifo #(
       .WIDTH($bits(sq_db_t)),
@@ -213,45 +218,98 @@ module ocn_regs_db
       .o_count    (cq_db_count)
   );
 
-  ocn_fifo #(
-      .WIDTH($bits(evt_t)),
-      .DEPTH(DEPTH)
-  ) u_sq_evt_fifo (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_in_valid (sq_bad),
-      .o_in_ready (sq_evt_in_ready),
-      .i_in_data  ({EVT_SQ_DB_INVALID, last.func, last.sq_value, 2'b00, sq_reason, last.qid}),
-      .o_out_valid(o_sq_evt_valid),
-      .i_out_ready(i_sq_evt_ready),
-      .o_out_data (o_sq_evt),
-      .o_count    (sq_evt_count)
-  );
+  // Refused doorbells are held as one pending event per function and queue
+  // type, so the BAR never waits on the event path. A refusal meeting a pending
+  // one of its function and type is dropped, as the disarmed type would drop it.
+  assign evt_raise   = {cq_bad, sq_bad};
+  assign evt_info[0] = {last.sq_value, sq_reason, last.qid};
+  assign evt_info[1] = {last.cq_value, cq_reason, last.qid};
+  assign evt_ready   = {i_cq_evt_ready, i_sq_evt_ready};
 
-  ocn_fifo #(
-      .WIDTH($bits(evt_t)),
-      .DEPTH(DEPTH)
-  ) u_cq_evt_fifo (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_in_valid (cq_bad),
-      .o_in_ready (cq_evt_in_ready),
-      .i_in_data  ({EVT_CQ_DB_INVALID, last.func, last.cq_value, 2'b00, cq_reason, last.qid}),
-      .o_out_valid(o_cq_evt_valid),
-      .i_out_ready(i_cq_evt_ready),
-      .o_out_data (o_cq_evt),
-      .o_count    (cq_evt_count)
-  );
+  for (genvar kind = 0; kind < 2; kind++) begin : g_evt
+    logic [ FUNCS-1:0] pend_r;
+    logic              pick_valid;
+    logic [ FUNCS-1:0] pick_grant;
+    logic [FIDX_W-1:0] pick_index;
+    logic              load;
+    logic              store;
+    logic              out_valid_r;
+    logic [FIDX_W-1:0] out_fidx_r;
+
+    assign store = evt_raise[kind] && !pend_r[last_fidx];
+    assign load  = pick_valid && (!out_valid_r || evt_ready[kind]);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        pend_r <= '0;
+      end else begin
+        pend_r <= (pend_r & ~(pick_grant &{FUNCS{load}})) | (FUNCS'(store) << last_fidx);
+      end
+    end
+
+    ocn_rr_pick #(
+        .N(FUNCS)
+    ) u_pick (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_req    (pend_r),
+        .i_advance(load),
+        .o_valid  (pick_valid),
+        .o_grant  (pick_grant),
+        .o_index  (pick_index)
+    );
+
+    ocn_ram_1r1w #(
+        .WIDTH(INFO_W),
+        .DEPTH(FUNCS)
+    ) u_info (
+        .i_clk    (i_clk),
+        .i_wr_en  (store),
+        .i_wr_addr(last_fidx),
+        .i_wr_data(evt_info[kind]),
+        .i_rd_en  (load),
+        .i_rd_addr(pick_index),
+        .o_rd_data(out_info[kind])
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        out_valid_r <= 1'b0;
+      end else if (load) begin
+        out_valid_r <= 1'b1;
+      end else if (evt_ready[kind]) begin
+        out_valid_r <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (load) begin
+        out_fidx_r <= pick_index;
+      end
+    end
+
+    assign out_valid[kind] = out_valid_r;
+    assign out_func[kind]  = func_t'(out_fidx_r);
+  end
+
+  assign o_sq_evt_valid = out_valid[0];
+  assign o_sq_evt = '{
+          etype: EVT_SQ_DB_INVALID,
+          func: out_func[0],
+          info: {out_info[0][INFO_W-1:14], 2'b00, out_info[0][13:0]}
+      };
+  assign o_cq_evt_valid = out_valid[1];
+  assign o_cq_evt = '{
+          etype: EVT_CQ_DB_INVALID,
+          func: out_func[1],
+          info: {out_info[1][INFO_W-1:14], 2'b00, out_info[1][13:0]}
+      };
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sq_ok |-> sq_db_in_ready)
   else $error("ocn_regs_db: sq_db queue overflow");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cq_ok |-> cq_db_in_ready)
   else $error("ocn_regs_db: cq_db queue overflow");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sq_bad |-> sq_evt_in_ready)
-  else $error("ocn_regs_db: SQ event queue overflow");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cq_bad |-> cq_evt_in_ready)
-  else $error("ocn_regs_db: CQ event queue overflow");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_sq_db_valid && !i_sq_db_ready |=> o_sq_db_valid && $stable(
       o_sq_db
@@ -262,6 +320,16 @@ module ocn_regs_db
       o_cq_db
   ))
   else $error("ocn_regs_db: cq_db changed while stalled");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_sq_evt_valid && !i_sq_evt_ready |=> o_sq_evt_valid && $stable(
+      o_sq_evt
+  ))
+  else $error("ocn_regs_db: SQ event changed while stalled");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cq_evt_valid && !i_cq_evt_ready |=> o_cq_evt_valid && $stable(
+      o_cq_evt
+  ))
+  else $error("ocn_regs_db: CQ event changed while stalled");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_db_ctx_rd_valid |-> o_db_ctx_rd_qidx < qidx_t'(NUM_QSLOT))
   else $error("ocn_regs_db: doorbell lookup out of range");

@@ -14,6 +14,8 @@ package ocn_regs_pkg;
     logic [7:0]            wstrb;
     logic [BAR_ID_W-1:0]   id;
     logic                  last;
+    logic                  flr;
+    logic                  rst;
   } bar_acc_t;
 
   typedef struct packed {

@@ -173,6 +173,7 @@ module tb_regs;
   int checks = 0;
   bit gaps = 1;
   bit busy_out = 1;
+  bit evt_hold = 0;
 
   task automatic fail(string msg);
     $display("ERROR @%0d: %s", cycle, msg);
@@ -218,6 +219,9 @@ module tb_regs;
   cq_db_t cq_exp[$];
   evt_t sq_evt_exp[$];
   evt_t cq_evt_exp[$];
+  time sq_evt_time[$];
+  time cq_evt_time[$];
+  time db_evt_out[2][FUNCS];
   evt_t evt_seen[$];
   ctl_req_t adm_exp[$];
   int crst_exp[$];
@@ -246,6 +250,9 @@ module tb_regs;
     cq_exp.delete();
     sq_evt_exp.delete();
     cq_evt_exp.delete();
+    sq_evt_time.delete();
+    cq_evt_time.delete();
+    foreach (db_evt_out[kind, f]) db_evt_out[kind][f] = 0;
     evt_seen.delete();
     adm_exp.delete();
     crst_exp.delete();
@@ -291,20 +298,24 @@ module tb_regs;
     if (!is_cq) begin
       if (!in_range || !qm[qidx].sq_valid) begin
         sq_evt_exp.push_back(e);
+        sq_evt_time.push_back($time);
       end else if (qm[qidx].sq_deleting) begin
         return;
       end else if (value[15:0] > qm[qidx].sq_size_m1) begin
         e.info[13:12] = 2'd1;
         sq_evt_exp.push_back(e);
+        sq_evt_time.push_back($time);
       end else begin
         sq_exp.push_back('{qidx: qidx_t'(qidx), tail: qptr_t'(value)});
       end
     end else begin
       if (!in_range || !qm[qidx].cq_valid) begin
         cq_evt_exp.push_back(e);
+        cq_evt_time.push_back($time);
       end else if (value[15:0] > qm[qidx].cq_size_m1) begin
         e.info[13:12] = 2'd1;
         cq_evt_exp.push_back(e);
+        cq_evt_time.push_back($time);
       end else begin
         cq_exp.push_back('{qidx: qidx_t'(qidx), head: qptr_t'(value)});
       end
@@ -623,7 +634,7 @@ module tb_regs;
       @(negedge clk);
       i_sq_db_ready = !busy_out || $urandom_range(3) != 0;
       i_cq_db_ready = !busy_out || $urandom_range(3) != 0;
-      i_evt_ready = !busy_out || $urandom_range(2) != 0;
+      i_evt_ready = !evt_hold && (!busy_out || $urandom_range(2) != 0);
       i_crst_req_ready = !busy_out || $urandom_range(1) != 0;
       i_adm_create_ready = !busy_out || $urandom_range(1) != 0;
       i_msix_acc_ready = !busy_out || $urandom_range(2) != 0;
@@ -666,13 +677,11 @@ module tb_regs;
       if (e.etype == EVT_SQ_DB_INVALID || e.etype == EVT_CQ_DB_INVALID) begin
         checks++;
         if (e.etype == EVT_SQ_DB_INVALID) begin
-          if (sq_evt_exp.size() == 0 || e != sq_evt_exp[0])
+          if (!db_evt_take(sq_evt_exp, sq_evt_time, 0, e))
             fail($sformatf("SQ doorbell event func %0d info %h", e.func, e.info));
-          if (sq_evt_exp.size() != 0) void'(sq_evt_exp.pop_front());
         end else begin
-          if (cq_evt_exp.size() == 0 || e != cq_evt_exp[0])
+          if (!db_evt_take(cq_evt_exp, cq_evt_time, 1, e))
             fail($sformatf("CQ doorbell event func %0d info %h", e.func, e.info));
-          if (cq_evt_exp.size() != 0) void'(cq_evt_exp.pop_front());
         end
       end else begin
         evt_seen.push_back(e);
@@ -718,6 +727,40 @@ module tb_regs;
     end
   end
 
+  // Doorbell events go out in raise order within a function and type. One
+  // raised while an earlier one of its function and type was still pending is
+  // dropped, so it may be skipped if it came before that one went out.
+  function automatic bit db_evt_take(ref evt_t exp[$], ref time raised[$], input int kind,
+                                     input evt_t e);
+    int f;
+    f = int'(e.func);
+    for (int i = 0; i < exp.size(); i++) begin
+      if (exp[i].func == e.func) begin
+        if (exp[i] == e) begin
+          exp.delete(i);
+          raised.delete(i);
+          db_evt_out[kind][f] = $time;
+          return 1;
+        end
+        if (raised[i] >= db_evt_out[kind][f]) return 0;
+        exp.delete(i);
+        raised.delete(i);
+        i--;
+      end
+    end
+    return 0;
+  endfunction
+
+  // events still expected that a pending one of theirs absorbed
+  function automatic void db_evt_drop_merged(ref evt_t exp[$], ref time raised[$], input int kind);
+    for (int i = exp.size() - 1; i >= 0; i--) begin
+      if (raised[i] < db_evt_out[kind][int'(exp[i].func)]) begin
+        exp.delete(i);
+        raised.delete(i);
+      end
+    end
+  endfunction
+
   // event look-up for the directed checks
   task automatic expect_evt(evt_type_e t, int f, logic [31:0] info, int limit = 200);
     int guard = 0;
@@ -747,6 +790,8 @@ module tb_regs;
            evt_seen[i].info
            ));
     evt_seen.delete();
+    db_evt_drop_merged(sq_evt_exp, sq_evt_time, 0);
+    db_evt_drop_merged(cq_evt_exp, cq_evt_time, 1);
     if (sq_evt_exp.size() != 0 || cq_evt_exp.size() != 0) fail("doorbell events missing");
     if (sq_exp.size() != 0 || cq_exp.size() != 0) fail("doorbells missing");
     if (msix_exp.size() != 0) fail("msix accesses missing");
@@ -1308,6 +1353,113 @@ module tb_regs;
     expect_no_evt();
   endtask
 
+  // firmware holding its event port holds back neither writes nor reads
+  task automatic t_evt_hold();
+    int t0;
+    evt_hold = 1;
+    for (int i = 0; i < 24; i++) begin
+      logic [63:0] d[$];
+      d.push_back(db_data(16'(i), 16'(i + 1)));
+      post_write(4, 'h1000 + 8 * 65, d, 8'hFF);
+    end
+    t0 = cycle;
+    wait_writes();
+    check_read(4, OFF_CSTS, "read while events are held");
+    checks++;
+    if (cycle - t0 > 200) fail($sformatf("writes and read took %0d cycles", cycle - t0));
+    $display("24 refused doorbells and a read in %0d cycles with events held", cycle - t0);
+    repeat (50) @(posedge clk);
+    evt_hold = 0;
+    expect_no_evt();
+  endtask
+
+  // AR handshake of the next read, or W handshake of the next last beat
+  task automatic wait_handshake(bit read);
+    bit fired;
+    do begin
+      @(posedge clk);
+      fired = read ? i_bar_arvalid && o_bar_arready : i_bar_wvalid && o_bar_wready && i_bar_wlast;
+    end while (!fired);
+  endtask
+
+  // An FLR reaching the unit just after an access's handshake, while the beat
+  // still waits in the pipeline, does not touch the access.
+  task automatic t_flr_order();
+    logic [63:0] got;
+    logic [63:0] all [$];
+    gaps = 0;
+    for (int lag = 0; lag < 3; lag++) begin
+      int first;
+      logic [63:0] d[$];
+      first = r_beats;
+      r_seq_beats.push_back(r_issued);
+      ar_q.push_back('{id: 8'(r_issued), addr: 22'((6 << 16) | OFF_CAP), len: 0, size: 3,
+                     burst: 1});
+      r_issued++;
+      wait_handshake(1);
+      repeat (lag) @(posedge clk);
+      @(negedge clk);
+      i_func_flr[6] = 1;
+      i_func_rst[6] = 1;
+      while (r_beats == first) @(posedge clk);
+      checks++;
+      if (r_data[first] !== CAP_EXP)
+        fail($sformatf("CAP read %h with the FLR %0d cycles behind its AR", r_data[first], lag + 1
+             ));
+      check_read(6, OFF_CAP, "CAP read during the FLR");
+      pulse_rst_done(6, 1);
+      repeat (5) @(posedge clk);
+
+      d.push_back(64'(32'h00AB_0000 + lag));
+      post_write(6, 'h8008, d, 8'h0F);
+      wait_handshake(0);
+      repeat (lag) @(posedge clk);
+      @(negedge clk);
+      i_func_flr[6] = 1;
+      i_func_rst[6] = 1;
+      wait_writes();
+      repeat (10) @(posedge clk);
+      checks++;
+      if (msix_exp.size() != 0)
+        fail($sformatf("msix write lost with the FLR %0d cycles behind its W", lag + 1));
+      msix_exp.delete();
+      pulse_rst_done(6, 1);
+      repeat (5) @(posedge clk);
+    end
+    gaps = 1;
+    expect_no_evt();
+  endtask
+
+  // A CC write taken during a controller reset stays ignored when the reset
+  // ends before the write reaches the register stage.
+  task automatic t_crst_order();
+    logic [63:0] d[$];
+    int guard = 0;
+    setup_admin(7, 64'h7000_0000, 64'h7100_0000, 7, 7);
+    enable(7, 32'h0046_0001);
+    auto_reset = 0;
+    bar_write(7, OFF_CC - 4, {fm[7].cc & ~32'h1, 32'h0}, 8'hF0);
+    expect_evt(EVT_CC_CHANGE, 7, fm[7].cc);
+    while (crst_seen.size() == 0 && guard < 200) begin
+      @(posedge clk);
+      guard++;
+    end
+    crst_seen.delete();
+    i_func_rst[7] = 1;
+    repeat (10) @(posedge clk);
+    gaps = 0;
+    d.push_back({32'h0046_0001, 32'h0});
+    post_write(7, OFF_CC - 4, d, 8'hF0);
+    wait_handshake(0);
+    pulse_rst_done(7, 0);
+    wait_writes();
+    repeat (20) @(posedge clk);
+    gaps = 1;
+    auto_reset = 1;
+    read_all_regs(7, "after a CC write at the end of the reset");
+    expect_no_evt();
+  endtask
+
   // random doorbells and register reads over several enabled functions
   task automatic t_random(int n);
     for (int f = 8; f < 12; f++) begin
@@ -1416,6 +1568,9 @@ module tb_regs;
     t_crst_in_flr();
     t_doorbells();
     t_msix();
+    t_evt_hold();
+    t_flr_order();
+    t_crst_order();
     t_random(600);
 
     // reset in mid-traffic, then an access in the first cycle after it
