@@ -138,8 +138,12 @@ module ocn_fw_if
   localparam int EVT_LOCAL = 5;
   localparam int EVT_SRC_W = $clog2(EVT_SRCS);
   localparam int EVT_IN_DEPTH = 2;
-  localparam int EVT_OUT_DEPTH = 4;
+  localparam int EVT_OUT_DEPTH = 2;
   localparam int LRSP_DEPTH = 2;
+  localparam int TYPE_W = 3;
+  localparam int TYPES = 1 << TYPE_W;
+  localparam int INFO_DEPTH = FUNCS * TYPES;
+  localparam int INFO_ADDR_W = $clog2(INFO_DEPTH);
 
   localparam logic [2:0] EVT_TYPE_NONE = 3'd7;
 
@@ -203,15 +207,19 @@ module ocn_fw_if
   logic                                                       evt_pick_valid;
   logic      [               EVT_SRCS-1:0]                    evt_pick_grant;
   logic      [              EVT_SRC_W-1:0]                    evt_pick_index;
-  logic                                                       evt_room;
+  logic                                                       lrsp_room;
   logic                                                       evt_take;
   logic                                                       op_local;
   evt_t                                                       op_evt;
   ctl_op_e                                                    op_code;
   func_t                                                      op_func;
   logic      [                       15:0]                    op_index;
+  func_t                                                      op_any_func;
+  logic                                                       op_func_ok;
   logic      [                 FIDX_W-1:0]                    op_fidx;
   evt_type_e                                                  op_type;
+  logic                                                       op_type_ok;
+  logic      [                 TYPE_W-1:0]                    op_tidx;
   logic                                                       op_armed;
   logic                                                       op_kept;
   logic                                                       op_rearm_ok;
@@ -225,10 +233,26 @@ module ocn_fw_if
   logic      [                       31:0]                    kept_cc_info;
   logic                                                       s1_send_r;
   logic                                                       s1_resend_r;
-  evt_t                                                       s1_evt_r;
+  evt_type_e                                                  s1_type_r;
+  logic      [                       31:0]                    s1_info_r;
+  logic      [                 FIDX_W-1:0]                    s1_fidx_r;
   logic                                                       s1_rsp_r;
   ctl_rsp_t                                                   s1_rsp_fields_r;
-  evt_t                                                       s1_evt;
+  logic      [                       31:0]                    s1_info;
+  logic                                                       s1_merge;
+  logic                                                       s1_info_wr;
+  logic      [                  FUNCS-1:0][        TYPES-1:0] pend_r;
+  logic      [                  FUNCS-1:0][        TYPES-1:0] pend_open;
+  logic      [                  FUNCS-1:0]                    func_req;
+  logic                                                       func_pick_valid;
+  logic      [                 FIDX_W-1:0]                    func_pick_index;
+  logic                                                       type_pick_valid;
+  logic      [                 TYPE_W-1:0]                    type_pick_index;
+  logic                                                       out_take;
+  logic                                                       out_s1_r;
+  logic      [                 FIDX_W-1:0]                    out_fidx_r;
+  logic      [                 TYPE_W-1:0]                    out_type_r;
+  logic      [                       31:0]                    out_info;
   logic                                                       evt_out_ready;
   logic      [$clog2(EVT_OUT_DEPTH+1)-1:0]                    evt_out_count;
   logic                                                       lrsp_in_ready;
@@ -467,16 +491,16 @@ module ocn_fw_if
   end
 
   // local requests share the hub so that a rearm and an event never race
-  assign evt_q_valid[EVT_LOCAL] = dst_out_valid[DST_LOCAL];
+  assign evt_q_valid[EVT_LOCAL] = dst_out_valid[DST_LOCAL] && lrsp_room;
   assign evt_q[EVT_LOCAL] = '0;
 
   for (genvar src = 0; src < EVT_SRCS; src++) begin : g_evt_pop
     assign evt_q_pop[src] = evt_take && evt_pick_grant[src];
   end
 
-  // hub stage 0: pick one event or local request, update the arm state
-  assign evt_room = 32'(evt_out_count) + 32'(s1_send_r) < EVT_OUT_DEPTH &&
-      32'(lrsp_count) + 32'(s1_rsp_r) < LRSP_DEPTH;
+  // Hub stage 0: pick one event or local request and update the arm state. No
+  // event waits on firmware here, because a sent event only becomes pending.
+  assign lrsp_room = 32'(lrsp_count) + 32'(s1_rsp_r) < LRSP_DEPTH;
 
   ocn_rr_pick #(
       .N(EVT_SRCS)
@@ -490,17 +514,20 @@ module ocn_fw_if
       .o_index  (evt_pick_index)
   );
 
-  assign evt_take = evt_pick_valid && evt_room;
+  assign evt_take = evt_pick_valid;
   assign op_local = evt_pick_grant[EVT_LOCAL];
   assign op_evt = evt_q[evt_pick_index];
   assign op_code = dst_out[DST_LOCAL].op;
   assign op_func = dst_out[DST_LOCAL].func;
   assign op_index = dst_out[DST_LOCAL].index;
-  assign op_rearm_ok = op_code == CTL_EVT_REARM && op_index[2:0] != EVT_TYPE_NONE &&
-      32'(op_func) < FUNCS;
-  assign op_fidx = op_local ? FIDX_W'(op_func) : FIDX_W'(op_evt.func);
+  assign op_any_func = op_local ? op_func : op_evt.func;
+  assign op_func_ok = 32'(op_any_func) < FUNCS;
+  assign op_fidx = op_func_ok ? FIDX_W'(op_any_func) : '0;
   assign op_type = op_local ? evt_type_e'(op_index[2:0]) : op_evt.etype;
-  assign op_armed = armed_r[op_fidx][op_type];
+  assign op_type_ok = op_type != EVT_TYPE_NONE;
+  assign op_tidx = op_type_ok ? op_type : '0;
+  assign op_rearm_ok = op_code == CTL_EVT_REARM && op_type_ok && op_func_ok;
+  assign op_armed = op_type_ok && op_func_ok && armed_r[op_fidx][op_tidx];
   assign op_kept = (op_type == EVT_CC_CHANGE && kept_cc_r[op_fidx]) ||
       (op_type == EVT_RESET_DONE && kept_done_r[op_fidx]);
 
@@ -512,7 +539,7 @@ module ocn_fw_if
     if (evt_take) begin
       if (!op_local) begin
         op_send = op_armed;
-        op_keep = !op_armed && kept_type(op_type);
+        op_keep = !op_armed && op_func_ok && kept_type(op_type);
       end else if (op_rearm_ok) begin
         op_resend = op_kept;
         op_arm = !op_kept;
@@ -527,10 +554,10 @@ module ocn_fw_if
       kept_done_r <= '0;
     end else begin
       if (op_send) begin
-        armed_r[op_fidx][op_type] <= 1'b0;
+        armed_r[op_fidx][op_tidx] <= 1'b0;
       end
       if (op_arm) begin
-        armed_r[op_fidx][op_type] <= 1'b1;
+        armed_r[op_fidx][op_tidx] <= 1'b1;
       end
       if ((op_keep || op_resend) && op_type == EVT_CC_CHANGE) begin
         kept_cc_r[op_fidx] <= op_keep;
@@ -555,7 +582,7 @@ module ocn_fw_if
       .o_rd_data(kept_cc_info)
   );
 
-  // hub stage 1: send the event and the local answer
+  // hub stage 1: make the event pending, and send the local answer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_send_r <= 1'b0;
@@ -569,9 +596,9 @@ module ocn_fw_if
   always_ff @(posedge i_clk) begin
     if (evt_take) begin
       s1_resend_r <= op_resend;
-      s1_evt_r.etype <= op_type;
-      s1_evt_r.func <= op_local ? op_func : op_evt.func;
-      s1_evt_r.info <= op_local ? '0 : op_evt.info;
+      s1_type_r <= op_type;
+      s1_info_r <= op_local ? '0 : op_evt.info;
+      s1_fidx_r <= op_fidx;
       s1_rsp_fields_r.op <= op_code;
       s1_rsp_fields_r.func <= op_func;
       s1_rsp_fields_r.index <= op_index;
@@ -580,10 +607,91 @@ module ocn_fw_if
     end
   end
 
+  assign s1_info = (s1_resend_r && s1_type_r == EVT_CC_CHANGE) ? kept_cc_info : s1_info_r;
+
+  // A type is only armed again while its event is pending when firmware
+  // rearms it before taking the event. A second event is then merged into the
+  // pending one: an error type is dropped and a kept type replaces the info.
+  assign s1_merge = pend_r[s1_fidx_r][s1_type_r];
+  assign s1_info_wr = s1_send_r && (!s1_merge || kept_type(s1_type_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_r <= '0;
+    end else begin
+      if (out_take) begin
+        pend_r[func_pick_index][type_pick_index] <= 1'b0;
+      end
+      if (s1_send_r) begin
+        pend_r[s1_fidx_r][s1_type_r] <= 1'b1;
+      end
+    end
+  end
+
+  ocn_ram_1r1w #(
+      .WIDTH(32),
+      .DEPTH(INFO_DEPTH)
+  ) u_pend_info (
+      .i_clk    (i_clk),
+      .i_wr_en  (s1_info_wr),
+      .i_wr_addr(INFO_ADDR_W'({s1_fidx_r, s1_type_r})),
+      .i_wr_data(s1_info),
+      .i_rd_en  (out_take),
+      .i_rd_addr(INFO_ADDR_W'({func_pick_index, type_pick_index})),
+      .o_rd_data(out_info)
+  );
+
+  // Pending events go out round robin over functions, then over types. The
+  // entry written in this cycle is left out, so no read meets its write.
   always_comb begin
-    s1_evt = s1_evt_r;
-    if (s1_resend_r && s1_evt_r.etype == EVT_CC_CHANGE) begin
-      s1_evt.info = kept_cc_info;
+    pend_open = pend_r;
+    if (s1_send_r) begin
+      pend_open[s1_fidx_r][s1_type_r] = 1'b0;
+    end
+  end
+
+  for (genvar f = 0; f < FUNCS; f++) begin : g_func_req
+    assign func_req[f] = |pend_open[f];
+  end
+
+  ocn_rr_pick #(
+      .N(FUNCS)
+  ) u_func_pick (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (func_req),
+      .i_advance(out_take),
+      .o_valid  (func_pick_valid),
+      .o_grant  (),
+      .o_index  (func_pick_index)
+  );
+
+  ocn_rr_pick #(
+      .N(TYPES)
+  ) u_type_pick (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (pend_open[func_pick_index]),
+      .i_advance(out_take),
+      .o_valid  (type_pick_valid),
+      .o_grant  (),
+      .o_index  (type_pick_index)
+  );
+
+  assign out_take = func_pick_valid && 32'(evt_out_count) + 32'(out_s1_r) < EVT_OUT_DEPTH;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_s1_r <= 1'b0;
+    end else begin
+      out_s1_r <= out_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_take) begin
+      out_fidx_r <= func_pick_index;
+      out_type_r <= type_pick_index;
     end
   end
 
@@ -593,9 +701,9 @@ module ocn_fw_if
   ) u_evt_out (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_in_valid (s1_send_r),
+      .i_in_valid (out_s1_r),
       .o_in_ready (evt_out_ready),
-      .i_in_data  (s1_evt),
+      .i_in_data  ({out_type_r, func_t'(out_fidx_r), out_info}),
       .o_out_valid(o_fw_evt_valid),
       .i_out_ready(i_fw_evt_ready),
       .o_out_data (o_fw_evt),
@@ -653,12 +761,16 @@ module ocn_fw_if
   end
 
   // queue overflow
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_send_r |-> evt_out_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_s1_r |-> evt_out_ready)
   else $error("ocn_fw_if: event queue overflow");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_rsp_r |-> lrsp_in_ready)
   else $error("ocn_fw_if: local response queue overflow");
 
   // hub invariants
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) func_pick_valid |-> type_pick_valid)
+  else $error("ocn_fw_if: pending function without a pending type");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_send_r |-> s1_type_r != EVT_TYPE_NONE)
+  else $error("ocn_fw_if: pending event with an unknown type");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       evt_take && !op_local |-> op_evt.etype != EVT_TYPE_NONE && 32'(op_evt.func) < FUNCS)
   else $error("ocn_fw_if: event with an unknown type or function");

@@ -254,6 +254,8 @@ module tb_fw_if;
   int evt_dropped = 0;
   int evt_kept = 0;
   int evt_resent = 0;
+  int evt_merged = 0;
+  bit merge_next = 1'b0;
 
   function automatic bit is_kept_type(int t);
     return t == int'(EVT_CC_CHANGE) || t == int'(EVT_RESET_DONE);
@@ -303,7 +305,12 @@ module tb_fw_if;
     int f, t;
     f = int'(e.func);
     t = int'(e.etype);
-    if (armed[f][t]) begin
+    if (armed[f][t] && merge_next) begin
+      // a pending event of the same function and type absorbs this one
+      armed[f][t] = 1'b0;
+      if (is_kept_type(t)) evt_exp[f*8+t][evt_exp[f*8+t].size()-1] = e.info;
+      evt_merged++;
+    end else if (armed[f][t]) begin
       armed[f][t] = 1'b0;
       evt_exp[f*8+t].push_back(e.info);
       evt_exp_count++;
@@ -813,6 +820,80 @@ module tb_fw_if;
     checks++;
   endtask
 
+  function automatic int src_left();
+    int left;
+    left = 0;
+    for (int s = 0; s < SRCS; s++) left += src_q[s].size();
+    return left;
+  endfunction
+
+  task automatic wait_taken(int limit, string what);
+    longint t0;
+    t0 = cycle;
+    while ((src_left() != 0 || ctl_q.size() != 0 || exp_rsp_count != 0) && cycle - t0 < limit)
+      @(posedge clk);
+    checks++;
+    if (cycle - t0 >= limit) fail(what);
+    repeat (4) @(posedge clk);
+  endtask
+
+  // firmware holding its event port holds back no source and no local answer
+  task automatic phase_evt_hold();
+    longint t0;
+    evt_ready_rate = 0;
+    evt_src_rate   = 100;
+    repeat (8) @(posedge clk);
+    t0 = cycle;
+    for (int i = 0; i < 160; i++) begin
+      evt_t e;
+      e.etype = src_type(i % SRCS);
+      e.func  = func_t'((i * 7) % FUNCS);
+      e.info  = $urandom;
+      src_q[i%SRCS].push_back(e);
+    end
+    for (int i = 0; i < 4; i++) begin
+      ctl_req_t req;
+      req = rand_req(1'b1);
+      req.op = CTL_EVT_REARM;
+      req.index[2:0] = 3'd7;
+      ctl_q.push_back(req);
+    end
+    wait_taken(1000, "events or local answers held back by the firmware event port");
+    $display("160 events and 4 local requests taken in %0d cycles with the event port held",
+             cycle - t0);
+    evt_ready_rate = 70;
+    evt_src_rate   = 40;
+    wait_idle(20000);
+  endtask
+
+  // A rearm sent before firmware took the event leaves it pending, and the
+  // next event of that function and type merges into it.
+  task automatic phase_merge();
+    do_reset(16, 1'b0);
+    evt_ready_rate = 0;
+    evt_src_rate   = 100;
+    src_q[S_TAG].push_back('{etype: EVT_STRAY_CPL, func: 6'd40, info: 32'h0000_0040});
+    src_q[S_TAG].push_back('{etype: EVT_STRAY_CPL, func: 6'd41, info: 32'h0000_0041});
+    repeat (20) @(posedge clk);
+    src_q[S_INTR].push_back('{etype: EVT_MSIX_ERROR, func: 6'd42, info: 32'h0000_0001});
+    src_q[S_REGS].push_back('{etype: EVT_CC_CHANGE, func: 6'd42, info: 32'h0000_0003});
+    wait_taken(200, "events not taken");
+    ctl_q.push_back('{op: CTL_EVT_REARM, func: 6'd42, index: 16'(EVT_MSIX_ERROR), arg0: '0,
+                    arg1: '0});
+    ctl_q.push_back('{op: CTL_EVT_REARM, func: 6'd42, index: 16'(EVT_CC_CHANGE), arg0: '0,
+                    arg1: '0});
+    wait_taken(200, "rearms not answered");
+    merge_next = 1'b1;
+    src_q[S_INTR].push_back('{etype: EVT_MSIX_ERROR, func: 6'd42, info: 32'h0000_0002});
+    src_q[S_REGS].push_back('{etype: EVT_CC_CHANGE, func: 6'd42, info: 32'h0000_0004});
+    wait_taken(200, "events not taken");
+    merge_next = 1'b0;
+    evt_ready_rate = 70;
+    evt_src_rate = 40;
+    wait_idle(20000);
+    if (evt_merged != 2) fail("merge cases not reached");
+  endtask
+
   // first cycle after reset: these inputs are taken at once
   task automatic phase_reset_mid_traffic();
     phase_traffic(40);
@@ -1020,6 +1101,10 @@ module tb_fw_if;
     wait_idle(50000);
 
     phase_one_function(200);
+
+    // firmware holding its event port
+    phase_evt_hold();
+    phase_merge();
 
     if (evt_sent == 0 || evt_dropped == 0 || evt_kept == 0 || evt_resent == 0)
       fail($sformatf(
