@@ -168,6 +168,91 @@ module tb_regs;
       .o_func_cfg            (o_func_cfg)
   );
 
+  // one-function build: reads of the reserved windows of functions 1 to 63
+  logic one_arvalid;
+  logic one_arready;
+  logic [21:0] one_araddr;
+  logic one_rvalid;
+  logic [63:0] one_rdata;
+  logic [1:0] one_rresp;
+
+  ocn_regs #(
+      .FUNCS(1)
+  ) dut_one (
+      .i_clk                 (clk),
+      .i_rst_n               (rst_n),
+      .i_bar_awvalid         (1'b0),
+      .o_bar_awready         (),
+      .i_bar_awid            ('0),
+      .i_bar_awaddr          ('0),
+      .i_bar_awlen           ('0),
+      .i_bar_awsize          ('0),
+      .i_bar_awburst         ('0),
+      .i_bar_wvalid          (1'b0),
+      .o_bar_wready          (),
+      .i_bar_wdata           ('0),
+      .i_bar_wstrb           ('0),
+      .i_bar_wlast           (1'b0),
+      .o_bar_bvalid          (),
+      .i_bar_bready          (1'b1),
+      .o_bar_bid             (),
+      .o_bar_bresp           (),
+      .i_bar_arvalid         (one_arvalid),
+      .o_bar_arready         (one_arready),
+      .i_bar_arid            ('0),
+      .i_bar_araddr          (one_araddr),
+      .i_bar_arlen           ('0),
+      .i_bar_arsize          (3'd3),
+      .i_bar_arburst         (2'b01),
+      .o_bar_rvalid          (one_rvalid),
+      .i_bar_rready          (1'b1),
+      .o_bar_rid             (),
+      .o_bar_rdata           (one_rdata),
+      .o_bar_rresp           (one_rresp),
+      .o_bar_rlast           (),
+      .o_sq_db_valid         (),
+      .i_sq_db_ready         (1'b1),
+      .o_sq_db               (),
+      .o_cq_db_valid         (),
+      .i_cq_db_ready         (1'b1),
+      .o_cq_db               (),
+      .o_db_pass_valid       (),
+      .o_db_pass_func        (),
+      .o_db_ctx_rd_valid     (),
+      .o_db_ctx_rd_qidx      (),
+      .i_db_ctx_rd_data      ('0),
+      .i_sq_deleting         ('0),
+      .o_adm_create_valid    (),
+      .i_adm_create_ready    (1'b1),
+      .o_adm_create          (),
+      .i_adm_create_rsp_valid(1'b0),
+      .i_adm_create_rsp      ('0),
+      .o_crst_req_valid      (),
+      .i_crst_req_ready      (1'b1),
+      .o_crst_req            (),
+      .i_rst_done_valid      (1'b0),
+      .i_rst_done            ('0),
+      .o_msix_acc_valid      (),
+      .i_msix_acc_ready      (1'b1),
+      .o_msix_acc            (),
+      .i_msix_rsp_valid      (1'b0),
+      .i_msix_rsp            ('0),
+      .i_ctl_valid           (1'b0),
+      .o_ctl_ready           (),
+      .i_ctl                 ('0),
+      .o_ctl_rsp_valid       (),
+      .i_ctl_rsp_ready       (1'b1),
+      .o_ctl_rsp             (),
+      .o_evt_valid           (),
+      .i_evt_ready           (1'b1),
+      .o_evt                 (),
+      .i_func_res            ('0),
+      .i_func_rst            ('0),
+      .i_func_flr            ('0),
+      .i_func_cfs            ('0),
+      .o_func_cfg            ()
+  );
+
   int errors = 0;
   int cycle = 0;
   int checks = 0;
@@ -1504,6 +1589,28 @@ module tb_regs;
     expect_no_evt();
   endtask
 
+  // A read of a function the build does not have reads zero, and reads no RAM
+  // or per-function input out of range.
+  task automatic t_one_function();
+    for (int f = 0; f < 64; f += 9) begin
+      int guard = 0;
+      @(negedge clk);
+      one_arvalid = 1;
+      one_araddr  = 22'((f << 16) | OFF_CAP);
+      do @(posedge clk); while (!one_arready);
+      @(negedge clk);
+      one_arvalid = 0;
+      while (!one_rvalid && guard < 100) begin
+        @(posedge clk);
+        guard++;
+      end
+      checks++;
+      if (!one_rvalid || one_rresp != 2'b00 || one_rdata !== ((f == 0) ? CAP_EXP : 64'h0))
+        fail($sformatf("one-function build: CAP of function %0d read %h", f, one_rdata));
+      @(posedge clk);
+    end
+  endtask
+
   // run
   initial begin
     repeat (WATCHDOG) @(posedge clk);
@@ -1516,6 +1623,8 @@ module tb_regs;
     logic [63:0] all [$];
     i_ctl_valid = 0;
     i_ctl = '0;
+    one_arvalid = 0;
+    one_araddr = '0;
     i_func_rst = '0;
     i_func_flr = '0;
     i_func_cfs = '0;
@@ -1561,6 +1670,7 @@ module tb_regs;
     gaps = 1;
     check_read(0, OFF_AQA, "AQA written in the first cycle");
 
+    t_one_function();
     t_reset_values();
     t_admin_regs();
     t_enable_disable();
