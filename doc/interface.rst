@@ -1685,6 +1685,12 @@ sends ``CTL_EVT_REARM``. While it is disarmed, a new event of an error type
 and is sent right after the rearm, so firmware always learns the latest CC
 state. A rearm with nothing kept only arms the type.
 
+An event waits for firmware without holding back any other port. If
+firmware rearms a type before it has taken the event of that type, the next
+event of the type is merged into the waiting one. An error type is then
+discarded, and ``EVT_CC_CHANGE`` or ``EVT_RESET_DONE`` replaces the waiting
+event's info.
+
 Commands
 --------
 

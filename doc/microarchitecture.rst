@@ -223,7 +223,8 @@ Export                      Owner      Readers                   Meaning
                                        tag_pool, dma, prp, cpl,
                                        intr, host_rd, host_wr
 ``func_flr[FUNCS]``         rst_err    regs                      FLR in progress (BAR reads of the function
-                                                                 return zero and writes are dropped)
+                                                                 taken in it return zero and its writes
+                                                                 are dropped)
 ``func_cfs[FUNCS]``         rst_err    regs                      CSTS.CFS
 ``tags_zero[FUNCS]``        tag_pool   rst_err                   function holds no tag
 ``rd_idle[FUNCS]``          host_rd    rst_err                   no host read outstanding for the function
@@ -297,6 +298,53 @@ SQ being deleted.
 
 Unit details
 ------------
+
+Registers and event hub
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``ocn_regs`` takes one BAR beat per cycle into two stages. Stage 1 decodes
+the region and reads the admin queue RAM, and stage 2 applies the beat to the
+register state of its function. A beat enters only while every queue it may
+fill has room for it and the beats ahead, so no beat stalls inside the
+stages. These queues are the B and R queues, the admin create and MSI-X
+queues, and the forwarded doorbell queues of ``ocn_regs_db``. Events take no
+part in this check. A beat of a function at or above ``FUNCS`` reads no RAM
+and indexes no per-function input, and it reads zero.
+
+Each AW and AR entry of ``ocn_regs_bar`` records at its handshake whether
+``func_flr`` of its function was high, and whether the function was in
+reset (``func_rst``, or CC.EN cleared and the controller reset not yet
+ended). Each W entry records both vectors whole, because its function is
+known only once its address is. A write takes the state at the later of its
+two handshakes. Stage 2 blocks a beat by the FLR state it carries, so a beat
+taken before an FLR reaches ``ocn_regs`` is handled as before the FLR even
+while it waits behind a full B or R queue. A doorbell or CC write that
+carries a reset is ignored, so a CC write taken during a controller reset
+stays ignored when the reset ends before the write reaches stage 2. A reset
+that starts after a beat's handshake is seen through the controller state,
+which every earlier beat has already passed.
+
+``ocn_regs_db`` holds a refused doorbell as one pending event per function
+and queue type, with its info in a RAM of ``FUNCS`` words per type. A
+refusal that meets a pending event of its function and type is dropped.
+Unless firmware rearms the type in between, the hub would drop it as well,
+because the pending event disarms the type when it reaches the hub. The
+pending events of each type leave round robin over the functions.
+
+The event hub of ``ocn_fw_if`` takes one event per cycle, round robin over
+its five sources and the local control requests, and never waits on the
+firmware event port. Stage 0 applies the arm state. An event of an armed
+type disarms it and is made pending for its function and type in stage 1,
+with its info in a RAM of ``FUNCS`` x 8 words. There are at most ``FUNCS``
+x 7 pending events. They leave through a 2-entry output queue, round robin
+over the functions with an event pending and then over the types of the
+picked function. The entry written in stage 1 is left out of that cycle's
+pick, so no info read meets its write. A rearm sent before firmware has
+taken the event of its type arms the type while the event is still pending.
+The next event of that type is then merged into the pending one. An error
+type is dropped, a kept type replaces the pending info, and the type is
+disarmed in both cases. A local request enters the hub only while the local
+response queue has room for it.
 
 Fetch arbiter and SQE fetch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
