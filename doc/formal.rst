@@ -63,7 +63,9 @@ Proofs
      - No completion request for the watched tag is presented while a
        transfer of that tag is with the data mover. No transfer of the tag
        is handed to the data mover between its completion request and its
-       release.
+       release. A transfer end reaches the state step with the source that
+       owns its tag, so the done-queue room it was admitted with is that of
+       the queue it pushes.
    * - ``dma_done``
      - ``ocn_dma_done`` (host side) with ``ocn_host_wr``
      - A transfer's end is reported only after its last entry and after the
@@ -187,7 +189,7 @@ from other jobs, from the runs named below the table.
      - 251 s
    * - ``tag_order_cover``
      - smtbmc yices
-     - 15 cycles
+     - 16 cycles
      - pass
      - 232 s
    * - ``dma_done_bmc``
@@ -391,7 +393,7 @@ phases and transfers.
 
 - the completion and transfer queues and the free list hold counts that
   agree with their pointers, and each of the two queues has room for every
-  event in the pipeline that may push it;
+  event in the pipeline that can push it;
 - a tag sits at most once in the free list, in the completion queue, on the
   release path and on the transfer path (transfer queue, data mover and
   transfer end), and a tag in the free list is free;
@@ -414,7 +416,10 @@ phases and transfers.
   its tag was allocated before it entered. An event of an allocated tag
   marked unknown is ahead of the first allocation of that tag;
 - an allocation on its way matches the phase set for it, and a recycled tag
-  is free in the state RAM while its allocation is on its way.
+  is free in the state RAM while its allocation is on its way;
+- the source RAM that the transfer-end lookup reads holds the admin bit of
+  every allocated tag, from the allocation's write on, and every transfer
+  end in the lookup or the pipeline carries the source of its tag.
 
 ``tag_pool_once`` also keeps the completion context of every tag as
 allocated and asserts that the completion request carries it. For the

@@ -1055,10 +1055,11 @@ Timing of the data path units
 The units of the data path were synthesized one at a time with
 ``make synth TOP=<module>``, which runs the flow, config and SDC of the full
 build on one module at its default (full) sizes and times it at the slow
-corner. Every unit port gets the SDC's input or output delay of 30% of the
-period, so the in2reg and reg2out figures are pessimistic for ports that are
-registered on the other side. Slack is given in ps after the electrical
-repair, with no placement.
+corner. The figures below were taken when every unit port got an input or
+output delay of 30% of the period and no output load. The SDC now gives 35%
+to inputs and 65% to outputs with a load (README, Synthesis), so they are not
+figures of the current constraints. Slack is given in ps after the
+electrical repair, with no placement.
 
 =================  =======  =========  =======  =======  =======  ======
 Module             Cells    Area um2   reg2reg  in2reg   reg2out  in2out
