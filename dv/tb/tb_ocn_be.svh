@@ -25,6 +25,8 @@ class tb_be;
   virtual tb_ocn_be_if vif;
   tb_axi_mem bufmem;
   int stall_pct;
+  // done ready held low by the test
+  bit done_hold;
   // send the completion right behind the transfer request instead of after its done
   bit cpl_behind;
   // commands of these functions wait here until released or flushed
@@ -89,6 +91,7 @@ class tb_be;
     this.bufmem = bufmem;
     this.buf_next = 32'h1000_0000;
     this.stall_pct = 0;
+    this.done_hold = 1'b0;
     this.cpl_behind = 1'b0;
     this.random = 1'b0;
     this.delay_max = 400;
@@ -533,7 +536,7 @@ class tb_be;
       vif.xfer <= xfer_q[0];
     end
     vif.cmd_ready  <= !chance(stall_pct);
-    vif.done_ready <= !chance(stall_pct);
+    vif.done_ready <= !done_hold && !chance(stall_pct);
   endfunction
 
 endclass

@@ -4,6 +4,9 @@ class tb_fw;
   tb_axi_mem bufmem;
   int stall_pct;
   bit auto_rearm;
+  // done and event readies held low by the test
+  bit done_hold;
+  bit evt_hold;
 
   // control requests and their responses
   ctl_req_t ctl_q[$];
@@ -61,6 +64,8 @@ class tb_fw;
     this.vif = vif;
     this.bufmem = bufmem;
     this.auto_rearm = 1'b1;
+    this.done_hold = 1'b0;
+    this.evt_hold = 1'b0;
     this.buf_next = 32'h8000_0000;
     this.stall_pct = 0;
     this.last_ctl_cycle = 0;
@@ -449,8 +454,8 @@ class tb_fw;
     if (xfer_q.size() > 0) vif.xfer <= xfer_q[0];
     vif.adm_ready <= !chance(stall_pct);
     vif.ctl_rsp_ready <= !chance(stall_pct);
-    vif.done_ready <= !chance(stall_pct);
-    vif.evt_ready <= !chance(stall_pct);
+    vif.done_ready <= !done_hold && !chance(stall_pct);
+    vif.evt_ready <= !evt_hold && !chance(stall_pct);
   endfunction
 
 endclass
