@@ -336,6 +336,7 @@ module ocn_fetch_arb_sel
         urgent_r[f] <= (hit && !pick_r.admin && pick_r.list == LIST_URGENT) || urgent_hold[f];
       end
     end
+
     assign positive[f] = deficit_r[f] > 0;
     assign handed_back[f] = back_r[f] != '0;
 
