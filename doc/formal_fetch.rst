@@ -291,6 +291,14 @@ reaches, within 14 steps, both cases inside an open window, a refill inside
 a window, a count of SQEs equal to the bound, and a pick of the watched
 function after three grants to the others.
 
+The service harness also asserts that no weighted class of a function is
+picked while an urgent grant of that function is in service, because the
+urgent SQ is off its list until its grant done requeues it and must still
+keep strict priority. With one grant out per function that assertion cannot
+fire, so ``fetch_arb_urgent_bmc`` runs the two-function harness with two
+grants out per function to depth 30. A selector that offers the weighted
+classes whenever the urgent list is empty fails it at step 9.
+
 The small proofs build the selector with a quantum of two bits
 (``QUANTUM_W``), which narrows its deficit registers to 5 bits. The
 deficit arithmetic is the same at every width.
@@ -454,6 +462,7 @@ Proof                         Engine        Kind               Result  Time
 ``fetch_arb_service_bmc``     abc bmc3      bounded, depth 30  pass    195 s
 ``fetch_arb_service3_bmc``    abc bmc3      bounded, depth 20  pass    295 s
 ``fetch_arb_service3_cover``  smtbmc yices  cover, depth 16    pass    99 s
+``fetch_arb_urgent_bmc``      abc bmc3      bounded, depth 30  pass    see below
 ``dma_service``               abc pdr       unbounded          open    1,200 s
 ``dma_service_bmc``           abc bmc3      bounded, depth 30  pass    9 s
 ============================  ============  =================  ======  =======
