@@ -462,7 +462,7 @@ Proof                         Engine        Kind               Result  Time
 ``fetch_arb_service_bmc``     abc bmc3      bounded, depth 30  pass    195 s
 ``fetch_arb_service3_bmc``    abc bmc3      bounded, depth 20  pass    295 s
 ``fetch_arb_service3_cover``  smtbmc yices  cover, depth 16    pass    99 s
-``fetch_arb_urgent_bmc``      abc bmc3      bounded, depth 30  pass    see below
+``fetch_arb_urgent_bmc``      abc bmc3      bounded, depth 30  pass    8 s
 ``dma_service``               abc pdr       unbounded          open    1,200 s
 ``dma_service_bmc``           abc bmc3      bounded, depth 30  pass    9 s
 ============================  ============  =================  ======  =======
