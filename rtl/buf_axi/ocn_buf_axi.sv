@@ -183,6 +183,16 @@ module ocn_buf_axi
   logic                                     acc_err_r;
   logic                                     b_out_valid_r;
   logic                                     b_out_err_r;
+  logic                                     running_r;
+
+  // out of reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= 1'b0;
+    end else begin
+      running_r <= 1'b1;
+    end
+  end
 
   // read requests into bursts
   ocn_buf_split #(
@@ -222,7 +232,7 @@ module ocn_buf_axi
       .o_out_data (ar_out)
   );
 
-  assign o_buf_arvalid = ar_out_valid && i_rst_n;
+  assign o_buf_arvalid = ar_out_valid;
   assign o_buf_arid = ar_out.id;
   assign o_buf_araddr = ar_out.addr;
   assign o_buf_arlen = 8'(ar_out.len);
@@ -248,13 +258,13 @@ module ocn_buf_axi
   end
 
   // read data into the ring
-  assign o_buf_rready = i_rst_n;
+  assign o_buf_rready = running_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       r_valid_r <= 1'b0;
     end else begin
-      r_valid_r <= i_buf_rvalid;
+      r_valid_r <= i_buf_rvalid && o_buf_rready;
     end
   end
 
@@ -366,7 +376,7 @@ module ocn_buf_axi
       .o_count    (out_count)
   );
 
-  assign o_buf_rdata_valid = rd_out_valid && i_rst_n;
+  assign o_buf_rdata_valid = rd_out_valid;
 
   // write requests into bursts
   ocn_buf_split #(
@@ -404,7 +414,7 @@ module ocn_buf_axi
       .o_out_data (aw_out)
   );
 
-  assign o_buf_awvalid = aw_out_valid && i_rst_n;
+  assign o_buf_awvalid = aw_out_valid;
   assign o_buf_awid = aw_out.id;
   assign o_buf_awaddr = aw_out.addr;
   assign o_buf_awlen = 8'(aw_out.len);
@@ -457,7 +467,7 @@ module ocn_buf_axi
       .o_count    (w_order_count)
   );
 
-  assign o_buf_wdata_ready = w_order_valid && w_in_ready && i_rst_n;
+  assign o_buf_wdata_ready = w_order_valid && w_in_ready;
   assign w_push = i_buf_wdata_valid && o_buf_wdata_ready;
   assign w_order_pop = w_push && w_beat_r == w_order_head.len;
   assign w_in.data = i_buf_wdata.data;
@@ -487,19 +497,19 @@ module ocn_buf_axi
       .o_out_data (w_out)
   );
 
-  assign o_buf_wvalid = w_out_valid && i_rst_n;
+  assign o_buf_wvalid = w_out_valid;
   assign o_buf_wdata  = w_out.data;
   assign o_buf_wstrb  = w_out.strb;
   assign o_buf_wlast  = w_out.last;
 
   // write responses
-  assign o_buf_bready = i_rst_n;
+  assign o_buf_bready = running_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       b_valid_r <= 1'b0;
     end else begin
-      b_valid_r <= i_buf_bvalid;
+      b_valid_r <= i_buf_bvalid && o_buf_bready;
     end
   end
 
@@ -553,7 +563,7 @@ module ocn_buf_axi
     end
   end
 
-  assign o_buf_b_valid = b_out_valid_r && i_rst_n;
+  assign o_buf_b_valid = b_out_valid_r;
   assign o_buf_b = b_out_err_r;
 
 `ifndef SYNTHESIS

@@ -61,7 +61,7 @@ module ocn_buf_split
       .o_out_data (q_req)
   );
 
-  assign o_req_ready = in_ready && i_rst_n;
+  assign o_req_ready = in_ready;
 
   // cut at the next boundary
   assign room = ROOM_W'(BURST_BEATS) - ROOM_W'(beat_addr_r[BEAT_W-1:0]);
@@ -89,7 +89,7 @@ module ocn_buf_split
     end
   end
 
-  assign o_burst_valid = active_r && i_rst_n;
+  assign o_burst_valid = active_r;
   assign o_burst_addr  = {beat_addr_r, BEAT_SHIFT'(0)};
   assign o_burst_len   = fits ? BEAT_W'(left_r - 1'b1) : BEAT_W'(room - 1'b1);
   assign o_burst_final = fits;

@@ -146,6 +146,7 @@ module ocn_cmd_parse
   logic                        fmark_pend_r;
   func_t                       fmark_func_r;
   logic                        ctl_busy_r;
+  logic                        running_r;
   logic                        ctl_pend_r;
   ctl_req_t                    ctl_req_r;
   logic                        tag_valid_r;
@@ -227,6 +228,15 @@ module ocn_cmd_parse
     end
   end
 
+  // out of reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= 1'b0;
+    end else begin
+      running_r <= 1'b1;
+    end
+  end
+
   // entry: flush markers, then control requests, then the sqe stream, one
   // message every two cycles
   // a control request in stage 1 writes the tables, so nothing reads them then
@@ -234,14 +244,14 @@ module ocn_cmd_parse
   assign entry_open = !stall && !gap_r && !ctl_in_s1;
   assign pick_fmark = entry_open && fmark_pend_r;
   assign pick_ctl = entry_open && !fmark_pend_r && ctl_pend_r;
-  assign o_sqe_ready = entry_open && !fmark_pend_r && !ctl_pend_r && tag_valid_r && i_rst_n;
+  assign o_sqe_ready = entry_open && !fmark_pend_r && !ctl_pend_r && tag_valid_r && running_r;
   assign sqe_go = i_sqe_valid && o_sqe_ready;
   assign entry = pick_fmark || pick_ctl || sqe_go;
 
-  assign o_fmark_ready = !fmark_pend_r && i_rst_n;
-  assign o_ctl_ready = !ctl_busy_r && i_rst_n;
-  assign o_free_tag_ready = !tag_valid_r && i_rst_n;
-  assign o_qbcast_ready = i_rst_n;
+  assign o_fmark_ready = !fmark_pend_r && running_r;
+  assign o_ctl_ready = !ctl_busy_r && running_r;
+  assign o_free_tag_ready = !tag_valid_r && running_r;
+  assign o_qbcast_ready = running_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -351,7 +361,7 @@ module ocn_cmd_parse
       .i_apply       (ctl_apply),
       .i_ctl         (ctl_req_r),
       .o_rc          (ctl_rc),
-      .i_qbcast_valid(i_qbcast_valid),
+      .i_qbcast_valid(i_qbcast_valid && o_qbcast_ready),
       .i_qbcast      (i_qbcast)
   );
 
@@ -765,7 +775,7 @@ module ocn_cmd_parse
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ctl_apply |-> !ctl_rsp_pend_r)
   else $error("ocn_cmd_parse: control response overwritten");
   assert property (@(posedge i_clk)
-      !i_rst_n |-> !(o_fmark_ready || o_ctl_ready || o_free_tag_ready || o_qbcast_ready || o_sqe_ready))
+      !i_rst_n |=> !(o_fmark_ready || o_ctl_ready || o_free_tag_ready || o_qbcast_ready || o_sqe_ready))
   else $error("ocn_cmd_parse: ready while in reset");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({pick_fmark, pick_ctl, sqe_go}))
   else $error("ocn_cmd_parse: two messages entered at once");

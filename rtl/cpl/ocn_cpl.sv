@@ -99,6 +99,7 @@ module ocn_cpl
   qb_kind_e                              qb_kind;
   qidx_t                                 qb_qidx;
   logic                                  qb_sq_create;
+  logic                                  running_r;
   logic                                  qb_pop;
 
   // issue
@@ -264,11 +265,20 @@ module ocn_cpl
       .o_out_data ({qb_kind, qb_qidx})
   );
 
+  // out of reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= 1'b0;
+    end else begin
+      running_r <= 1'b1;
+    end
+  end
+
   // An SQ create clears the head copy through the write port of the head
   // messages, which wait for that cycle.
   assign qb_sq_create = qb_valid && qb_kind == QB_SQ_CREATE;
   assign qb_pop = pick_qb || (qb_valid && qb_kind != QB_CQ_CREATE);
-  assign o_sq_head_ready = i_rst_n && !qb_sq_create;
+  assign o_sq_head_ready = running_r && !qb_sq_create;
 
   ocn_ram_1r1w #(
       .WIDTH(QPTR_W),

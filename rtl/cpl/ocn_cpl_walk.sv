@@ -39,12 +39,13 @@ module ocn_cpl_walk
   } walk_state_e;
 
   walk_state_e               walk_r;
+  logic                      running_r;
   func_t                     func_r;
   qidx_t                     cq_r;
   qidx_t                     end_r;
   logic                      admin_r;
   logic                      done_r;
-  logic        [COUNT_W-1:0] chains_r [FUNCS];
+  logic        [COUNT_W-1:0] chains_r  [FUNCS];
   logic        [ QIDX_W-1:0] io_count;
   logic        [ FIDX_W-1:0] fidx;
 
@@ -64,8 +65,17 @@ module ocn_cpl_walk
     end
   end
 
+  // out of reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= 1'b0;
+    end else begin
+      running_r <= 1'b1;
+    end
+  end
+
   // the function's I/O CQs, then its admin CQ
-  assign o_cpl_flush_ready = i_rst_n && walk_r == FW_IDLE;
+  assign o_cpl_flush_ready = running_r && walk_r == FW_IDLE;
   assign o_op_valid = walk_r == FW_WALK;
   assign o_op_cq = cq_r;
 
@@ -77,7 +87,7 @@ module ocn_cpl_walk
       done_r <= 1'b0;
       unique case (walk_r)
         FW_IDLE: begin
-          if (i_cpl_flush_valid) begin
+          if (i_cpl_flush_valid && o_cpl_flush_ready) begin
             walk_r <= FW_RANGE;
           end
         end
@@ -99,7 +109,7 @@ module ocn_cpl_walk
   end
 
   always_ff @(posedge i_clk) begin
-    if (walk_r == FW_IDLE && i_cpl_flush_valid) begin
+    if (i_cpl_flush_valid && o_cpl_flush_ready) begin
       func_r <= i_cpl_flush;
     end
     if (walk_r == FW_RANGE) begin

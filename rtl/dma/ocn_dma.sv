@@ -202,8 +202,8 @@ module ocn_dma
   /* verilator lint_on UNUSEDSIGNAL */
 
   // no request is taken while in reset
-  assign o_ctl_ready = ctl_in_ready && i_rst_n;
-  assign o_xfer_ready = xin_in_ready && i_rst_n;
+  assign o_ctl_ready = ctl_in_ready;
+  assign o_xfer_ready = xin_in_ready;
 
   // control: DMA weights
   assign ctl_ok = i_ctl.op == CTL_DMA_WEIGHT && 32'(i_ctl.func) < FUNCS &&
@@ -452,7 +452,7 @@ module ocn_dma
   );
 
   // prp segments by direction
-  assign o_prp_seg_ready = pseg_in_ready == 2'b11 && i_rst_n;
+  assign o_prp_seg_ready = pseg_in_ready == 2'b11;
 
   for (genvar d = 0; d < 2; d++) begin : g_pseg
     logic push;
@@ -506,7 +506,7 @@ module ocn_dma
         .o_count    (sgl_count)
     );
 
-    assign o_sgl_seg_ready = sseg_in_ready == 2'b11 && i_rst_n;
+    assign o_sgl_seg_ready = sseg_in_ready == 2'b11;
 
     for (genvar d = 0; d < 2; d++) begin : g_sseg
       localparam int IDS = dir_ids(dir_e'(d));

@@ -101,9 +101,9 @@ module ocn_fetch_arb
   logic        [            6:0]            be_oq_used;
 
   // no input is taken while in reset
-  assign o_sq_notify_ready = i_rst_n && notify_in_ready;
-  assign o_grant_done_ready = i_rst_n && done_in_ready;
-  assign o_qbcast_ready = i_rst_n && qbcast_in_ready;
+  assign o_sq_notify_ready = notify_in_ready;
+  assign o_grant_done_ready = done_in_ready;
+  assign o_qbcast_ready = qbcast_in_ready;
 
   ocn_skid #(
       .WIDTH($bits(qidx_t))

@@ -37,6 +37,7 @@ module ocn_fetch_arb_cfg
   } ctl_state_e;
 
   ctl_state_e               state_r;
+  logic                     running_r;
   ctl_op_e                  req_op_r;
   func_t                    req_func_r;
   logic       [       15:0] req_index_r;
@@ -122,7 +123,7 @@ module ocn_fetch_arb_cfg
     end else begin
       case (state_r)
         CS_IDLE: begin
-          if (i_ctl_valid) begin
+          if (i_ctl_valid && o_ctl_ready) begin
             state_r <= CS_APPLY;
           end
         end
@@ -137,7 +138,7 @@ module ocn_fetch_arb_cfg
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == CS_IDLE && i_ctl_valid) begin
+    if (i_ctl_valid && o_ctl_ready) begin
       req_op_r <= i_ctl.op;
       req_func_r <= i_ctl.func;
       req_index_r <= i_ctl.index;
@@ -180,7 +181,16 @@ module ocn_fetch_arb_cfg
     end
   end
 
-  assign o_ctl_ready = i_rst_n && state_r == CS_IDLE;
+  // out of reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= 1'b0;
+    end else begin
+      running_r <= 1'b1;
+    end
+  end
+
+  assign o_ctl_ready = running_r && state_r == CS_IDLE;
   assign o_ctl_rsp_valid = state_r == CS_RESPOND;
   assign o_ctl_rsp = '{op: req_op_r, func: req_func_r, index: req_index_r, rc: rc_r, data: '0};
   assign o_cfg = cfg_r;

@@ -132,6 +132,7 @@ module ocn_host_rd
   logic                            ctl_take;
   logic                            ctl_ok;
   logic                            ctl_rsp_valid_r;
+  logic                            running_r;
   ctl_rsp_t                        ctl_rsp_r;
   logic        [   DATA_CNT_W-1:0] slot_limit_r;
   logic        [      LIMIT_W-1:0] limit_beats_r;
@@ -247,8 +248,17 @@ module ocn_host_rd
     end
   end
 
-  assign o_ctl_ready = !ctl_rsp_valid_r && i_rst_n;
-  assign o_ctl_rsp_valid = ctl_rsp_valid_r && i_rst_n;
+  // out of reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= 1'b0;
+    end else begin
+      running_r <= 1'b1;
+    end
+  end
+
+  assign o_ctl_ready = !ctl_rsp_valid_r && running_r;
+  assign o_ctl_rsp_valid = ctl_rsp_valid_r;
   assign o_ctl_rsp = ctl_rsp_r;
 
   // client request queues
@@ -313,10 +323,10 @@ module ocn_host_rd
       .o_out_data (data_q)
   );
 
-  assign o_fetch_rd_ready = fetch_in_ready && i_rst_n;
-  assign o_prp_list_rd_ready = prp_in_ready && i_rst_n;
-  assign o_sgl_list_rd_ready = sgl_in_ready && i_rst_n;
-  assign o_data_rd_ready = data_in_ready && i_rst_n;
+  assign o_fetch_rd_ready = fetch_in_ready;
+  assign o_prp_list_rd_ready = prp_in_ready;
+  assign o_sgl_list_rd_ready = sgl_in_ready;
+  assign o_data_rd_ready = data_in_ready;
 
   // ar arbitration: fetch, then list, then data
   always_comb begin
@@ -408,7 +418,7 @@ module ocn_host_rd
       .o_out_data (ar_out)
   );
 
-  assign o_host_arvalid = ar_out_valid && i_rst_n;
+  assign o_host_arvalid = ar_out_valid;
   assign o_host_arid = ar_out.id;
   assign o_host_araddr = ar_out.addr;
   assign o_host_arlen = 8'(ar_out.len);
@@ -489,7 +499,7 @@ module ocn_host_rd
   end
 
   // read data, reorder RAM and client streams
-  assign o_host_rready = i_rst_n;
+  assign o_host_rready = running_r;
 
   ocn_host_rd_reorder #(
       .BEAT_W(BEAT_W)

@@ -109,7 +109,7 @@ module ocn_host_rd_stream
       .o_count    (out_count)
   );
 
-  assign o_rdata_valid = out_valid && i_rst_n;
+  assign o_rdata_valid = out_valid;
   assign o_rdata = out_data.beat;
   assign o_done_valid = out_valid && i_rdata_ready && out_data.beat.last;
   assign o_done_func = out_data.func;

@@ -207,6 +207,7 @@ module ocn_host_wr
   logic                                    b_valid_r;
   logic      [              HOST_ID_W-1:0] b_id_r;
   slot_t                                   b_slot;
+  logic                                    running_r;
   logic                                    b_err_r;
   logic      [                CLIENTS-1:0] b_order_ready;
   logic      [                CLIENTS-1:0] b_order_valid;
@@ -236,15 +237,15 @@ module ocn_host_wr
   assign b_ready[CL_CQE] = i_cqe_b_ready;
   assign b_ready[CL_MSIX] = i_msix_b_ready;
 
-  assign o_data_aw_ready = aw_in_ready[CL_DATA] && i_rst_n;
-  assign o_cqe_aw_ready = aw_in_ready[CL_CQE] && i_rst_n;
-  assign o_msix_aw_ready = aw_in_ready[CL_MSIX] && i_rst_n;
-  assign o_data_w_ready = w_ready[CL_DATA] && i_rst_n;
-  assign o_cqe_w_ready = w_ready[CL_CQE] && i_rst_n;
-  assign o_msix_w_ready = w_ready[CL_MSIX] && i_rst_n;
-  assign o_data_b_valid = b_out_valid_r[CL_DATA] && i_rst_n;
-  assign o_cqe_b_valid = b_out_valid_r[CL_CQE] && i_rst_n;
-  assign o_msix_b_valid = b_out_valid_r[CL_MSIX] && i_rst_n;
+  assign o_data_aw_ready = aw_in_ready[CL_DATA];
+  assign o_cqe_aw_ready = aw_in_ready[CL_CQE];
+  assign o_msix_aw_ready = aw_in_ready[CL_MSIX];
+  assign o_data_w_ready = w_ready[CL_DATA];
+  assign o_cqe_w_ready = w_ready[CL_CQE];
+  assign o_msix_w_ready = w_ready[CL_MSIX];
+  assign o_data_b_valid = b_out_valid_r[CL_DATA];
+  assign o_cqe_b_valid = b_out_valid_r[CL_CQE];
+  assign o_msix_b_valid = b_out_valid_r[CL_MSIX];
   assign o_data_b = b_out_err_r[CL_DATA];
   assign o_cqe_b = b_out_err_r[CL_CQE];
   assign o_msix_b = b_out_err_r[CL_MSIX];
@@ -326,7 +327,7 @@ module ocn_host_wr
       end
     end
 
-    assign accept_valid[client] = aw_valid[client] && aw_in_ready[client] && i_rst_n;
+    assign accept_valid[client] = aw_valid[client] && aw_in_ready[client];
     assign accept_func[client] = aw_req[client].func;
     assign release_valid[client] = b_out_valid_r[client] && b_ready[client];
     assign release_func[client] = b_out_func_r[client];
@@ -433,7 +434,7 @@ module ocn_host_wr
       .o_out_data (aw_out)
   );
 
-  assign o_host_awvalid = aw_out_valid && i_rst_n;
+  assign o_host_awvalid = aw_out_valid;
   assign o_host_awid = HOST_ID_W'(aw_out.slot);
   assign o_host_awaddr = aw_out.addr;
   assign o_host_awlen = 8'(aw_out.len);
@@ -511,8 +512,8 @@ module ocn_host_wr
       .o_out_data (w_out)
   );
 
-  assign w_out_take = w_out_valid && (i_host_wready || w_out.drop) && i_rst_n;
-  assign o_host_wvalid = w_out_valid && !w_out.drop && i_rst_n;
+  assign w_out_take = w_out_valid && (i_host_wready || w_out.drop);
+  assign o_host_wvalid = w_out_valid && !w_out.drop;
   assign o_host_wdata = w_out.data;
   assign o_host_wstrb = w_out.strb;
   assign o_host_wlast = w_out.last;
@@ -524,15 +525,24 @@ module ocn_host_wr
   assign data_drop_done = w_order_pop && w_head_skip;
   assign cqe_drop_done = w_out_take && w_out.drop && w_out.last;
 
+  // out of reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= 1'b0;
+    end else begin
+      running_r <= 1'b1;
+    end
+  end
+
   // write responses: B is always taken
   assign b_slot = slot_t'(b_id_r);
-  assign o_host_bready = i_rst_n;
+  assign o_host_bready = running_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       b_valid_r <= 1'b0;
     end else begin
-      b_valid_r <= i_host_bvalid;
+      b_valid_r <= i_host_bvalid && o_host_bready;
     end
   end
 

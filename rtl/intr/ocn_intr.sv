@@ -214,6 +214,7 @@ module ocn_intr
 
   // control requests
   logic                           ctl_busy_r;
+  logic                           running_r;
   logic                           ctl_step_r;
   logic                           ctl_apply_r;
   ctl_op_e                        ctl_op_r;
@@ -352,8 +353,17 @@ module ocn_intr
     end
   end
 
+  // out of reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= 1'b0;
+    end else begin
+      running_r <= 1'b1;
+    end
+  end
+
   // clear walk over the function's vectors
-  assign o_intr_clear_ready = i_rst_n && !clear_busy_r && !clear_wait_r;
+  assign o_intr_clear_ready = running_r && !clear_busy_r && !clear_wait_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -840,7 +850,7 @@ module ocn_intr
   end
 
   // control requests: coalescing settings and the tick
-  assign o_ctl_ready = i_rst_n && !ctl_busy_r;
+  assign o_ctl_ready = running_r && !ctl_busy_r;
   assign ctl_vbase = i_func_res[FIDX_W'(ctl_func_r)].vbase;
   assign ctl_vcount = (VEC_W + 1)'(i_func_res[FIDX_W'(ctl_func_r)].vcount);
   assign ctl_vector = ctl_vbase + ctl_index_r[VEC_W-1:0];

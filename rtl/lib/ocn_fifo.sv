@@ -22,16 +22,26 @@ module ocn_fifo #(
   logic [PTR_W-1:0] wr_ptr_r;
   logic [PTR_W-1:0] rd_ptr_r;
   logic [COUNT_W-1:0] count_r;
+  logic running_r;
   logic push;
   logic pop;
 
-  assign o_in_ready = i_rst_n && (count_r != FULL);
+  assign o_in_ready = running_r && (count_r != FULL);
   assign o_out_valid = count_r != '0;
   assign o_out_data = mem_r[rd_ptr_r];
   assign o_count = count_r;
 
   assign push = i_in_valid && o_in_ready;
   assign pop = o_out_valid && i_out_ready;
+
+  // out of reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= 1'b0;
+    end else begin
+      running_r <= 1'b1;
+    end
+  end
 
   // pointers and count
   always_ff @(posedge i_clk) begin
@@ -71,6 +81,8 @@ module ocn_fifo #(
       o_out_data
   ))
   else $error("ocn_fifo: output changed while stalled");
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_in_ready)
+  else $error("ocn_fifo: ready in reset");
 `endif
 
 endmodule

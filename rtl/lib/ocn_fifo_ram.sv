@@ -19,6 +19,7 @@ module ocn_fifo_ram #(
   localparam logic [COUNT_W-1:0] FULL = COUNT_W'(DEPTH);
 
   logic [COUNT_W-1:0] count_r;
+  logic               running_r;
   logic [COUNT_W-1:0] ram_count_r;
   logic [  PTR_W-1:0] wr_ptr_r;
   logic [  PTR_W-1:0] ram_wr_ptr_r;
@@ -38,7 +39,7 @@ module ocn_fifo_ram #(
   logic [  WIDTH-1:0] ram_rd_data;
   logic [        1:0] stage_used;
 
-  assign o_in_ready = i_rst_n && (count_r != FULL);
+  assign o_in_ready = running_r && (count_r != FULL);
   assign o_out_valid = head_valid_r;
   assign o_out_data = head_data_r;
   assign o_count = count_r;
@@ -71,6 +72,15 @@ module ocn_fifo_ram #(
       .i_rd_addr(rd_ptr_r),
       .o_rd_data(ram_rd_data)
   );
+
+  // out of reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= 1'b0;
+    end else begin
+      running_r <= 1'b1;
+    end
+  end
 
   // counts and pointers
   always_ff @(posedge i_clk) begin
@@ -166,6 +176,8 @@ module ocn_fifo_ram #(
       o_out_data
   ))
   else $error("ocn_fifo_ram: output changed while stalled");
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_in_ready)
+  else $error("ocn_fifo_ram: ready in reset");
 `endif
 
 endmodule

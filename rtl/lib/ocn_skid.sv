@@ -14,16 +14,26 @@ module ocn_skid #(
   logic             out_valid_r;
   logic [WIDTH-1:0] out_data_r;
   logic             skid_valid_r;
+  logic             running_r;
   logic [WIDTH-1:0] skid_data_r;
   logic             push;
   logic             pop;
 
-  assign o_in_ready = i_rst_n && !skid_valid_r;
+  assign o_in_ready = running_r && !skid_valid_r;
   assign o_out_valid = out_valid_r;
   assign o_out_data = out_data_r;
 
   assign push = i_in_valid && o_in_ready;
   assign pop = out_valid_r && i_out_ready;
+
+  // out of reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= 1'b0;
+    end else begin
+      running_r <= 1'b1;
+    end
+  end
 
   // valid flags
   always_ff @(posedge i_clk) begin
@@ -64,6 +74,8 @@ module ocn_skid #(
       o_out_data
   ))
   else $error("ocn_skid: output changed while stalled");
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_in_ready)
+  else $error("ocn_skid: ready in reset");
 `endif
 
 endmodule

@@ -182,7 +182,7 @@ module ocn_prp
   );
 
   // no chunk is taken while in reset
-  assign o_prp_chunk_ready = in_skid_ready && i_rst_n;
+  assign o_prp_chunk_ready = in_skid_ready;
 
   // fields the engine does not use, and the victim picker's one-hot form
   /* verilator lint_off UNUSEDSIGNAL */

@@ -214,6 +214,7 @@ module ocn_qctx
   held_rsp_t                 held_in;
   held_rsp_t                 held;
   logic                      held_ready;
+  logic                      running_r;
 
   // function reset walk
   logic       [   FUNCS-1:0] walk_req;
@@ -241,16 +242,25 @@ module ocn_qctx
   assign take_fin = state_r == E_IDLE && fin_valid;
   assign take_held = state_r == E_IDLE && !fin_valid && held_ready;
   assign take_walk = state_r == E_IDLE && !fin_valid && !held_ready && walk_pick_valid;
-  assign take_adm = state_r == E_IDLE && !fin_valid && !held_ready && !walk_pick_valid
+  assign take_adm = running_r && state_r == E_IDLE && !fin_valid && !held_ready && !walk_pick_valid
       && i_adm_create_valid;
-  assign take_ctl  = state_r == E_IDLE && !fin_valid && !held_ready && !walk_pick_valid
+  assign take_ctl  = running_r && state_r == E_IDLE && !fin_valid && !held_ready && !walk_pick_valid
       && !i_adm_create_valid && i_ctl_valid;
 
-  assign o_ctl_ready = i_rst_n && state_r == E_IDLE && !fin_valid && !held_ready
+  // out of reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= 1'b0;
+    end else begin
+      running_r <= 1'b1;
+    end
+  end
+
+  assign o_ctl_ready = running_r && state_r == E_IDLE && !fin_valid && !held_ready
       && !walk_pick_valid && !i_adm_create_valid;
-  assign o_adm_create_ready = i_rst_n && state_r == E_IDLE && !fin_valid && !held_ready
+  assign o_adm_create_ready = running_r && state_r == E_IDLE && !fin_valid && !held_ready
       && !walk_pick_valid;
-  assign o_q_inval_ready = i_rst_n;
+  assign o_q_inval_ready = running_r;
 
   // queue number decode
   assign cqid = req_r.arg1[31:16];

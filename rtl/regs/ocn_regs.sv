@@ -142,6 +142,7 @@ module ocn_regs
   // beat intake
   logic                           acc_valid;
   logic                           acc_ready;
+  logic                           running_r;
   bar_acc_t                       acc;
   logic                           resp_room;
   logic                           acc_take;
@@ -302,11 +303,20 @@ module ocn_regs
       .i_msix_rsp      (i_msix_rsp)
   );
 
+  // out of reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= 1'b0;
+    end else begin
+      running_r <= 1'b1;
+    end
+  end
+
   // Beats enter only with room for them in every queue they may fill, so the
   // pipeline never stalls once a beat is in it.
   assign new_cc = acc.write && acc.word == WORD_CC;
   assign new_msix = acc.word >= WORD_MSIX_FIRST;
-  assign acc_ready = i_rst_n && resp_room && db_room
+  assign acc_ready = running_r && resp_room && db_room
       && 32'(adm_count) + 32'(s1_valid_r && s1_cc) + 32'(s2_valid_r && s2_cc_r) + 32'(new_cc)
       <= ADM_DEPTH
       && 32'(msix_count) + 32'(s1_valid_r && s1_msix) + 32'(s2_valid_r && s2_msix_r)
@@ -631,7 +641,7 @@ module ocn_regs
   );
 
   // control requests: shutdown status
-  assign o_ctl_ready = i_rst_n && (!ctl_rsp_valid_r || i_ctl_rsp_ready);
+  assign o_ctl_ready = running_r && (!ctl_rsp_valid_r || i_ctl_rsp_ready);
   assign ctl_take = i_ctl_valid && o_ctl_ready;
   assign ctl_fidx = FIDX_W'(i_ctl.func);
   assign ctl_ok = i_ctl.op == CTL_SHN_STATUS && 32'(i_ctl.func) < FUNCS && !i_func_flr[ctl_fidx];

@@ -179,9 +179,9 @@ module ocn_regs_bar
   );
 
   // readies stay low through reset
-  assign o_bar_awready = i_rst_n && aw_in_ready;
-  assign o_bar_wready = i_rst_n && w_in_ready;
-  assign o_bar_arready = i_rst_n && ar_in_ready;
+  assign o_bar_awready = aw_in_ready;
+  assign o_bar_wready = w_in_ready;
+  assign o_bar_arready = ar_in_ready;
 
   // burst beats, counted from AxLEN
   assign wr_addr = wr_mid_r ? wr_addr_r : aw_q.addr;

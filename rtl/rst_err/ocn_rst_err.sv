@@ -109,6 +109,7 @@ module ocn_rst_err
 
   // request decode
   logic                       crst_take;
+  logic                       running_r;
   logic          [FIDX_W-1:0] crst_fidx;
   logic                       ctl_take;
   logic          [FIDX_W-1:0] ctl_fidx;
@@ -191,13 +192,22 @@ module ocn_rst_err
   evt_t                       evt_r;
   evt_t                       evt_next;
 
+  // out of reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= 1'b0;
+    end else begin
+      running_r <= 1'b1;
+    end
+  end
+
   // controller reset requests are always taken, a drain in progress absorbs them
-  assign o_crst_req_ready = i_rst_n;
-  assign crst_take = i_crst_req_valid && i_rst_n;
+  assign o_crst_req_ready = running_r;
+  assign crst_take = i_crst_req_valid && running_r;
   assign crst_fidx = FIDX_W'(i_crst_req.func);
 
   // FLR requests: start, take over a controller reset, or follow a reset in its last cycle
-  assign o_ctl_ready = i_rst_n && !imm_valid_r;
+  assign o_ctl_ready = running_r && !imm_valid_r;
   assign ctl_take = i_ctl_valid && o_ctl_ready;
   assign ctl_fidx = FIDX_W'(i_ctl.func);
   assign ctl_is_flr = i_ctl.op == CTL_FLR;

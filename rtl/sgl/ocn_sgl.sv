@@ -131,7 +131,7 @@ module ocn_sgl
       .o_out_data (in_chunk)
   );
 
-  assign o_sgl_chunk_ready = in_skid_ready && i_rst_n;
+  assign o_sgl_chunk_ready = in_skid_ready;
 
   // intake stage: tag match and chunk end
   for (genvar s = 0; s < SGL_SLOTS; s++) begin : g_match

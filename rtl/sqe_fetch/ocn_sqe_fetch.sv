@@ -310,11 +310,11 @@ module ocn_sqe_fetch
   );
 
   // no input is taken while in reset
-  assign o_sq_db_ready = i_rst_n && sq_db_in_ready;
-  assign o_grant_ready = i_rst_n && grant_in_ready;
-  assign o_qbcast_ready = i_rst_n && qbcast_in_ready;
-  assign o_del_mark_ready = i_rst_n && del_mark_in_ready;
-  assign o_ctl_ready = i_rst_n && ctl_in_ready;
+  assign o_sq_db_ready = sq_db_in_ready;
+  assign o_grant_ready = grant_in_ready;
+  assign o_qbcast_ready = qbcast_in_ready;
+  assign o_del_mark_ready = del_mark_in_ready;
+  assign o_ctl_ready = ctl_in_ready;
 
   // abort: local SQID to queue slot
   assign ctl_fidx = ctl_func[FIDX_W-1:0];

@@ -19,6 +19,7 @@ module ocn_tag_free
 
   logic [ NEXT_W-1:0] next_r;
   logic               fresh;
+  logic               running_r;
   logic               take;
   logic               recycled_valid;
   logic               recycled_ready;
@@ -26,9 +27,18 @@ module ocn_tag_free
   tag_t               recycled_tag;
   logic [COUNT_W-1:0] recycled_count;
 
+  // out of reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= 1'b0;
+    end else begin
+      running_r <= 1'b1;
+    end
+  end
+
   // counter first, then the recycled list, and nothing offered in reset
   assign fresh = !next_r[TAG_W];
-  assign o_free_tag_valid = i_rst_n && (fresh || recycled_valid);
+  assign o_free_tag_valid = running_r && (fresh || recycled_valid);
   assign o_free_tag = fresh ? next_r[TAG_W-1:0] : recycled_tag;
   assign take = o_free_tag_valid && i_free_tag_ready;
   assign recycled_ready = take && !fresh;
@@ -66,7 +76,7 @@ module ocn_tag_free
       o_free_tag
   ))
   else $error("ocn_tag_free: free tag changed while stalled");
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_free_tag_valid)
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_free_tag_valid)
   else $error("ocn_tag_free: free tag offered in reset");
 `endif
 

@@ -75,6 +75,7 @@ module ocn_tag_intake
   logic         [SRC_N-1:0] src_grant;
   logic         [SRC_W-1:0] src_index;
   logic                     alloc_go;
+  logic                     running_r;
   logic                     src_open;
   logic                     src_go;
   xfer_msg_t                pick_msg;
@@ -146,9 +147,18 @@ module ocn_tag_intake
       .o_out_data (qb_msg)
   );
 
+  // out of reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= 1'b0;
+    end else begin
+      running_r <= 1'b1;
+    end
+  end
+
   // allocations go first so that a transfer or completion for a freshly
   // dispatched tag can never be handled ahead of the tag's allocation
-  assign o_tag_alloc_ready = i_rst_n && i_room_ok;
+  assign o_tag_alloc_ready = running_r && i_room_ok;
   assign alloc_go = i_tag_alloc_valid && o_tag_alloc_ready;
 
   // Round robin over the other sources. A release pushes no output queue and
@@ -260,7 +270,7 @@ module ocn_tag_intake
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       alloc_go && !o_seen |-> {1'b0, i_tag_alloc.tag} == alloc_mark_r)
   else $error("ocn_tag_intake: fresh tags allocated out of order");
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_tag_alloc_ready)
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_tag_alloc_ready)
   else $error("ocn_tag_intake: allocation taken in reset");
 `endif
 

@@ -42,6 +42,7 @@ module tb_buf_axi;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic rst_n_seen = 1'b1;
   always #5 clk = ~clk;
 
   logic                    rd_valid;
@@ -570,15 +571,17 @@ module tb_buf_axi;
       fail("client output high in reset");
   endtask
 
+  // outputs follow the reset sampled at the edge that began the cycle
   always @(negedge clk) begin
-    if (!rst_n) check_reset_outputs();
+    if (!rst_n_seen) check_reset_outputs();
   end
 
   always @(posedge clk) begin
     cycle++;
     if (cycle > WATCHDOG) fail("watchdog");
-    if (!rst_n) begin
-      check_reset_outputs();
+    rst_n_seen <= rst_n;
+    if (!rst_n || !rst_n_seen) begin
+      if (!rst_n_seen) check_reset_outputs();
       clear_models();
       arready <= 1'b0;
       awready <= 1'b0;
@@ -590,7 +593,7 @@ module tb_buf_axi;
       wdata_valid <= 1'b0;
       rdata_ready <= 1'b0;
       b_ready <= 1'b0;
-      if (release_next) begin
+      if (release_next && rst_n) begin
         release_next = 1'b0;
         expect_first = 1'b1;
         drive_rd(1'b1);

@@ -1086,6 +1086,10 @@ module tb_cpl;
     rst_n = 1'b1;
     offer_at_reset = 1'b0;
     #1;
+    if (cpl_ready || db_ready || qb_ready || sqh_ready || flush_ready)
+      fail("a ready rose before the edge that samples the end of reset");
+    @(posedge clk);
+    #1;
     if (!cpl_ready || !db_ready || !qb_ready || !sqh_ready || !flush_ready)
       fail("a ready is low in the first cycle after reset");
     if (!qb_valid) fail("create not presented in the first cycle after reset");

@@ -1528,7 +1528,10 @@ module tb_fetch_arb;
     drv_en = 1'b1;
     @(negedge clk);
     rst_n = 1'b1;
-    tick();
+    #1;
+    if (notify_ready || qb_ready || ctl_ready)
+      fail("ready before the edge that samples the end of reset");
+    tick(2);
     if (!valid_m[ioq(51, 0)] || st[ioq(51, 0)] != M_QUEUED || ctl_drv.size() != 0)
       fail("inputs not taken in the first cycle after reset");
     tick(3);

@@ -824,6 +824,10 @@ module tb_fw_if;
     repeat (25) @(posedge clk);
     do_reset(16, 1'b1);
     #1;
+    if (fw_ctl_ready || fx_in_ready || bx_in_ready)
+      fail("a ready rose before the edge that samples the end of reset");
+    @(posedge clk);
+    #1;
     if (!(fw_ctl_ready && fx_in_ready && bx_in_ready))
       fail("a ready is low in the first cycle after reset");
     if (!(fw_ctl_valid && fx_in_valid && bx_in_valid)) fail("offer not presented at reset end");

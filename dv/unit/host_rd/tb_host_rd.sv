@@ -35,6 +35,7 @@ module tb_host_rd;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic rst_n_seen = 1'b1;
   always #5 clk = ~clk;
 
   // client ports
@@ -490,16 +491,18 @@ module tb_host_rd;
     end
   endtask
 
+  // outputs follow the reset sampled at the edge that began the cycle
   always @(negedge clk) begin
-    if (!rst_n) check_reset_outputs();
+    if (!rst_n_seen) check_reset_outputs();
   end
 
   // one process per edge keeps the model updates in order
   always @(posedge clk) begin
     cycle++;
     if (cycle > WATCHDOG) fail("watchdog");
-    if (!rst_n) begin
-      check_reset_outputs();
+    rst_n_seen <= rst_n;
+    if (!rst_n || !rst_n_seen) begin
+      if (!rst_n_seen) check_reset_outputs();
       clear_models();
       arready <= 1'b0;
       rvalid  <= 1'b0;
@@ -507,7 +510,7 @@ module tb_host_rd;
         req_valid[c]   <= 1'b0;
         rdata_ready[c] <= 1'b0;
       end
-      if (release_next) begin
+      if (release_next && rst_n) begin
         release_next = 1'b0;
         expect_first = 1'b1;
         drive_req(CL_FETCH, 1'b1);

@@ -43,6 +43,7 @@ module tb_host_wr;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic rst_n_seen = 1'b1;
   always #5 clk = ~clk;
 
   logic                      aw_valid[CLIENTS];
@@ -457,15 +458,17 @@ module tb_host_wr;
     end
   endtask
 
+  // outputs follow the reset sampled at the edge that began the cycle
   always @(negedge clk) begin
-    if (!rst_n) check_reset_outputs();
+    if (!rst_n_seen) check_reset_outputs();
   end
 
   always @(posedge clk) begin
     cycle++;
     if (cycle > WATCHDOG) fail("watchdog");
-    if (!rst_n) begin
-      check_reset_outputs();
+    rst_n_seen <= rst_n;
+    if (!rst_n || !rst_n_seen) begin
+      if (!rst_n_seen) check_reset_outputs();
       clear_models();
       awready <= 1'b0;
       wready  <= 1'b0;
@@ -475,7 +478,7 @@ module tb_host_wr;
         w_valid[c]  <= 1'b0;
         b_ready[c]  <= 1'b0;
       end
-      if (release_next) begin
+      if (release_next && rst_n) begin
         release_next = 1'b0;
         expect_first = 1'b1;
         drive_aw(CL_CQE, 1'b1);

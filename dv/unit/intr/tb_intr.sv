@@ -952,6 +952,10 @@ module tb_intr;
     repeat (5) @(posedge clk);
     do_reset(1'b1);
     #1;
+    if (ctl_ready || acc_ready || evt_in_ready || clear_ready)
+      fail("a ready rose before the edge that samples the end of reset");
+    @(posedge clk);
+    #1;
     if (!ctl_ready || !acc_ready || !evt_in_ready || !clear_ready)
       fail("a ready is low in the first cycle after reset");
     if (!evt_in_valid || !acc_valid) fail("first-cycle accesses not presented");

@@ -17,6 +17,7 @@ module tb_lib_fifo_harness #(
   localparam int WINDOW = STALL_START - SETTLE;
 
   logic               rst_n;
+  logic               rst_n_prev;
   logic               in_valid;
   logic               in_ready;
   logic [  WIDTH-1:0] in_data;
@@ -95,6 +96,7 @@ module tb_lib_fifo_harness #(
     out_percent = 50;
     errors = 0;
     rst_n = 1'b0;
+    rst_n_prev = 1'b0;
     in_valid = 1'b0;
     out_ready = 1'b0;
     in_data = '0;
@@ -107,15 +109,17 @@ module tb_lib_fifo_harness #(
     int reset_next;
     cycle <= cycle + 1;
 
-    // checks against the model for the cycle just ended
+    // checks against the model for the cycle just ended, whose ready follows
+    // the reset sampled at the edge that began it
+    rst_n_prev <= rst_n;
+    if (cycle != 0 && in_ready != (rst_n_prev && model.size() < DEPTH)) begin
+      fail($sformatf("ready %0d with %0d of %0d held", in_ready, model.size(), DEPTH));
+    end
     if (!rst_n) begin
       model.delete();
     end else begin
       if (count != COUNT_W'(model.size())) begin
         fail($sformatf("count %0d, model holds %0d", count, model.size()));
-      end
-      if (in_ready != (model.size() < DEPTH)) begin
-        fail($sformatf("ready %0d with %0d of %0d held", in_ready, model.size(), DEPTH));
       end
       if (out_valid && model.size() == 0) begin
         fail("valid while empty");

@@ -11,6 +11,7 @@ module tb_lib_skid;
 
   logic             clk;
   logic             rst_n;
+  logic             rst_n_prev;
   logic             in_valid;
   logic             in_ready;
   logic [WIDTH-1:0] in_data;
@@ -66,6 +67,7 @@ module tb_lib_skid;
     out_percent = 50;
     errors = 0;
     rst_n = 1'b0;
+    rst_n_prev = 1'b0;
     in_valid = 1'b0;
     out_ready = 1'b0;
     in_data = '0;
@@ -77,13 +79,15 @@ module tb_lib_skid;
     int reset_next;
     cycle <= cycle + 1;
 
-    // checks against the model for the cycle just ended
+    // checks against the model for the cycle just ended, whose ready follows
+    // the reset sampled at the edge that began it
+    rst_n_prev <= rst_n;
+    if (cycle != 0 && in_ready != (rst_n_prev && model.size() < 2)) begin
+      fail($sformatf("ready %0d with %0d held", in_ready, model.size()));
+    end
     if (!rst_n) begin
       model.delete();
     end else begin
-      if (in_ready != (model.size() < 2)) begin
-        fail($sformatf("ready %0d with %0d held", in_ready, model.size()));
-      end
       if (out_valid != (model.size() != 0)) begin
         fail($sformatf("valid %0d with %0d held", out_valid, model.size()));
       end

@@ -1046,6 +1046,10 @@ module tb_qctx;
     // a request and a lookup in the first cycle after reset
     @(negedge clk);
     rst_n = 1;
+    #0.5;
+    if (o_ctl_ready || o_adm_create_ready || o_q_inval_ready)
+      fail("ready before the edge that samples the end of reset");
+    @(negedge clk);
     i_ctl_valid = 1;
     i_ctl = mk_req(CTL_CQ_CREATE, 0, 1, 64'hA000_0000, cq_arg1(7, 0, 1));
     i_db_ctx_rd_valid = 1;
@@ -1085,6 +1089,9 @@ module tb_qctx;
     bcast_log.delete();
     model_reset();
     rst_n = 1;
+    #0.5;
+    if (o_ctl_ready) fail("control ready before the edge that samples the end of the second reset");
+    @(negedge clk);
     i_ctl_valid = 1;
     i_ctl = mk_req(CTL_CQ_CREATE, 0, 2, 64'hB000_0000, cq_arg1(7, 0, 1));
     @(posedge clk);

@@ -1374,7 +1374,11 @@ module tb_regs;
     // an access in the first cycle after reset
     @(negedge clk);
     rst_n = 1;
-    gaps  = 0;
+    #0.5;
+    if (o_bar_awready || o_bar_wready || o_bar_arready || o_ctl_ready)
+      fail("ready before the edge that samples the end of reset");
+    @(negedge clk);
+    gaps = 0;
     begin
       logic [63:0] d[$];
       d.push_back({4'h0, 12'h5, 4'h0, 12'h6, 32'h0});
@@ -1445,6 +1449,9 @@ module tb_regs;
       i_func_rst = '0;
       i_func_flr = '0;
       rst_n = 1;
+      #0.5;
+      if (o_bar_arready) fail("AR ready before the edge that samples the end of the second reset");
+      @(negedge clk);
       r_seq_beats.push_back(r_issued);
       ar_q.push_back('{id: 8'(r_issued), addr: 22'((8 << 16) | OFF_CSTS), len: 0, size: 3,
                      burst: 1});

@@ -742,7 +742,11 @@ module tb_rst_err;
       fail("outputs during reset");
     // an FLR and a controller reset offered in the first cycle after reset
     rst_n = 1;
-    gaps  = 0;
+    #0.5;
+    if (o_ctl_ready || o_crst_req_ready)
+      fail("ready before the edge that samples the end of reset");
+    @(negedge clk);
+    gaps = 0;
     ctl_q.push_back(flr_req(9, 'h9));
     crst_q.push_back(10);
     i_ctl_valid = 1;
@@ -775,6 +779,9 @@ module tb_rst_err;
     ctl_q.delete();
     model_reset();
     rst_n = 1;
+    #0.5;
+    if (o_ctl_ready) fail("FLR ready before the edge that samples the end of the second reset");
+    @(negedge clk);
     ctl_q.push_back(flr_req(21, 2));
     i_ctl_valid = 1;
     i_ctl = ctl_q[0];

@@ -1377,10 +1377,13 @@ module tb_sgl;
     x.sent = 4096;
     inject_hold = 1;
     @(posedge clk);
+    rst_n <= 1'b1;
+    #0.5;
+    if (chunk_ready) fail("hwreset: chunk ready before the edge that samples the end of reset");
+    @(posedge clk);
     start(x);
     chunk <= c;
     chunk_valid <= 1'b1;
-    rst_n <= 1'b1;
     @(posedge clk);
     if (!(chunk_valid && chunk_ready))
       fail("hwreset: chunk not taken in the first cycle after reset");

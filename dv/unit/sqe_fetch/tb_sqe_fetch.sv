@@ -1324,7 +1324,10 @@ module tb_sqe_fetch;
     drv_en = 1'b1;
     @(negedge clk);
     rst_n = 1'b1;
-    tick();
+    #1;
+    if (sq_db_ready || grant_ready || qb_ready || mark_ready || ctl_ready)
+      fail("ready before the edge that samples the end of reset");
+    tick(2);
     if (!exists_m[20] || hist[20].size() < 2 || grant_q.size() + grants_func[1] == 0)
       fail("inputs not taken in the first cycle after reset");
     create(21, 8);
