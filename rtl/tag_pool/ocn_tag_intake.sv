@@ -89,6 +89,7 @@ module ocn_tag_intake
   logic         [SRC_N-1:0] src_grant;
   logic         [SRC_W-1:0] src_index;
   logic                     alloc_go;
+  logic                     running_r;
   logic                     msg_open;
   logic                     src_go;
   xfer_msg_t                pick_msg;
@@ -160,6 +161,15 @@ module ocn_tag_intake
       .o_out_data (qb_msg)
   );
 
+  // out of reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= 1'b0;
+    end else begin
+      running_r <= 1'b1;
+    end
+  end
+
   // Transfer ends carry no source, so each end looks up the source of its tag
   // before it competes, to need room only in that source's done queue.
   assign end_take  = src_go && src_grant[SRC_END];
@@ -205,7 +215,7 @@ module ocn_tag_intake
   // A waiting SQ create goes ahead of allocations. Its count clear would
   // otherwise erase the count of an allocation of the new SQ taken first.
   assign qb_create = qb_valid && qb_msg.kind == QB_SQ_CREATE;
-  assign o_tag_alloc_ready = i_rst_n && !qb_create && (i_tag_alloc.kind != TA_ERROR || i_room.cpl);
+  assign o_tag_alloc_ready = running_r && !qb_create && (i_tag_alloc.kind != TA_ERROR || i_room.cpl);
   assign alloc_go = i_tag_alloc_valid && o_tag_alloc_ready;
 
   // Round robin over the other sources. A message can reach the input ahead
@@ -333,7 +343,7 @@ module ocn_tag_intake
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       alloc_go && !o_seen |-> {1'b0, i_tag_alloc.tag} == alloc_mark_r)
   else $error("ocn_tag_intake: fresh tags allocated out of order");
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_tag_alloc_ready)
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_tag_alloc_ready)
   else $error("ocn_tag_intake: allocation taken in reset");
 `endif
 
