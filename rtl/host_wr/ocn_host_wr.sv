@@ -257,18 +257,26 @@ module ocn_host_wr
     assign in_req.req = aw_req[client];
     assign in_req.len = burst_len(aw_req[client].addr[OFFSET_W-1:0], aw_req[client].length);
 
-    ocn_skid #(
-        .WIDTH($bits(wr_req_t))
-    ) u_aw_q (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_in_valid (aw_valid[client]),
-        .o_in_ready (aw_in_ready[client]),
-        .i_in_data  (in_req),
-        .o_out_valid(q_valid[client]),
-        .i_out_ready(pick[client]),
-        .o_out_data (q_req[client])
-    );
+    // An MSI-X request is taken only into the AW register, because the
+    // interrupt unit withdraws a request whose vector is masked before then.
+    if (client == CL_MSIX) begin : g_direct
+      assign q_valid[client] = aw_valid[client];
+      assign q_req[client] = in_req;
+      assign aw_in_ready[client] = pick[client];
+    end else begin : g_queued
+      ocn_skid #(
+          .WIDTH($bits(wr_req_t))
+      ) u_aw_q (
+          .i_clk      (i_clk),
+          .i_rst_n    (i_rst_n),
+          .i_in_valid (aw_valid[client]),
+          .o_in_ready (aw_in_ready[client]),
+          .i_in_data  (in_req),
+          .o_out_valid(q_valid[client]),
+          .i_out_ready(pick[client]),
+          .o_out_data (q_req[client])
+      );
+    end
 
     assign client_ok[client] = q_valid[client] && free_r != '0 &&
         client_count_r[client] != CAP_W'(CLIENT_CAP[client]);

@@ -166,6 +166,8 @@ module tb_host_wr;
   longint b_count[CLIENTS];
   longint b_errs = 0;
   bit b_busy = 1'b0;
+  bit withdraw_msix = 1'b0;
+  int msix_taken = 0;
 
   // writes of functions in reset: dropped ones, and those still issued on AW
   int dropped[CLIENTS] = '{0, 0, 0};
@@ -523,6 +525,7 @@ module tb_host_wr;
         end
       end
       match_w();
+      if (aw_valid[CL_MSIX] && aw_ready[CL_MSIX]) msix_taken++;
       for (int c = 0; c < CLIENTS; c++) begin
         if (aw_valid[c] && aw_ready[c]) take_client_aw(c);
         if (w_valid[c] && w_ready[c]) take_client_w(c);
@@ -538,6 +541,7 @@ module tb_host_wr;
         if (!w_valid[c] || w_ready[c]) drive_w(c);
         b_ready[c] <= rand_range(0, 99) < b_rdy_pct[c];
       end
+      if (withdraw_msix && !(aw_valid[CL_MSIX] && aw_ready[CL_MSIX])) aw_valid[CL_MSIX] <= 1'b0;
     end
   end
 
@@ -671,6 +675,22 @@ module tb_host_wr;
         fail("data went ahead of waiting CQE and MSI-X writes");
     end
     wait_drain("priority");
+
+    // An MSI-X request is taken only as it enters the AW register, so while
+    // the host holds AWREADY low at most the register's two are taken, and a
+    // request withdrawn before then never reaches AW.
+    awready_pct = 0;
+    msix_taken = 0;
+    start_all(0, 0, 4);
+    wait_cycles(100);
+    $display("MSI-X requests taken with AWREADY held low: %0d", msix_taken);
+    if (msix_taken > AW_BUFFER) fail("MSI-X request taken ahead of the AW register");
+    to_send[CL_MSIX] = 0;
+    withdraw_msix = 1'b1;
+    wait_cycles(2);
+    withdraw_msix = 1'b0;
+    awready_pct = 100;
+    wait_drain("withdrawn MSI-X request");
 
     // reset in mid-traffic, then traffic again
     awready_pct = 80;
