@@ -250,8 +250,8 @@ delete of the function has finished, which also means that its delete
 marker has left the parser. A delete that finishes while its function is in
 reset is not answered at once. Its response is queued and sent once
 ``func_rst`` of the function is low again. The interrupt clear step ends
-only when the function has no MSI-X write queued in ``ocn_intr`` or awaiting
-its response.
+only when the function has no MSI-X write owed or queued in ``ocn_intr`` or
+awaiting its response.
 
 ``credit_idle`` is high while the function holds no tag credit in the
 arbiter. A credit is taken at the grant and comes back either unused with
@@ -660,8 +660,8 @@ Interrupt unit
 ~~~~~~~~~~~~~~
 
 ``ocn_intr`` passes CQE events, the coalescing sweep, MSI-X table and PBA
-accesses, coalescing settings and the interrupt clear walk through one
-pipeline, at one operation per cycle.
+accesses, coalescing settings, sends and the interrupt clear walk through
+one pipeline, at one operation per cycle.
 
 =====  ============================================================
 Stage  Work
@@ -669,16 +669,17 @@ Stage  Work
 0      picks the operation, reads the coalescing RAM, decodes the
        vector into one-hot group and entry selects
 1      reads and writes the per-vector flags, decides whether the
-       vector fires or sends its pending bit
+       vector fires, and counts the writes it owes
 2      reads the table entry and writes it back, queues the MSI-X
-       write and registers the read answer
+       write of a send and registers the read answer
 =====  ============================================================
 
-The per-vector flags (mask, PBA, written and coalescing valid) are flops.
-Stage 1 selects them with the one-hot selects registered at issue, 16 groups
-of 64 vectors, so that no select drives more than about a hundred gates.
+The per-vector flags (mask, PBA, written, coalescing valid and owed) are
+flops. Stage 1 selects them with the one-hot selects registered at issue, 16
+groups of 64 vectors, so that no select drives more than about a hundred
+gates.
 
-The coalescing RAM holds the settings and the state of a vector in one 44-bit
+The coalescing RAM holds the settings and the state of a vector in one 52-bit
 word, which the RAM wrapper does not fold, so its writes need no lane mask. A
 word of a vector whose valid flag is clear reads as the default settings and
 an idle state. Every write carries the whole word and reaches the RAM one
@@ -691,16 +692,40 @@ stage 2 with the entry read in stage 1 and written back whole, and the entry
 written in the cycle before is forwarded. An entry that was never written
 reads as zero, and so does any part of it not yet written.
 
-``ocn_intr`` keeps up to 4 decided MSI-X writes queued and up to 16 issued
-writes awaiting their responses, shared by all vectors. A vector has no
-limit of its own, so one vector can have several writes outstanding.
+A firing of an unmasked vector, or its pending bit found with the vector
+unmasked, does not queue a write. It adds one to the count of writes the
+vector owes, kept in its coalescing word, and sets its owed flag. A vector
+that is masked when an operation meets it with writes owed clears the count
+and sets its PBA bit instead. CQE events therefore never wait for the host
+port, and each owed write still stands for exactly one firing. Firings, and
+the sweep with them, wait only once the owed total, with the two counts
+still on their way to it, would pass 254, which keeps every count within its
+8-bit field.
+
+A send operation takes one owed write of a vector. The owed flags are
+searched in turn from the vector sent last, a group of 64 first and the
+vector within it in the next cycle, so a function's backlog delays another
+function's write by at most one send per owed vector ahead of it in the
+turn. Sends and CQE events alternate when both wait. Stage 2 reads the
+entry for a send and queues the write in ``ocn_intr_send``, which holds up
+to 4 writes. A queued write is withdrawn, and sets the PBA bit of its
+vector, when a table write masks the vector or when ``i_func_mask`` or
+``i_msix_en`` of its function masks it, the levels being registered once.
+An FLR clear of the vector drops it without a PBA bit.
+
+``ocn_host_wr`` takes an MSI-X request only as it enters its AW register,
+so a withdrawn write never reaches the host. The W beat of each write
+waits in a queue of 16 behind its AW, and the next AW does not wait for it.
+Up to 16 issued writes await their responses, shared by all vectors.
 
 Each CQE write response with IEN set queues an event for ``ocn_intr`` and
 is reported on ``intr_push``. ``ocn_intr`` counts these events per function
 until it picks or drops them, and its clear step for a function in reset
 ends only when that count is zero. Otherwise an event of a CQE posted before
 the reset, still queued when the reset ends, would fire its vector or set its
-pending bit after the end.
+pending bit after the end. The clear step also waits until no vector of the
+function owes a write. A controller reset keeps the owed counts, which are
+sent during the drain, and an FLR clears them.
 
 Host and buffer ports
 ~~~~~~~~~~~~~~~~~~~~~

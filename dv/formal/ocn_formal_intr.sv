@@ -27,7 +27,7 @@ module ocn_formal_intr
 );
 
   localparam int FUNCS = 1;
-  localparam int OWED_W = 5;
+  localparam int B_OWED_W = 5;
   localparam int USED_VEC = 4;
 
   logic i_rst_n;
@@ -112,14 +112,14 @@ module ocn_formal_intr
   logic aw_take;
 
   assign evt_take = i_intr_evt_valid && o_intr_evt_ready;
-  assign aw_take = o_msix_aw_valid && i_msix_aw_ready;
-  assign w_take = o_msix_w_valid && i_msix_w_ready;
-  assign b_take = i_msix_b_valid && o_msix_b_ready;
+  assign aw_take  = o_msix_aw_valid && i_msix_aw_ready;
+  assign w_take   = o_msix_w_valid && i_msix_w_ready;
+  assign b_take   = i_msix_b_valid && o_msix_b_ready;
 
   // The completion engine counts an event in when it queues it, a cycle or
   // more before the event arrives here, with at most two queued.
   logic [1:0] queued_r;
-  logic [OWED_W-1:0] b_owed_r;
+  logic [B_OWED_W-1:0] b_owed_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -127,18 +127,19 @@ module ocn_formal_intr
       b_owed_r <= '0;
     end else begin
       queued_r <= queued_r + 2'(i_intr_push_valid) - 2'(evt_take);
-      b_owed_r <= b_owed_r + OWED_W'(w_take) - OWED_W'(b_take);
+      b_owed_r <= b_owed_r + B_OWED_W'(w_take) - B_OWED_W'(b_take);
     end
   end
 
   // watched vector, fixed for the run
+  localparam int CREDIT_W = OWED_W + 2;
   vec_t watch_r;
-  logic [2:0] credit_r;
+  logic [CREDIT_W-1:0] credit_r;
   logic [2:0] decided_r;
   logic watch_cqe_op;
-  logic watch_decide;
   logic watch_queue;
   logic watch_aw;
+  logic watch_withdraw;
 
   // taken in the reset cycle and held, which makes it a free constant
   always_ff @(posedge i_clk) begin
@@ -147,26 +148,27 @@ module ocn_formal_intr
     end
   end
 
-  // a CQE operation of the vector enters the pipeline, a write is decided,
-  // queued and put on AW
+  // a CQE operation of the vector enters the pipeline, and a write of it is
+  // queued, put on AW or withdrawn
   assign watch_cqe_op = u_dut.pick_cqe && u_dut.cqe.vector == watch_r;
-  assign watch_decide = u_dut.s1_valid_r && u_dut.s1_send && u_dut.s1_r.vector == watch_r;
   assign watch_queue = u_dut.s2_send_r && u_dut.s2_r.vector == watch_r;
-  assign watch_aw = aw_take && u_dut.u_send.head.local_vector == watch_r;
+  assign watch_aw = aw_take && u_dut.u_send.head.msg.vector == watch_r;
+  assign watch_withdraw = u_dut.u_send.head_cancel && u_dut.u_send.head.msg.vector == watch_r;
 
-  // Each CQE operation of the vector pays for one write. The count saturates,
-  // which can only make the check stricter.
+  // Each CQE operation of the vector pays for one write. The count saturates
+  // above any number of writes the vector can hold, which can only make the
+  // check stricter.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       credit_r  <= '0;
       decided_r <= '0;
     end else begin
-      if (watch_cqe_op && !watch_decide && credit_r != '1) begin
+      if (watch_cqe_op && !watch_aw && credit_r != '1) begin
         credit_r <= credit_r + 1'b1;
-      end else if (watch_decide && !watch_cqe_op && credit_r != '0) begin
+      end else if (watch_aw && !watch_cqe_op && credit_r != '0) begin
         credit_r <= credit_r - 1'b1;
       end
-      decided_r <= decided_r + 3'(watch_queue) - 3'(watch_aw);
+      decided_r <= decided_r + 3'(watch_queue) - 3'(watch_aw || watch_withdraw);
     end
   end
 
@@ -199,15 +201,14 @@ module ocn_formal_intr
     end
   end
 
-  // the writes decided for the vector never outnumber its CQE operations,
-  // and every MSI-X write put on AW was decided
+  // the writes of the vector never outnumber its CQE operations, every MSI-X
+  // write put on AW was decided, and none goes out while the entry is masked
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
-      if (watch_decide) begin
-        assert (credit_r != '0);
-      end
       if (watch_aw) begin
+        assert (credit_r != '0);
         assert (decided_r != '0);
+        assert (!u_dut.mask_r[watch_r]);
       end
     end
   end
@@ -215,34 +216,48 @@ module ocn_formal_intr
   // helper invariants for the unbounded proof
   logic last_hit;
   logic prev_hit;
-  logic arch_active;
-  logic [1:0] owed;
+  coal_entry_t arch_entry;
+  coal_state_t arch_state;
+  logic arch_ok;
+  logic [CREDIT_W-1:0] writes_held;
   logic [2:0] queued_watch;
 
   assign last_hit = u_dut.last_wr_valid_r && u_dut.last_wr_vector_r == watch_r;
   assign prev_hit = u_dut.prev_wr_valid_r && u_dut.prev_wr_vector_r == watch_r;
-  assign arch_active = last_hit ? u_dut.last_wr_entry_r.state.active :
-      coal_entry_t'(u_dut.u_coal.g_flop.mem[watch_r]).state.active;
-  assign owed = 2'(u_dut.s1_valid_r && u_dut.s1_r.kind == IOP_CQE && u_dut.s1_r.vector == watch_r)
-      + 2'(u_dut.pba_r[watch_r]) + 2'(u_dut.state_ok_r[watch_r] && arch_active);
+  assign arch_entry = last_hit ? u_dut.last_wr_entry_r : u_dut.u_coal.g_flop.mem[watch_r];
+  assign arch_state = arch_entry.state;
+  assign arch_ok = last_hit || u_dut.state_ok_r[watch_r];
 
   always_comb begin
     queued_watch = '0;
     for (int i = 0; i < 4; i++) begin
-      if (3'(i) < 3'(u_dut.u_send.u_msg_q.count_r) &&
-          msix_msg_t'(u_dut.u_send.u_msg_q.mem_r[2'(u_dut.u_send.u_msg_q.rd_ptr_r + 2'(i))]).local_vector == watch_r) begin
+      if (3'(i) < 3'(u_dut.u_send.count_r) && u_dut.u_send.slot_r[i].msg.vector == watch_r) begin
         queued_watch = queued_watch + 1'b1;
       end
     end
-    if (u_dut.u_send.aw_sent_r && u_dut.u_send.head.local_vector == watch_r) begin
-      queued_watch = queued_watch - 1'b1;
-    end
   end
+
+  assign writes_held = CREDIT_W'(u_dut.s1_valid_r && u_dut.s1_r.kind == IOP_CQE && u_dut.s1_r.vector == watch_r)
+      + CREDIT_W'(u_dut.pba_r[watch_r]) + CREDIT_W'(arch_ok && arch_state.active)
+      + (arch_ok ? CREDIT_W'(arch_state.owed) : '0) + CREDIT_W'(watch_queue)
+      + CREDIT_W'(queued_watch);
 
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
-      assert ({1'b0, credit_r} >= 4'(owed));
+      assert (credit_r >= writes_held);
       assert (decided_r == queued_watch);
+      assert (!u_dut.bar_valid_r || u_dut.bar_op_r.kind inside {IOP_TABLE_RD, IOP_TABLE_WR, IOP_PBA_RD});
+      assert (!u_dut.s2_send_r || (u_dut.s2_valid_r && u_dut.s2_r.kind == IOP_SEND));
+      assert (!(watch_queue && u_dut.mask_r[watch_r]));
+      for (int i = 0; i < 4; i++) begin
+        if (3'(i) < 3'(u_dut.u_send.count_r) && u_dut.u_send.slot_r[i].msg.vector == watch_r &&
+            u_dut.mask_r[watch_r]) begin
+          assert (u_dut.u_send.slot_r[i].pend || u_dut.u_send.slot_r[i].drop);
+        end
+      end
+      assert (3'(u_dut.u_send.count_r) + 3'(u_dut.s1_valid_r && u_dut.s1_r.kind == IOP_SEND) +
+              3'(u_dut.s2_valid_r && u_dut.s2_r.kind == IOP_SEND) <= 3'd4);
+      assert (u_dut.owed_r[watch_r] == (arch_ok && arch_state.owed != '0));
       if (u_dut.s1_valid_r && u_dut.s1_r.vector == watch_r && !last_hit && !prev_hit) begin
         assert (u_dut.u_coal.o_rd_data == u_dut.u_coal.g_flop.mem[watch_r]);
       end
@@ -253,8 +268,9 @@ module ocn_formal_intr
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
       cover (watch_aw);
-      cover (watch_decide && u_dut.s1_r.kind == IOP_SWEEP);
-      cover (watch_decide && u_dut.s1_r.kind == IOP_TABLE_WR);
+      cover (watch_withdraw);
+      cover (u_dut.s1_owe && u_dut.s1_r.kind == IOP_SWEEP && u_dut.s1_r.vector == watch_r);
+      cover (u_dut.s1_owe && u_dut.s1_r.kind == IOP_TABLE_WR && u_dut.s1_r.vector == watch_r);
     end
   end
 

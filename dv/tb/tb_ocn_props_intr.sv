@@ -6,29 +6,29 @@ module tb_ocn_props_intr
 #(
     parameter int FUNCS = NUM_FUNC
 ) (
-    input logic                   i_clk,
-    input logic                   i_rst_n,
-    input logic                   i_intr_evt_valid,
-    input logic                   o_intr_evt_ready,
-    input intr_evt_t              i_intr_evt,
-    input logic                   i_intr_push_valid,
-    input func_t                  i_intr_push_func,
-    input logic                   o_msix_aw_valid,
-    input logic                   i_msix_aw_ready,
-    input logic                   o_msix_w_valid,
-    input logic                   i_msix_w_ready,
-    input logic                   i_msix_b_valid,
-    input logic                   o_msix_b_ready,
-    input logic                   pick_cqe,
-    input intr_evt_t              cqe,
-    input logic                   s1_valid_r,
-    input logic                   s1_send,
-    input intr_op_t               s1_r,
-    input logic                   s2_send_r,
-    input intr_late_t             s2_r,
-    input vec_t                   send_head_vector,
-    input func_t                  send_head_func,
-    input func_res_t  [FUNCS-1:0] i_func_res
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input logic                     i_intr_evt_valid,
+    input logic                     o_intr_evt_ready,
+    input intr_evt_t                i_intr_evt,
+    input logic                     i_intr_push_valid,
+    input func_t                    i_intr_push_func,
+    input logic                     o_msix_aw_valid,
+    input logic                     i_msix_aw_ready,
+    input logic                     o_msix_w_valid,
+    input logic                     i_msix_w_ready,
+    input logic                     i_msix_b_valid,
+    input logic                     o_msix_b_ready,
+    input logic                     pick_cqe,
+    input intr_evt_t                cqe,
+    input logic                     s2_send_r,
+    input intr_late_t               s2_r,
+    input vec_t                     send_head_vector,
+    input func_t                    send_head_func,
+    input logic                     send_withdraw,
+    input logic       [NUM_VEC-1:0] mask_r,
+    input logic       [  FUNCS-1:0] i_msix_en,
+    input logic       [  FUNCS-1:0] i_func_mask
 );
 
   localparam int FIDX_W = (FUNCS > 1) ? $clog2(FUNCS) : 1;
@@ -37,13 +37,22 @@ module tb_ocn_props_intr
   logic aw_take;
   logic w_take;
   logic b_take;
-  vec_t aw_vector;
+  logic [FUNCS-1:0] msix_en_r;
+  logic [FUNCS-1:0] func_mask_r;
+  logic func_off_past;
 
   assign evt_take = i_intr_evt_valid && o_intr_evt_ready;
-  assign aw_take = o_msix_aw_valid && i_msix_aw_ready;
-  assign w_take = o_msix_w_valid && i_msix_w_ready;
-  assign b_take = i_msix_b_valid && o_msix_b_ready;
-  assign aw_vector = i_func_res[FIDX_W'(send_head_func)].vbase + send_head_vector;
+  assign aw_take  = o_msix_aw_valid && i_msix_aw_ready;
+  assign w_take   = o_msix_w_valid && i_msix_w_ready;
+  assign b_take   = i_msix_b_valid && o_msix_b_ready;
+
+  // the levels a cycle ago, which the queued writes have been marked with
+  always_ff @(posedge i_clk) begin
+    msix_en_r   <= i_msix_en;
+    func_mask_r <= i_func_mask;
+  end
+
+  assign func_off_past = func_mask_r[FIDX_W'(send_head_func)] || !msix_en_r[FIDX_W'(send_head_func)];
 
   int queued_r [  FUNCS];
   int b_owed_r;
@@ -69,9 +78,9 @@ module tb_ocn_props_intr
       // each CQE operation pays for one write of its vector
       for (int v = 0; v < NUM_VEC; v++) begin
         credit_r[v] <= credit_r[v] + int'(pick_cqe && cqe.vector == vec_t'(v))
-            - int'(s1_valid_r && s1_send && s1_r.vector == vec_t'(v));
+            - int'(aw_take && send_head_vector == vec_t'(v));
         decided_r[v] <= decided_r[v] + int'(s2_send_r && s2_r.vector == vec_t'(v))
-            - int'(aw_take && aw_vector == vec_t'(v));
+            - int'((aw_take || send_withdraw) && send_head_vector == vec_t'(v));
       end
     end
   end
@@ -83,13 +92,17 @@ module tb_ocn_props_intr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_msix_b_valid |-> b_owed_r > 0)
   else $error("tb_ocn_props_intr: MSI-X write response without a write");
 
-  // the writes decided for a vector never outnumber its CQE operations, and
-  // every write goes out as decided
+  // the writes of a vector never outnumber its CQE operations, every write
+  // goes out as decided, and none goes out for a masked vector
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s1_valid_r && s1_send |-> credit_r[s1_r.vector] > 0)
-  else $error("tb_ocn_props_intr: MSI-X write decided without a CQE");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_take |-> decided_r[aw_vector] > 0)
+      aw_take |-> credit_r[send_head_vector] > 0)
+  else $error("tb_ocn_props_intr: MSI-X write without a CQE");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      aw_take |-> decided_r[send_head_vector] > 0)
   else $error("tb_ocn_props_intr: MSI-X write that was never decided");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      aw_take |-> !mask_r[send_head_vector] && !func_off_past)
+  else $error("tb_ocn_props_intr: MSI-X write of a masked vector");
 
 endmodule
 
@@ -111,12 +124,12 @@ bind ocn_intr tb_ocn_props_intr #(
     .o_msix_b_ready   (o_msix_b_ready),
     .pick_cqe         (pick_cqe),
     .cqe              (cqe),
-    .s1_valid_r       (s1_valid_r),
-    .s1_send          (s1_send),
-    .s1_r             (s1_r),
     .s2_send_r        (s2_send_r),
     .s2_r             (s2_r),
-    .send_head_vector (u_send.head.local_vector),
-    .send_head_func   (u_send.head.func),
-    .i_func_res       (i_func_res)
+    .send_head_vector (u_send.head.msg.vector),
+    .send_head_func   (u_send.head.msg.func),
+    .send_withdraw    (u_send.head_cancel),
+    .mask_r           (mask_r),
+    .i_msix_en        (i_msix_en),
+    .i_func_mask      (i_func_mask)
 );

@@ -69,9 +69,13 @@ module ocn_intr
   localparam int GROUP_SIZE = 2 ** GROUP_W;
   localparam int GROUPS = (NUM_VEC + GROUP_SIZE - 1) / GROUP_SIZE;
   localparam int FLAG_BITS = GROUPS * GROUP_SIZE;
+  localparam int GROUP_IDX_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+  localparam int WORD_BITS = (NUM_VEC < GROUP_SIZE) ? NUM_VEC : GROUP_SIZE;
   localparam int LEFT_W = ((VEC_W > 10) ? VEC_W : 10) + 2;
 
-  function automatic logic op_may_send(intr_op_e kind);
+  localparam int OWED_LIMIT = 2 ** OWED_W - 1;
+
+  function automatic logic op_may_owe(intr_op_e kind);
     return kind == IOP_CQE || kind == IOP_SWEEP || kind == IOP_TABLE_WR;
   endfunction
 
@@ -122,7 +126,11 @@ module ocn_intr
   intr_op_t                       clear_op;
 
   // issue
-  logic                           room;
+  logic                           owe_room;
+  logic                           send_room;
+  logic                           cqe_go;
+  logic                           send_go;
+  logic                           send_turn_r;
   logic                           sweep_starved_r;
   vec_t                           sweep_vector_r;
   logic                           pick_sweep;
@@ -130,11 +138,34 @@ module ocn_intr
   logic                           pick_clear;
   logic                           pick_cfg;
   logic                           pick_cqe;
+  logic                           pick_send;
   logic                           issue;
   intr_op_t                       issue_op;
   intr_op_t                       sweep_op;
   intr_op_t                       cqe_op;
   intr_op_t                       cfg_op;
+  intr_op_t                       send_op;
+
+  // owed writes: one flag per vector, picked in turn
+  logic        [     NUM_VEC-1:0] owed_r;
+  logic        [   FLAG_BITS-1:0] owed_flags;
+  logic        [      GROUPS-1:0] owed_groups;
+  owed_t                          owed_total_r;
+  vec_t                           turn_vector_r;
+  logic        [   WORD_BITS-1:0] turn_word;
+  logic        [   WORD_BITS-1:0] turn_above;
+  logic        [ GROUP_IDX_W-1:0] turn_group;
+  logic        [      GROUPS-1:0] group_after;
+  logic        [ GROUP_IDX_W-1:0] find_group;
+  logic        [   WORD_BITS-1:0] find_word;
+  logic                           find_any;
+  logic                           find_valid_r;
+  logic        [ GROUP_IDX_W-1:0] find_group_r;
+  logic        [   WORD_BITS-1:0] find_word_r;
+  logic        [     GROUP_W-1:0] find_entry;
+  logic                           cand_load;
+  logic                           cand_valid_r;
+  vec_t                           cand_vector_r;
 
   // stage 1: state and flags
   logic                           s1_valid_r;
@@ -151,10 +182,12 @@ module ocn_intr
   logic                           last_wr_valid_r;
   vec_t                           last_wr_vector_r;
   coal_entry_t                    last_wr_entry_r;
+  owed_t                          last_wr_owed_r;
   logic                           prev_wr_valid_r;
   vec_t                           prev_wr_vector_r;
   coal_entry_t                    prev_wr_entry_r;
   logic                           state_wr;
+  logic                           coal_wr;
   coal_state_t                    state_next;
   coal_entry_t                    entry_next;
   logic        [             8:0] count_next;
@@ -165,7 +198,12 @@ module ocn_intr
   logic                           s1_masked;
   logic                           s1_fire;
   logic                           s1_pending;
+  logic                           s1_owe;
+  logic                           s1_drop_owed;
   logic                           s1_send;
+  owed_t                          owed_next;
+  logic                           s1_mask_event;
+  logic                           s1_flr_event;
   logic                           table_wr_lo;
   logic                           table_wr_hi;
   logic                           table_wr_data;
@@ -204,7 +242,14 @@ module ocn_intr
   logic        [            63:0] rsp_r;
   logic                           clear_wait_r;
   logic                           clear_done_r;
+  logic                           clear_idle;
   logic        [       FUNCS-1:0] send_busy;
+  logic                           send_pend_valid;
+  vec_t                           send_pend_vector;
+  logic        [      GROUPS-1:0] pend_group_hot;
+  logic        [  GROUP_SIZE-1:0] pend_entry_hot;
+  logic        [             1:0] owed_edge;
+  logic        [       FUNCS-1:0] owed_idle;
   func_t                          clear_done_func_r;
 
   // coalescing tick
@@ -396,12 +441,16 @@ module ocn_intr
     clear_op.last = clear_next_r + 1'b1 >= clear_end_r;
   end
 
-  // issue: the sweep gets every other slot at least
-  assign room = 32'(send_count) + 32'(s1_valid_r && op_may_send(
+  // issue: the sweep gets every other slot at least. Firings never wait for
+  // the host port, only for room in the owed total, which keeps every count
+  // of owed writes within its field.
+  assign owe_room = 32'(owed_total_r) + 32'(last_wr_valid_r) + 32'(s1_valid_r && op_may_owe(
       s1_r.kind
-  )) + 32'(s2_valid_r && op_may_send(
-      s2_r.kind
-  )) < SEND_DEPTH;
+  )) < OWED_LIMIT;
+  assign send_room = 32'(send_count) + 32'(s1_valid_r && s1_r.kind == IOP_SEND) +
+      32'(s2_valid_r && s2_r.kind == IOP_SEND) < SEND_DEPTH;
+  assign cqe_go = cqe_valid && !cqe_func_rst && owe_room;
+  assign send_go = cand_valid_r && send_room;
 
   always_comb begin
     pick_sweep = 1'b0;
@@ -409,22 +458,25 @@ module ocn_intr
     pick_clear = 1'b0;
     pick_cqe   = 1'b0;
     pick_cfg   = 1'b0;
-    if (sweep_starved_r && room) begin
+    pick_send  = 1'b0;
+    if (sweep_starved_r && owe_room) begin
       pick_sweep = 1'b1;
-    end else if (bar_valid_r && (room || !op_may_send(bar_op_r.kind))) begin
+    end else if (bar_valid_r && (owe_room || !op_may_owe(bar_op_r.kind))) begin
       pick_bar = 1'b1;
     end else if (cfg_valid_r) begin
       pick_cfg = 1'b1;
     end else if (clear_valid) begin
       pick_clear = 1'b1;
-    end else if (cqe_valid && !cqe_func_rst && room) begin
+    end else if (send_go && (!cqe_go || send_turn_r)) begin
+      pick_send = 1'b1;
+    end else if (cqe_go) begin
       pick_cqe = 1'b1;
-    end else if (room) begin
+    end else if (owe_room) begin
       pick_sweep = 1'b1;
     end
   end
 
-  assign issue = pick_sweep || pick_bar || pick_clear || pick_cqe || pick_cfg;
+  assign issue = pick_sweep || pick_bar || pick_clear || pick_cqe || pick_cfg || pick_send;
 
   always_comb begin
     sweep_op = '0;
@@ -445,6 +497,9 @@ module ocn_intr
     cfg_op.vector = ctl_vector_r;
     cfg_op.func = ctl_func_r;
     cfg_op.wdata = 64'(ctl_arg_r[$bits(coal_cfg_t)-1:0]);
+    send_op = '0;
+    send_op.kind = IOP_SEND;
+    send_op.vector = cand_vector_r;
     issue_op = sweep_op;
     if (pick_bar) begin
       issue_op = bar_op_r;
@@ -454,6 +509,8 @@ module ocn_intr
       issue_op = clear_op;
     end else if (pick_cqe) begin
       issue_op = cqe_op;
+    end else if (pick_send) begin
+      issue_op = send_op;
     end
   end
 
@@ -466,6 +523,81 @@ module ocn_intr
       if (pick_sweep) begin
         sweep_vector_r <= sweep_vector_r + 1'b1;
       end
+    end
+  end
+
+  // CQE events and sends alternate when both wait
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      send_turn_r <= 1'b0;
+    end else if (pick_cqe || pick_send) begin
+      send_turn_r <= pick_cqe;
+    end
+  end
+
+  // Owed vectors are taken in turn from the last one sent. The search runs
+  // over two cycles, a group of 64 vectors first and then the vector in it,
+  // and restarts after each candidate so that it always starts from the
+  // latest turn. A candidate whose writes have gone meanwhile sends nothing.
+  assign owed_flags = FLAG_BITS'(owed_r);
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_owed_group
+    assign owed_groups[group] = |owed_flags[group*GROUP_SIZE+:GROUP_SIZE];
+  end
+
+  always_comb begin
+    turn_group = GROUP_IDX_W'(int'(turn_vector_r) >> GROUP_W);
+    turn_word = owed_flags[turn_group*GROUP_SIZE+:WORD_BITS];
+    turn_above = turn_word & ~WORD_BITS'((GROUP_SIZE'(2) << GROUP_W'(turn_vector_r)) - GROUP_SIZE'(1));
+    for (int step = 0; step < GROUPS; step++) begin
+      group_after[step] = owed_groups[(int'(turn_group)+1+step)%GROUPS];
+    end
+    find_group = turn_group;
+    find_word  = turn_above;
+    find_any   = turn_above != '0;
+    if (!find_any) begin
+      for (int step = GROUPS - 1; step >= 0; step--) begin
+        if (group_after[step]) begin
+          find_group = GROUP_IDX_W'((int'(turn_group) + 1 + step) % GROUPS);
+        end
+      end
+      find_any  = group_after != '0;
+      find_word = owed_flags[find_group*GROUP_SIZE+:WORD_BITS];
+    end
+  end
+
+  always_comb begin
+    find_entry = '0;
+    for (int bit_index = WORD_BITS - 1; bit_index >= 0; bit_index--) begin
+      if (find_word_r[bit_index]) begin
+        find_entry = GROUP_W'(bit_index);
+      end
+    end
+  end
+
+  assign cand_load = find_valid_r && (!cand_valid_r || pick_send);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      find_valid_r  <= 1'b0;
+      cand_valid_r  <= 1'b0;
+      turn_vector_r <= '0;
+    end else begin
+      find_valid_r <= find_any && !cand_load;
+      if (cand_load) begin
+        cand_valid_r  <= 1'b1;
+        turn_vector_r <= vec_t'(int'(find_group_r) * GROUP_SIZE + int'(find_entry));
+      end else if (pick_send) begin
+        cand_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    find_group_r <= find_group;
+    find_word_r  <= find_word;
+    if (cand_load) begin
+      cand_vector_r <= vec_t'(int'(find_group_r) * GROUP_SIZE + int'(find_entry));
     end
   end
 
@@ -528,7 +660,7 @@ module ocn_intr
 
   assign count_next = 9'(state_ok ? state.count : 8'd0) + 9'd1;
   assign elapsed = tick_now_r - state.stamp;
-  assign s1_func = (s1_r.kind == IOP_SWEEP) ? state.func : s1_r.func;
+  assign s1_func = (s1_r.kind == IOP_SWEEP || s1_r.kind == IOP_SEND) ? state.func : s1_r.func;
   assign s1_fidx = FIDX_W'(s1_func);
   assign s1_entry_mask = table_wr_mask ? s1_r.wdata[32] : flag_at(
       mask_r, s1_group_hot_r, s1_entry_hot_r
@@ -537,7 +669,7 @@ module ocn_intr
 
   always_comb begin
     state_wr = 1'b0;
-    state_next = '0;
+    state_next = state;
     state_next.func = s1_func;
     s1_fire = 1'b0;
     s1_pending = 1'b0;
@@ -547,6 +679,9 @@ module ocn_intr
           state_wr = 1'b1;
           s1_fire = s1_r.admin || cfg.coal_off || cfg.agg_time == '0 ||
               count_next > {1'b0, cfg.agg_thr};
+          state_next.count = '0;
+          state_next.active = 1'b0;
+          state_next.stamp = '0;
           if (!s1_fire) begin
             state_next.count  = count_next[7:0];
             state_next.active = 1'b1;
@@ -558,9 +693,17 @@ module ocn_intr
               (cfg.coal_off || cfg.agg_time == '0 || elapsed >= tick_t'(cfg.agg_time));
           state_wr = s1_fire;
           s1_pending = state_ok && flag_at(pba_r, s1_group_hot_r, s1_entry_hot_r);
+          if (s1_fire) begin
+            state_next.count  = '0;
+            state_next.active = 1'b0;
+            state_next.stamp  = '0;
+          end
         end
         IOP_CLEAR: begin
           state_wr = s1_r.in_range;
+          state_next = '0;
+          state_next.func = s1_func;
+          state_next.owed = s1_r.flr ? '0 : state.owed;
         end
         IOP_CFG: begin
           state_wr = 1'b1;
@@ -573,15 +716,32 @@ module ocn_intr
     end
   end
 
-  // a pending bit goes out with the next write of its vector
-  assign s1_send = (s1_fire || s1_pending) && !s1_masked;
+  // A firing, or a pending bit of an unmasked vector, owes one write. A
+  // masked vector turns the writes it owes into its pending bit.
+  assign s1_owe = (s1_fire || s1_pending) && !s1_masked;
+  assign s1_drop_owed = s1_valid_r && s1_masked && state.owed != '0 &&
+      (s1_r.kind == IOP_CQE || s1_r.kind == IOP_SWEEP || s1_r.kind == IOP_TABLE_WR ||
+       s1_r.kind == IOP_SEND);
+  assign s1_send = s1_valid_r && s1_r.kind == IOP_SEND && state.owed != '0 && !s1_masked;
+  assign coal_wr = state_wr || s1_owe || s1_drop_owed || s1_send;
 
   always_comb begin
-    entry_next.cfg   = cfg;
+    owed_next = state_next.owed;
+    if (s1_drop_owed) begin
+      owed_next = '0;
+    end else if (s1_owe) begin
+      owed_next = state.owed + 1'b1;
+    end else if (s1_send) begin
+      owed_next = state.owed - 1'b1;
+    end
+  end
+
+  always_comb begin
+    entry_next.cfg = cfg;
     entry_next.state = state_next;
+    entry_next.state.owed = owed_next;
     if (s1_r.kind == IOP_CFG) begin
-      entry_next.cfg   = s1_r.wdata[$bits(coal_cfg_t)-1:0];
-      entry_next.state = state;
+      entry_next.cfg = s1_r.wdata[$bits(coal_cfg_t)-1:0];
     end
   end
 
@@ -590,7 +750,7 @@ module ocn_intr
       last_wr_valid_r <= 1'b0;
       prev_wr_valid_r <= 1'b0;
     end else begin
-      last_wr_valid_r <= state_wr;
+      last_wr_valid_r <= coal_wr;
       prev_wr_valid_r <= last_wr_valid_r;
     end
   end
@@ -598,27 +758,37 @@ module ocn_intr
   always_ff @(posedge i_clk) begin
     last_wr_vector_r <= s1_r.vector;
     last_wr_entry_r  <= entry_next;
+    last_wr_owed_r   <= state.owed;
     prev_wr_vector_r <= last_wr_vector_r;
     prev_wr_entry_r  <= last_wr_entry_r;
   end
 
   // per-vector flags
-  assign table_wr_lo   = s1_valid_r && s1_r.kind == IOP_TABLE_WR && !s1_r.half && s1_r.wstrb[0];
-  assign table_wr_hi   = s1_valid_r && s1_r.kind == IOP_TABLE_WR && !s1_r.half && s1_r.wstrb[4];
+  assign table_wr_lo = s1_valid_r && s1_r.kind == IOP_TABLE_WR && !s1_r.half && s1_r.wstrb[0];
+  assign table_wr_hi = s1_valid_r && s1_r.kind == IOP_TABLE_WR && !s1_r.half && s1_r.wstrb[4];
   assign table_wr_data = s1_valid_r && s1_r.kind == IOP_TABLE_WR && s1_r.half && s1_r.wstrb[0];
   assign table_wr_mask = s1_valid_r && s1_r.kind == IOP_TABLE_WR && s1_r.half && s1_r.wstrb[4];
+
+  // a write withdrawn at the host port sets the pending bit of its vector
+  assign pend_group_hot = GROUPS'(1) << (int'(send_pend_vector) >> GROUP_W);
+  assign pend_entry_hot = GROUP_SIZE'(1) << GROUP_W'(send_pend_vector);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mask_r     <= '1;
       pba_r      <= '0;
+      owed_r     <= '0;
       written_r  <= '0;
       state_ok_r <= '0;
     end else begin
       for (int v = 0; v < NUM_VEC; v++) begin
+        if (send_pend_valid && pend_group_hot[v/GROUP_SIZE] && pend_entry_hot[v%GROUP_SIZE]) begin
+          pba_r[v] <= 1'b1;
+        end
         if (s1_hit[v]) begin
-          if (state_wr) begin
+          if (coal_wr) begin
             state_ok_r[v] <= 1'b1;
+            owed_r[v] <= owed_next != '0;
           end
           if (s1_valid_r && s1_r.kind == IOP_TABLE_WR) begin
             written_r[v] <= 1'b1;
@@ -626,9 +796,9 @@ module ocn_intr
           if (table_wr_mask) begin
             mask_r[v] <= s1_r.wdata[32];
           end
-          if (s1_fire && s1_masked) begin
+          if ((s1_fire && s1_masked) || s1_drop_owed) begin
             pba_r[v] <= 1'b1;
-          end else if (s1_send) begin
+          end else if (s1_owe) begin
             pba_r[v] <= 1'b0;
           end
           if (s1_valid_r && s1_r.kind == IOP_CLEAR && s1_r.in_range && s1_r.flr) begin
@@ -737,11 +907,16 @@ module ocn_intr
     end
   end
 
-  // an unmask that writes the data in the same access sends the new data
+  // a send reads the entry as the latest table write left it
   assign send_msg.addr = {table_next.addr_high, table_next.addr_low, 2'b00};
   assign send_msg.data = table_next.data;
   assign send_msg.func = s2_r.func;
+  assign send_msg.vector = s2_r.vector;
   assign send_msg.local_vector = s2_r.vector - i_func_res[FIDX_W'(s2_r.func)].vbase;
+
+  // writes waiting at the host port are withdrawn by a mask and dropped by an FLR
+  assign s1_mask_event = table_wr_mask && s1_r.wdata[32];
+  assign s1_flr_event = s1_valid_r && s1_r.kind == IOP_CLEAR && s1_r.in_range && s1_r.flr;
 
   ocn_intr_send #(
       .DEPTH(SEND_DEPTH),
@@ -752,6 +927,11 @@ module ocn_intr
       .i_msg_valid    (s2_send_r),
       .i_msg          (send_msg),
       .o_count        (send_count),
+      .i_mask_valid   (s1_mask_event || s1_flr_event),
+      .i_mask_vector  (s1_r.vector),
+      .i_mask_drop    (s1_flr_event),
+      .o_pend_valid   (send_pend_valid),
+      .o_pend_vector  (send_pend_vector),
       .o_msix_aw_valid(o_msix_aw_valid),
       .i_msix_aw_ready(i_msix_aw_ready),
       .o_msix_aw      (o_msix_aw),
@@ -764,7 +944,37 @@ module ocn_intr
       .o_evt_valid    (o_evt_valid),
       .i_evt_ready    (i_evt_ready),
       .o_evt          (o_evt),
+      .i_msix_en      (i_msix_en),
+      .i_func_mask    (i_func_mask),
       .o_func_busy    (send_busy)
+  );
+
+  // Owed total, and functions with a vector that owes writes, both counted
+  // from the registered write a cycle after stage 1 to keep stage 1 short.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_total_r <= '0;
+    end else if (last_wr_valid_r) begin
+      owed_total_r <= owed_total_r + last_wr_entry_r.state.owed - last_wr_owed_r;
+    end
+  end
+
+  assign owed_edge[0] = last_wr_valid_r && last_wr_owed_r == '0 && last_wr_entry_r.state.owed != '0;
+  assign owed_edge[1] = last_wr_valid_r && last_wr_owed_r != '0 && last_wr_entry_r.state.owed == '0;
+
+  ocn_host_outstanding #(
+      .FUNCS  (FUNCS),
+      .INCS   (1),
+      .DECS   (1),
+      .COUNT_W(VEC_W + 1)
+  ) u_owed_count (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_inc_valid(owed_edge[0]),
+      .i_inc_func (last_wr_entry_r.state.func),
+      .i_dec_valid(owed_edge[1]),
+      .i_dec_func (last_wr_entry_r.state.func),
+      .o_idle     (owed_idle)
   );
 
   assign pba_word = 64'(s2_pba_r >> GROUP_W'(s2_r.vector));
@@ -796,8 +1006,11 @@ module ocn_intr
   assign o_msix_rsp = rsp_r;
 
   // The clear is done once its last vector is written, every MSI-X write of
-  // the function has its response and none of its CQE events is queued, so
-  // none is issued after the drain.
+  // the function is sent and has its response and none of its CQE events is
+  // queued, so none is issued after the drain.
+  assign clear_idle = !send_busy[FIDX_W'(clear_done_func_r)] && !owed_edge[0] &&
+      owed_idle[FIDX_W'(clear_done_func_r)] && cqe_idle[FIDX_W'(clear_done_func_r)];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       clear_wait_r <= 1'b0;
@@ -805,12 +1018,10 @@ module ocn_intr
     end else begin
       if (s2_valid_r && s2_r.kind == IOP_CLEAR && s2_r.last) begin
         clear_wait_r <= 1'b1;
-      end else if (clear_wait_r && !send_busy[FIDX_W'(clear_done_func_r)]
-          && cqe_idle[FIDX_W'(clear_done_func_r)]) begin
+      end else if (clear_wait_r && clear_idle) begin
         clear_wait_r <= 1'b0;
       end
-      clear_done_r <= clear_wait_r && !send_busy[FIDX_W'(clear_done_func_r)]
-          && cqe_idle[FIDX_W'(clear_done_func_r)];
+      clear_done_r <= clear_wait_r && clear_idle;
     end
   end
 
@@ -927,11 +1138,17 @@ module ocn_intr
       s2_send_r |-> 32'(send_count) < SEND_DEPTH)
   else $error("ocn_intr: write queue overflow");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {pick_sweep, pick_bar, pick_clear, pick_cqe, pick_cfg}
+      {pick_sweep, pick_bar, pick_clear, pick_cqe, pick_cfg, pick_send}
   ))
   else $error("ocn_intr: two operations issued in one slot");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_starved_r && room |-> pick_sweep)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_starved_r && owe_room |-> pick_sweep)
   else $error("ocn_intr: sweep passed over twice");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_owe |-> state.owed != owed_t'(OWED_LIMIT))
+  else $error("ocn_intr: owed write count overflow");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_valid_r |-> owed_r[s1_r.vector] == (state.owed != '0))
+  else $error("ocn_intr: owed flag out of step with the state word");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_send |-> !s1_masked)
   else $error("ocn_intr: write sent for a masked vector");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -13,7 +13,8 @@ package ocn_intr_pkg;
     IOP_TABLE_RD = 3'd3,
     IOP_TABLE_WR = 3'd4,
     IOP_PBA_RD = 3'd5,
-    IOP_CFG = 3'd6
+    IOP_CFG = 3'd6,
+    IOP_SEND = 3'd7
   } intr_op_e;
 
   // CTL_VEC_COAL settings of one vector
@@ -25,9 +26,18 @@ package ocn_intr_pkg;
 
   localparam coal_cfg_t COAL_CFG_DEFAULT = '{coal_off: 1'b0, agg_time: 8'd0, agg_thr: 8'd0};
 
+  // writes a vector owes, decided and not yet handed to the host port
+`ifdef OCN_INTR_OWED_W
+  localparam int OWED_W = `OCN_INTR_OWED_W;
+`else
+  localparam int OWED_W = 8;
+`endif
+  typedef logic [OWED_W-1:0] owed_t;
+
   // The function is kept with the count, so the sweep knows which masks apply.
   typedef struct packed {
     func_t      func;
+    owed_t      owed;
     logic [7:0] count;
     tick_t      stamp;
     logic       active;
@@ -80,6 +90,7 @@ package ocn_intr_pkg;
     haddr_t      addr;
     logic [31:0] data;
     func_t       func;
+    vec_t        vector;
     vec_t        local_vector;
   } msix_msg_t;
 

@@ -13,6 +13,15 @@ module ocn_intr_send
     input  msix_msg_t                       i_msg,
     output logic      [$clog2(DEPTH+1)-1:0] o_count,
 
+    // a vector masked, or cleared by an FLR, while a write of it waits here
+    input logic i_mask_valid,
+    input vec_t i_mask_vector,
+    input logic i_mask_drop,
+
+    // a write withdrawn because its vector was masked
+    output logic o_pend_valid,
+    output vec_t o_pend_vector,
+
     // host write port
     output logic      o_msix_aw_valid,
     input  logic      i_msix_aw_ready,
@@ -29,27 +38,50 @@ module ocn_intr_send
     input  logic i_evt_ready,
     output evt_t o_evt,
 
+    // levels
+    input logic [FUNCS-1:0] i_msix_en,
+    input logic [FUNCS-1:0] i_func_mask,
+
     // functions with a write queued or awaiting its response
     output logic [FUNCS-1:0] o_func_busy
 );
 
   // the host port keeps at most 16 MSI-X writes outstanding
   localparam int B_DEPTH = 16;
+  localparam int FIDX_W = (FUNCS > 1) ? $clog2(FUNCS) : 1;
+  localparam int COUNT_W = $clog2(DEPTH + 1);
   localparam logic [BURST_LEN_W-1:0] MSIX_BYTES = BURST_LEN_W'(4);
   localparam int BUSY_W = $clog2(DEPTH + B_DEPTH + 1);
+
+  typedef struct packed {
+    msix_msg_t msg;
+    logic      pend;
+    logic      drop;
+  } slot_t;
 
   typedef struct packed {
     func_t func;
     vec_t  local_vector;
   } b_entry_t;
 
-  logic                   msg_ready;
+  typedef struct packed {
+    logic [2:0]  lane;
+    logic [31:0] data;
+  } w_entry_t;
+
+  slot_t    [  DEPTH-1:0] slot_r;
+  slot_t    [  DEPTH-1:0] slot_next;
+  logic     [COUNT_W-1:0] count_r;
   logic                   head_valid;
-  msix_msg_t              head;
+  slot_t                  head;
+  logic                   head_cancel;
   logic                   head_pop;
-  logic                   aw_sent_r;
+  slot_t                  in_slot;
   logic                   aw_take;
   logic                   b_in_ready;
+  logic                   w_in_ready;
+  w_entry_t               w_in;
+  w_entry_t               w_head;
   logic                   b_valid;
   b_entry_t               b_head;
   b_entry_t               b_entry;
@@ -57,49 +89,104 @@ module ocn_intr_send
   logic                   evt_in_ready;
   evt_t                   evt_in;
 
-  logic      [BUSY_W-1:0] busy_count_r [FUNCS];
+  logic     [ BUSY_W-1:0] busy_count_r [FUNCS];
 
-  ocn_fifo #(
-      .WIDTH($bits(msix_msg_t)),
-      .DEPTH(DEPTH)
-  ) u_msg_q (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_in_valid (i_msg_valid),
-      .o_in_ready (msg_ready),
-      .i_in_data  (i_msg),
-      .o_out_valid(head_valid),
-      .i_out_ready(head_pop),
-      .o_out_data (head),
-      .o_count    (o_count)
-  );
+  // a one-function build ignores the function number
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic func_off(func_t func);
+    return i_func_mask[FIDX_W'(func)] || !i_msix_en[FIDX_W'(func)];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // aw first, then the single w beat
-  assign o_msix_aw_valid = head_valid && !aw_sent_r && b_in_ready;
-  assign aw_take = o_msix_aw_valid && i_msix_aw_ready;
-  // One assignment, because Verilator 5.052 with line coverage can drop the
-  // upper word of a wide struct filled field by field.
-  assign o_msix_aw = '{addr: head.addr, length: MSIX_BYTES, func: head.func};
+  // marks of a waiting write, taken each cycle
+  function automatic slot_t mark(slot_t slot);
+    slot_t marked;
+    marked = slot;
+    if (func_off(slot.msg.func)) begin
+      marked.pend = 1'b1;
+    end
+    if (i_mask_valid && i_mask_vector == slot.msg.vector) begin
+      if (i_mask_drop) begin
+        marked.drop = 1'b1;
+      end else begin
+        marked.pend = 1'b1;
+      end
+    end
+    return marked;
+  endfunction
 
-  assign o_msix_w_valid = head_valid && aw_sent_r;
-  assign head_pop = o_msix_w_valid && i_msix_w_ready;
-  assign o_msix_w.data = data_t'(head.data) << {head.addr[4:2], 5'b00000};
-  assign o_msix_w.strb = strb_t'(4'hf) << {head.addr[4:2], 2'b00};
-  assign o_msix_w.last = 1'b1;
+  // queue of decided writes, the head at slot 0
+  assign head_valid = count_r != '0;
+  assign head = slot_r[0];
+  assign head_cancel = head_valid && (head.pend || head.drop);
+  assign head_pop = aw_take || head_cancel;
+  assign o_count = count_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      aw_sent_r <= 1'b0;
-    end else if (aw_take) begin
-      aw_sent_r <= 1'b1;
-    end else if (head_pop) begin
-      aw_sent_r <= 1'b0;
+  assign in_slot.msg = i_msg;
+  assign in_slot.pend = 1'b0;
+  assign in_slot.drop = 1'b0;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      slot_next[i] = slot_r[i];
+      if (head_pop) begin
+        slot_next[i] = (i + 1 < DEPTH) ? slot_r[(i+1)%DEPTH] : slot_r[i];
+      end
+      if (i_msg_valid && COUNT_W'(i) == count_r - COUNT_W'(head_pop)) begin
+        slot_next[i] = in_slot;
+      end
+      slot_next[i] = mark(slot_next[i]);
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+    end else begin
+      count_r <= count_r + COUNT_W'(i_msg_valid) - COUNT_W'(head_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    slot_r <= slot_next;
+  end
+
+  // a write withdrawn before its aw handshake sets the pending bit instead
+  assign o_pend_valid = head_valid && head.pend && !head.drop;
+  assign o_pend_vector = head.msg.vector;
+
+  // aw, with the w beat queued behind it
+  assign o_msix_aw_valid = head_valid && !head.pend && !head.drop && b_in_ready && w_in_ready;
+  assign aw_take = o_msix_aw_valid && i_msix_aw_ready;
+  // One assignment, because Verilator 5.052 with line coverage can drop the
+  // upper word of a wide struct filled field by field.
+  assign o_msix_aw = '{addr: head.msg.addr, length: MSIX_BYTES, func: head.msg.func};
+
+  assign w_in.lane = head.msg.addr[4:2];
+  assign w_in.data = head.msg.data;
+
+  ocn_fifo #(
+      .WIDTH($bits(w_entry_t)),
+      .DEPTH(B_DEPTH)
+  ) u_w_q (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_in_valid (aw_take),
+      .o_in_ready (w_in_ready),
+      .i_in_data  (w_in),
+      .o_out_valid(o_msix_w_valid),
+      .i_out_ready(i_msix_w_ready),
+      .o_out_data (w_head),
+      .o_count    ()
+  );
+
+  assign o_msix_w.data = data_t'(w_head.data) << {w_head.lane, 5'b00000};
+  assign o_msix_w.strb = strb_t'(4'hf) << {w_head.lane, 2'b00};
+  assign o_msix_w.last = 1'b1;
+
   // responses come back in issue order
-  assign b_entry.func = head.func;
-  assign b_entry.local_vector = head.local_vector;
+  assign b_entry.func = head.msg.func;
+  assign b_entry.local_vector = head.msg.local_vector;
 
   ocn_fifo #(
       .WIDTH($bits(b_entry_t)),
@@ -138,37 +225,41 @@ module ocn_intr_send
       .o_count    ()
   );
 
-  // writes per function from the queue to the response
+  // writes per function from the queue to the response or the withdrawal
   for (genvar f = 0; f < FUNCS; f++) begin : g_busy
     logic up;
-    logic down;
+    logic down_b;
+    logic down_cancel;
 
-    assign up   = i_msg_valid && 32'(i_msg.func) == f;
-    assign down = b_take && 32'(b_head.func) == f;
+    assign up = i_msg_valid && 32'(i_msg.func) == f;
+    assign down_b = b_take && 32'(b_head.func) == f;
+    assign down_cancel = head_cancel && 32'(head.msg.func) == f;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         busy_count_r[f] <= '0;
-      end else if (up != down) begin
-        busy_count_r[f] <= up ? busy_count_r[f] + 1'b1 : busy_count_r[f] - 1'b1;
+      end else begin
+        busy_count_r[f] <= busy_count_r[f] + BUSY_W'(up) - BUSY_W'(down_b) - BUSY_W'(down_cancel);
       end
     end
 
     assign o_func_busy[f] = busy_count_r[f] != '0;
 
 `ifndef SYNTHESIS
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) down |-> busy_count_r[f] != '0)
-    else $error("ocn_intr_send: write response of a function with none outstanding");
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        BUSY_W'(down_b) + BUSY_W'(down_cancel) <= busy_count_r[f])
+    else $error("ocn_intr_send: write of a function with none outstanding");
 `endif
   end
 
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_msg_valid |-> msg_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_msg_valid |-> 32'(count_r) < DEPTH)
   else $error("ocn_intr_send: write queue overflow");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_msix_b_valid |-> b_valid)
   else $error("ocn_intr_send: write response without a write");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_msix_aw_valid && !i_msix_aw_ready |=> o_msix_aw_valid && $stable(
+      o_msix_aw_valid && !i_msix_aw_ready && !slot_next[0].pend && !slot_next[0].drop
+      |=> o_msix_aw_valid && $stable(
       o_msix_aw
   ))
   else $error("ocn_intr_send: aw changed while stalled");
@@ -177,7 +268,8 @@ module ocn_intr_send
       o_msix_w
   ))
   else $error("ocn_intr_send: w changed while stalled");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid |-> head.addr[1:0] == 2'b00)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_valid |-> head.msg.addr[1:0] == 2'b00)
   else $error("ocn_intr_send: unaligned message address");
 `endif
 

@@ -250,6 +250,9 @@ module tb_intr;
   aw_rec_t aw_q[$];
   b_rec_t b_q[$];
   int aw_rate = 70;
+  int light_vector = -1;
+  longint light_at = 0;
+  longint light_worst = 0;
   int w_rate = 70;
   int b_delay = 20;
   bit b_hold = 1'b0;
@@ -290,6 +293,10 @@ module tb_intr;
         end
         writes[v]++;
         last_write[v] = cycle;
+        if (v == light_vector) begin
+          if (cycle - light_at > light_worst) light_worst = cycle - light_at;
+          light_vector = -1;
+        end
         r.v = v;
         r.req = aw;
         r.at = cycle;
@@ -817,6 +824,132 @@ module tb_intr;
     if (masked_fires == 0) fail("no masked firing");
   endtask
 
+  // wait until every queued CQE event is taken
+  task automatic cqe_taken_within(int limit, string where);
+    for (int i = 0; i < limit && cqe_q.size() != 0; i++) @(posedge clk);
+    if (cqe_q.size() != 0) fail($sformatf("%s: CQE events not taken while writes are held", where));
+    repeat (4) @(posedge clk);
+  endtask
+
+  // a vector masked while writes it owes are held at the host port
+  task automatic model_mask_owed(int v);
+    if (exp_now[v] > 0) begin
+      exp_now[v] = 0;
+      m_pba[v] = 1'b1;
+    end
+  endtask
+
+  // Writes held off at the host port. A vector masked meanwhile still sets
+  // its pending bit at each CQE, and writes it owes are withdrawn into that
+  // bit, so its unmask gives exactly one write.
+  task automatic phase_mask_held();
+    int saved_aw;
+    $display("phase mask_held at cycle %0d", cycle);
+    set_tick(100000);
+    for (int e = 0; e < 8; e++) begin
+      program_entry(0, e, 1'b1);
+      set_coal(0, e, 0, 0, 1'b0);
+    end
+    drain(10000);
+    saved_aw = aw_rate;
+    aw_rate = 0;
+    for (int i = 0; i < 33; i++) cqe(0, 1 + i % 3, 1'b0);
+    cqe(0, 6, 1'b0);
+    cqe_taken_within(400, "backlog");
+
+    // entry mask, then CQEs of the masked vector
+    bar_write(0, 5, 1'b1, {31'd0, 1'b1, 32'hda7a_0000 + 32'(gvec(0, 5))}, 8'hf0);
+    repeat (20) @(posedge clk);
+    for (int i = 0; i < 3; i++) cqe(0, 5, 1'b0);
+    cqe_taken_within(100, "masked vector");
+    pba_read(0, 0);
+    drain_accesses(1000);
+    if (!m_pba[gvec(0, 5)]) fail("model lost the pending bit of vector 5");
+
+    // a write owed by vector 6 is withdrawn by its mask
+    bar_write(0, 6, 1'b1, {31'd0, 1'b1, 32'hda7a_0000 + 32'(gvec(0, 6))}, 8'hf0);
+    model_mask_owed(gvec(0, 6));
+    repeat (20) @(posedge clk);
+    pba_read(0, 0);
+    drain_accesses(1000);
+
+    // function mask over the backlog of vectors 1 to 3
+    #1;
+    func_mask[0] = 1'b1;
+    for (int e = 1; e < 4; e++) model_mask_owed(gvec(0, e));
+    repeat (200) @(posedge clk);
+    pba_read(0, 0);
+    drain_accesses(1000);
+
+    // unmask everything: one write per vector with its pending bit set
+    #1;
+    func_mask[0] = 1'b0;
+    for (int e = 1; e < 7; e++) begin
+      if (e != 4) bar_write(0, e, 1'b1, {31'd0, 1'b0, 32'hda7a_0000 + 32'(gvec(0, e))}, 8'hf0);
+    end
+    aw_rate = saved_aw;
+    repeat (SWEEP_BOUND + SLACK) @(posedge clk);
+    drain(20000);
+    check_no_pending("mask with writes held");
+    for (int e = 1; e < 7; e++) if (m_pba[gvec(0, e)]) fail("pending bit left after unmask");
+    pba_read(0, 0);
+    drain(10000);
+  endtask
+
+  task automatic drain_accesses(int limit);
+    while (acc_q.size() != 0 || rsp_exp.size() != 0) begin
+      @(posedge clk);
+      if (--limit == 0) fail("accesses did not drain");
+    end
+  endtask
+
+  // A light function's write is not held behind another function's backlog
+  // while the write channel is slow. Ahead of it go at most one send per
+  // owed heavy vector, the 4 queued writes and 2 in the pipeline, each
+  // waiting for a W beat at 10%, with margin for the response delay.
+  localparam int HEAVY_VECTORS = 8;
+  localparam int LIGHT_BOUND = (HEAVY_VECTORS + 4 + 2) * 2 * 10 + 2 * 40;
+
+  task automatic phase_light();
+    int saved_w, saved_delay;
+    $display("phase light at cycle %0d", cycle);
+    set_tick(100000);
+    for (int e = 0; e < HEAVY_VECTORS; e++) begin
+      program_entry(5, e, 1'b1);
+      set_coal(5, e, 0, 0, 1'b0);
+    end
+    program_entry(4, 0, 1'b1);
+    set_coal(4, 0, 0, 0, 1'b0);
+    drain(10000);
+    saved_w = w_rate;
+    saved_delay = b_delay;
+    w_rate = 10;
+    b_delay = 40;
+    light_worst = 0;
+    fork
+      for (int i = 0; i < 600; i++) begin
+        cqe(5, i % HEAVY_VECTORS, 1'b0);
+        repeat (8) @(posedge clk);
+      end
+      begin
+        repeat (1500) @(posedge clk);
+        for (int i = 0; i < 6; i++) begin
+          light_vector = gvec(4, 0);
+          light_at = cycle;
+          cqe(4, 0, 1'b0);
+          while (light_vector >= 0) @(posedge clk);
+          repeat (300) @(posedge clk);
+        end
+      end
+    join
+    w_rate = saved_w;
+    b_delay = saved_delay;
+    drain(200000);
+    check_no_pending("light function");
+    $display("light function: worst write %0d cycles after its CQE event", light_worst);
+    if (light_worst > LIGHT_BOUND) fail("light function's write held behind another function");
+  endtask
+
   // controller reset and FLR clears
   int snap[NUM_VEC];
 
@@ -988,6 +1121,8 @@ module tb_intr;
     phase_time();
     phase_sweep_load();
     phase_mask();
+    phase_mask_held();
+    phase_light();
     phase_clear();
     phase_errors();
     phase_reset();
