@@ -433,3 +433,100 @@ exist yet.
      - top_random_full seed 26 (make test-seeds), which failed the bind
        check on the tree before the list unit moved to RAM and passes on
        later timing
+   * - 38
+     - With firmware holding its done queue, an SQ is created and a Read is
+       rung on it. The tag pool admits the Read's allocation before the
+       waiting create broadcast, whose count clear then erases it, so the
+       SQ's count underflows at the release and a delete is never answered.
+     - critical
+     - A waiting SQ create goes ahead of every allocation and needs no
+       output room. A pending allocation keeps the SQ's busy flag set.
+     - tag_pool (create behind a held pool), top_sq_create_tags_held,
+       lean/top_sq_create_tags_held
+   * - 39
+     - Firmware holds its event port while 15 functions raise doorbell
+       events. The doorbell event queues fill and hold the BAR intake, so
+       every BAR access of every function stops.
+     - critical
+     - Events are held as one pending bit per function and type in the
+       doorbell unit and in the firmware port's event hub, which takes every
+       source's event without waiting on firmware.
+     - regs (t_evt_hold), fw_if (phase_evt_hold), top_evt_hold_bar
+   * - 40
+     - Firmware holds its done queue with six dones waiting. The tag pool
+       admits nothing while any output queue is full, so no back-end
+       transfer of another function moves, and the mirror holds.
+     - critical
+     - Each tag event needs room only in the queues it can push. A transfer
+       end looks up its tag's source to need room in that source's done
+       queue only.
+     - tag_pool (done queues held), top_done_hold_sources
+   * - 41
+     - Weighted round robin with urgent at a fetch weight of 8. While the
+       urgent SQ's read is in service it is off its list, and the rest of
+       the function's deficit goes to the weighted classes.
+     - major
+     - A function that picked its urgent list offers none of its weighted
+       classes until it has no grant in service.
+     - fetch_arb (test_urgent), fetch_arb_urgent_bmc, top_fetch_classes and
+       the urgent test of the top-level paths file
+   * - 42
+     - MSI-X writes are backed up at the host. A CQE of a masked immediate
+       vector waits for room in the send queue, so its PBA bit is set
+       thousands of cycles late, and a decided write is issued after its
+       vector is masked.
+     - major
+     - A firing adds to its vector's count of owed writes at once, and the
+       mask is judged when the write enters the host port's AW register. A
+       write not yet there when its vector is masked becomes its PBA bit.
+     - intr (phase_mask_held), host_wr (MSI-X request taken only into the
+       AW register)
+   * - 43
+     - A function's MSI-X write waits behind every queued write of another
+       function and their W beats, 1,541 to 2,049 cycles after its CQE's B
+       response against the target of 1,133.
+     - major
+     - Owed writes are picked round robin over vectors, and an MSI-X AW no
+       longer waits for the W beat of the write before it.
+     - intr (phase_light), top_light_latency_reads,
+       top_light_latency_writes
+   * - 44
+     - BAR reads taken in the cycles before the acceptance of CTL_FLR
+       return zero and a Message Data write is lost, because the FLR
+       reaches the register unit two cycles later while the beats still
+       wait in its stages.
+     - major
+     - Each beat records the FLR and reset state of its function at its
+       handshake, and stage 2 blocks it by that record.
+     - regs (t_flr_order, t_crst_order), top_flr_bar_edge
+   * - 45
+     - A PRP list read fails or a chain pointer has a page offset. The
+       chunk fails from its first byte, so PRP1's page and the pages of the
+       good entries are never moved.
+     - major
+     - The walker reports the index of the first entry it cannot
+       translate, and the generator fails a chunk only from that page on.
+     - prp (list read error after PRP1, chain pointer with an offset)
+   * - 46
+     - A segment of a zero-length data block, a bit bucket and a segment
+       pointing at itself. The bit bucket restarts the count of segments
+       without data, so the loop never fails.
+     - minor
+     - Only a data block of nonzero length restarts the count.
+     - sgl (t_loop)
+   * - 47
+     - Lean build, a BAR read of a reserved function window indexes the
+       admin queue RAM out of range.
+     - minor
+     - RAM reads and per-function lookups are enabled only for a function
+       below FUNCS, in the register unit, the firmware port and the
+       interrupt unit's tick request.
+     - regs (t_one_function), lean/top_bar_reserved_window
+   * - 48
+     - i_rst_n is driven low after a clock edge. Readies and valids of
+       several ports fall in the same cycle, before any edge samples the
+       reset, because units AND the reset into them.
+     - minor
+     - Units hold their readies low from a registered flag that falls at
+       the edge that samples the reset.
+     - top_reset_between_edges
