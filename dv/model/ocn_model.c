@@ -339,6 +339,10 @@ typedef struct {
   int nfires, capfires, sent;
   int timing;
   long long t_start, t_lo, t_hi;
+  /* firings decided before a mask whose writes may still go out, and the last
+     cycle at which such a write may first be offered */
+  int mask_owed, level_was_masked;
+  long long mask_limit;
 } vec_t;
 
 typedef struct {
@@ -477,6 +481,7 @@ static void vec_reset(vec_t *v, int keep_table) {
   v->count = 0;
   v->fires = NULL;
   v->nfires = v->capfires = v->sent = 0;
+  v->mask_owed = 0;
 }
 
 static void wport_reset(void);
@@ -695,12 +700,15 @@ enum { WK_DATA, WK_CQE, WK_MSIX, WK_KINDS };
 
 typedef struct {
   int used, seq, beats, nbeats, kind, b_seen;
+  long long offered;
 } wport_t;
 
 static wport_t wport[NBURST];
 static int wport_order[WK_KINDS][NBURST];
 static int wport_head[WK_KINDS], wport_tail[WK_KINDS];
 static int writes_owing_w, writes_out, msix_out;
+/* the run of cycles in which o_host_awvalid waited for i_host_awready */
+static long long aw_stall_first = -1, aw_stall_last = -1;
 static long long *hold_lo, *hold_hi;
 static int nholds, capholds_lo, capholds_hi;
 
@@ -709,6 +717,7 @@ static void wport_reset(void) {
   memset(wport_head, 0, sizeof wport_head);
   memset(wport_tail, 0, sizeof wport_tail);
   writes_owing_w = writes_out = msix_out = 0;
+  aw_stall_first = aw_stall_last = -1;
 }
 
 static void hold_mark(long long cycle) {
@@ -742,12 +751,12 @@ static int write_hold_within(long long from, long long to) { return write_hold_l
 
 void ocn_model_host_aw(long long cycle, int seq, int beats) {
   wport_t *w = &wport[seq & (NBURST - 1)];
-  (void)cycle;
   memset(w, 0, sizeof *w);
   w->used = 1;
   w->seq = seq;
   w->beats = beats;
   w->kind = -1;
+  w->offered = aw_stall_last == cycle - 1 ? aw_stall_first : cycle;
   writes_owing_w++;
   writes_out++;
 }
@@ -784,6 +793,10 @@ static void wport_b(int seq) {
 
 /* called once per cycle after its handshakes */
 void ocn_model_host_cycle(long long cycle, int aw_stall) {
+  if (aw_stall) {
+    if (aw_stall_last != cycle - 1) aw_stall_first = cycle;
+    aw_stall_last = cycle;
+  }
   if (aw_stall || writes_owing_w > 0 || writes_out >= HOLD_WRITES || msix_out >= HOLD_MSIX_WRITES)
     hold_mark(cycle);
 }
@@ -815,7 +828,49 @@ static void vec_fire_due(long long cycle, int func, int gv, long long from, long
 /* only a timer firing and an unmask by the configuration levels have a stated bound to the AW */
 static void vec_fire(long long cycle, int func, int gv) { vec_fire_due(cycle, func, gv, cycle, -1); }
 
+/* A write decided before its vector is masked is issued only when it was
+   offered on the host port within this many cycles of the mask, and sets the
+   PBA bit otherwise. */
+#define MASK_WINDOW 16
+
+static void vec_mask_take(long long cycle, int gv, long long window) {
+  vec_t *v = &vecs[gv];
+  if (v->nfires <= v->sent) return;
+  v->mask_owed += v->nfires - v->sent;
+  v->nfires = v->sent;
+  v->mask_limit = cycle + window;
+}
+
+/* a write offered by the limit may still be waiting at the port or for its first W beat */
+static int mask_open(long long cycle, const vec_t *v) {
+  int i;
+  if (cycle <= v->mask_limit) return 1;
+  if (aw_stall_last >= cycle - 1 && aw_stall_first <= v->mask_limit) return 1;
+  for (i = 0; i < NBURST; i++)
+    if (wport[i].used && wport[i].kind < 0 && wport[i].offered <= v->mask_limit) return 1;
+  return 0;
+}
+
+static void vec_mask_settle(long long cycle, int gv, int force) {
+  vec_t *v = &vecs[gv];
+  if (v->mask_owed == 0 || (!force && mask_open(cycle, v))) return;
+  v->mask_owed = 0;
+  v->pending = 1;
+}
+
+/* PBA bits of word 0 that a mask has left open */
+static uint64_t mask_unknown(long long cycle, int f) {
+  uint64_t unknown = 0;
+  unsigned i;
+  for (i = 0; i < fns[f].vcount && fns[f].vbase + i < NV && i < 64; i++) {
+    vec_mask_settle(cycle, (int)(fns[f].vbase + i), 0);
+    if (vecs[fns[f].vbase + i].mask_owed) unknown |= 1ull << i;
+  }
+  return unknown;
+}
+
 static void vec_unmask_check(long long cycle, int func, int gv, long long delay) {
+  if (vecs[gv].mask_owed && !vec_masked(func, gv)) vec_mask_settle(cycle, gv, 1);
   if (vecs[gv].pending && !vec_masked(func, gv)) {
     vecs[gv].pending = 0;
     vec_fire_due(cycle, func, gv, cycle, delay ? cycle + delay + FIRE_SLACK : -1);
@@ -1358,7 +1413,7 @@ static void msix_write(long long cycle, int f, unsigned offset, uint32_t value) 
   fn_t *fn = &fns[f];
   unsigned v = (offset - 0x8000) / 16;
   vec_t *e;
-  int gv;
+  int gv, was_masked;
   if (v >= fn->vcount) return;
   gv = (int)(fn->vbase + v);
   if (gv >= NV) return;
@@ -1375,7 +1430,9 @@ static void msix_write(long long cycle, int f, unsigned offset, uint32_t value) 
       break;
     default:
       if ((timers_due(cycle, f) >> (v & 63)) & 1 && !(value & 1) && e->mask) e->approx = 1;
+      was_masked = vec_masked(f, gv);
       e->mask = value & 1;
+      if (!was_masked && vec_masked(f, gv)) vec_mask_take(cycle, gv, MASK_WINDOW);
       vec_unmask_check(cycle, f, gv, 0);
       break;
   }
@@ -1489,7 +1546,7 @@ void ocn_model_bar_read(long long cycle, int addr, long long data) {
   unsigned offset = (unsigned)addr & 0xFFF8u;
   uint64_t expect, dont_care;
   uint64_t unknown = 0;
-  if (offset == 0xC000 && f < NF && !fns[f].flr) unknown = timers_due(cycle, f);
+  if (offset == 0xC000 && f < NF && !fns[f].flr) unknown = timers_due(cycle, f) | mask_unknown(cycle, f);
   bar_expect(f, offset, &expect, &dont_care);
   dont_care |= unknown;
   if (((uint64_t)data & ~dont_care) != (expect & ~dont_care)) {
@@ -1509,7 +1566,7 @@ void ocn_model_bar_peek(long long cycle, int addr, long long *data, long long *d
   int f = (addr >> 16) & ((1 << func_w) - 1);
   unsigned offset = (unsigned)addr & 0xFFF8u;
   uint64_t expect, mask, unknown = 0;
-  if (offset == 0xC000 && f < NF && !fns[f].flr) unknown = timers_due(cycle, f);
+  if (offset == 0xC000 && f < NF && !fns[f].flr) unknown = timers_due(cycle, f) | mask_unknown(cycle, f);
   bar_expect(f, offset, &expect, &mask);
   *data = (long long)expect;
   *dont_care = (long long)(mask | unknown);
@@ -1526,10 +1583,15 @@ void ocn_model_levels(long long cycle, long long msix_en, long long func_mask) {
       for (i = 0; i < 64; i++)
         if ((unknown >> i) & 1) vecs[fns[f].vbase + i].approx = 1;
     }
+    for (i = 0; i < fns[f].vcount && fns[f].vbase + i < NV; i++)
+      vecs[fns[f].vbase + i].level_was_masked = vec_masked(f, (int)(fns[f].vbase + i));
     fns[f].msix_en = en;
     fns[f].func_mask = mask;
-    for (i = 0; i < fns[f].vcount && fns[f].vbase + i < NV; i++)
-      vec_unmask_check(cycle, f, (int)(fns[f].vbase + i), SWEEP_CYCLES);
+    for (i = 0; i < fns[f].vcount && fns[f].vbase + i < NV; i++) {
+      int gv = (int)(fns[f].vbase + i);
+      if (!vecs[gv].level_was_masked && vec_masked(f, gv)) vec_mask_take(cycle, gv, SWEEP_CYCLES + MASK_WINDOW);
+      vec_unmask_check(cycle, f, gv, SWEEP_CYCLES);
+    }
   }
 }
 
@@ -2191,12 +2253,15 @@ static void burst_err(xfer_err_t *errs, int *nerrs, const ocn_seg_t *segs, int n
 /* The error first in data order decides, and a response error wins over a PI
    error at the same byte. Places that overlap with different statuses are
    beyond the model. */
+static uint64_t first_err_lo;
+
 static int first_err(long long cycle, unsigned tag, const xfer_err_t *errs, int nerrs) {
   int i, win = -1;
   for (i = 0; i < nerrs; i++)
     if (win < 0 || errs[i].lo < errs[win].lo || (errs[i].lo == errs[win].lo && errs[i].response > errs[win].response))
       win = i;
   if (win < 0) return -1;
+  first_err_lo = errs[win].lo;
   for (i = 0; i < nerrs; i++) {
     int before;
     if (i == win || errs[i].status == errs[win].status) continue;
@@ -2355,6 +2420,20 @@ static void xfer_request(long long cycle, int source, const uint32_t *msg) {
         if (dir == DIR_B2H && !segs[s].bucket) img_give_up(&host_img, segs[s].addr + j);
     for (j = 0; j < buf_len; j++)
       if (dir == DIR_H2B) img_give_up(&buf_img, (uint64_t)buf_addr + j);
+
+    /* every byte ahead of the first error is moved */
+    if (!c->pi_en && first_err_lo > offset) {
+      uint64_t ahead = first_err_lo - offset, k = 0;
+      if (ahead > length) ahead = length;
+      for (s = 0; s < dones[i].nsegs && k < ahead; s++)
+        for (j = 0; j < segs[s].length && k < ahead; j++, k++) {
+          if (segs[s].bucket) continue;
+          if (dir == DIR_B2H)
+            img_expect(&host_img, segs[s].addr + j, img_get(&buf_img, (uint64_t)buf_addr + k), id);
+          else
+            img_expect(&buf_img, (uint64_t)buf_addr + k, img_get(&host_img, segs[s].addr + j), id);
+        }
+    }
   } else {
     int s, kept = 0;
     uint64_t j, k = 0;
@@ -2654,6 +2733,19 @@ static void msix_write_seen(long long cycle, burst_t *bu, int gv, uint64_t addr,
   bu->kind = BK_MSIX;
   bu->gv = gv;
   bu->addr = addr;
+  if (v->mask_owed > 0) {
+    wport_t *w = &wport[bu->seq & (NBURST - 1)];
+    long long offered = w->used && w->seq == bu->seq ? w->offered : bu->aw_cycle;
+    if (offered <= v->mask_limit) {
+      v->mask_owed--;
+      v->fires = (fire_t *)grow(v->fires, &v->capfires, v->nfires + 1, sizeof(fire_t));
+      v->fires[v->nfires].cycle = v->fires[v->nfires].from = bu->aw_cycle - 1;
+      v->fires[v->nfires].due = -1;
+      v->nfires++;
+    } else {
+      vec_mask_settle(cycle, gv, 1);
+    }
+  }
   for (i = 0; i < v->nfires; i++)
     if (v->fires[i].cycle < bu->aw_cycle) before++;
   note(cycle, "MSI-X vector %d address 0x%llx data 0x%x", gv, (unsigned long long)addr, data);
