@@ -80,6 +80,25 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
   int light_func;
   int light_next;
   int samples[$];
+  // doorbell to dispatch less the latency of the command's own SQE read
+  int over_read[$];
+  // completion message handshake to the CQE's AW, and the CQE's B to the MSI-X AW
+  int cqe_samples[$];
+  int msix_samples[$];
+
+  // light commands whose MSI-X write has not been seen, oldest first
+  typedef struct {
+    int tag;
+    bit counted;
+    longint dispatch;
+    longint cpl;
+    int cqe_seq;
+    longint cqe_aw;
+  } light_cmd_t;
+  light_cmd_t light_cmds[$];
+  int light_watch_seq;
+  longint light_read_ar[int];
+  int light_read_latency;
 
   function new(tb_ocn_env env);
     super.new(env);
@@ -88,6 +107,8 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
     be_buf_window = 32'h0100_0000;
     light_func = -1;
     light_next = 0;
+    light_watch_seq = -1;
+    light_read_latency = 0;
     now = 0;
     window = 1'b0;
   endfunction
@@ -302,10 +323,70 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
               cid
           )) begin
         tb_bar_op op = queues[i].ring_of_cid[cid];
+        int cycles = int'(env.be.cmd_first_valid[light_next-1] - op.w_cycle);
         queues[i].ring_of_cid.delete(cid);
-        if (window) samples.push_back(int'(env.be.cmd_first_valid[light_next-1] - op.w_cycle));
+        if (window) begin
+          samples.push_back(cycles);
+          over_read.push_back(cycles - light_read_latency);
+        end
+        begin
+          light_cmd_t l;
+          l.tag = int'(c.tag);
+          l.counted = window;
+          l.dispatch = env.be.cmd_cycle[light_next-1];
+          l.cpl = -1;
+          l.cqe_seq = -1;
+          light_cmds.push_back(l);
+        end
       end
     end
+  endfunction
+
+  // completion, CQE and MSI-X write of the light command, from the host port's
+  // watch of the light function's writes
+  function void light_steps();
+    longint unsigned cq_lo = io_cq(light_func, 1);
+    longint unsigned vector_addr = PERF_MSIX_BASE + 64'h1000 * longint'(light_func) + 16;
+    int seq = light_watch_seq;
+    foreach (light_cmds[i])
+    if (light_cmds[i].cpl < 0 && env.be.cpl_cycle.exists(
+            light_cmds[i].tag
+        ) && env.be.cpl_cycle[light_cmds[i].tag] >= light_cmds[i].dispatch)
+      light_cmds[i].cpl = env.be.cpl_cycle[light_cmds[i].tag];
+    while ((seq < 0 ? env.host.watch_aw.first(
+        seq
+    ) : env.host.watch_aw.next(
+        seq
+    )) != 0) begin
+      longint unsigned addr = env.host.watch_addr[seq];
+      longint aw = env.host.watch_aw[seq];
+      light_watch_seq = seq;
+      if (addr >= cq_lo && addr < cq_lo + 16 * 16) begin
+        foreach (light_cmds[i])
+        if (light_cmds[i].cqe_seq < 0) begin
+          if (light_cmds[i].cpl < 0)
+            tb_fail($sformatf("CQE of the light function at cycle %0d before its completion", aw));
+          light_cmds[i].cqe_seq = seq;
+          light_cmds[i].cqe_aw  = aw;
+          break;
+        end
+      end else if (addr == vector_addr && light_cmds.size() > 0 && light_cmds[0].cqe_seq >= 0 &&
+                   env.host.watch_b.exists(
+              light_cmds[0].cqe_seq
+          )) begin
+        light_cmd_t l = light_cmds.pop_front();
+        if (l.counted) begin
+          cqe_samples.push_back(int'(l.cqe_aw - l.cpl));
+          msix_samples.push_back(int'(aw - env.host.watch_b[l.cqe_seq]));
+        end
+      end
+    end
+  endfunction
+
+  function int percentile_999(int values[$]);
+    if (values.size() == 0) return 0;
+    values.sort();
+    return values[(values.size()*999+999)/1000-1];
   endfunction
 
   function void count_fetch(longint unsigned addr, int beats, int func);
@@ -344,6 +425,16 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
       if (vif.arvalid && vif.arready) begin
         all_ar++;
         count_fetch(vif.araddr, int'(vif.arlen) + 1, int'(vif.aruser));
+        if (light_func >= 0 && int'(vif.aruser) == light_func && vif.araddr >= io_sq(
+                light_func, 1
+            ) && vif.araddr < io_sq(
+                light_func, 2
+            ))
+          light_read_ar[int'(vif.arid)] = now;
+      end
+      if (vif.rvalid && vif.rready && light_read_ar.exists(int'(vif.rid))) begin
+        light_read_latency = int'(now - light_read_ar[int'(vif.rid)]);
+        light_read_ar.delete(int'(vif.rid));
       end
       if (vif.rvalid && vif.rready && window) r_busy++;
       if (vif.awvalid && vif.awready) begin
@@ -375,7 +466,10 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
     forever begin
       @(posedge env.sys.clk);
       foreach (queues[i]) serve_queue(queues[i]);
-      if (light_func >= 0) light_samples();
+      if (light_func >= 0) begin
+        light_samples();
+        light_steps();
+      end
       // read data for the back end is written at dispatch, so the window
       // must stay larger than the buffer bytes of every command in flight
       if (env.be.buf_next >= baddr_t'(BE_BUF_FIRST + be_buf_window)) env.be.buf_next = BE_BUF_FIRST;
@@ -393,6 +487,9 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
     sqes_fetched.delete();
     foreach (data_bytes[f]) data_bytes[f] = 0;
     samples.delete();
+    over_read.delete();
+    cqe_samples.delete();
+    msix_samples.delete();
   endfunction
 
   function void run_queues(bit on);
@@ -531,23 +628,30 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
           "%0d cycles per completed command, target at most 142", cycles_x10 / 10));
   endtask
 
-  // a heavy function floods the block while a light one issues one command at a time
+  // A heavy function floods the block, with interrupts on every CQ, while a
+  // light one issues one command at a time. Doorbell to dispatch is held
+  // to the latency of the command's own SQE read plus 600, the completion
+  // steps to the nominal latency plus 600.
   task automatic t_light_latency(bit heavy_writes);
     int heavy = 1;
     int sample_count = 300;
     string kind = heavy_writes ? "writes" : "reads";
     string channel = heavy_writes ? "r" : "w";
     int warm = 20000;
-    int limit = env.host.latency + 600;
-    int index;
+    int slack = 600;
+    int limit = env.host.latency + slack;
+    int waited = 0;
     int p999;
-    int worst;
+    int p999_over;
+    int p999_cqe;
+    int p999_msix;
     longint busy;
     tb_perf_queue q;
     env.set_stall(0);
     be_buf_window = 32'h0040_0000;
     long_watchdog();
     light_func = 2;
+    env.host.watch_func = light_func;
     for (int f = 0; f <= 2; f++) resources(f, 32 * f, 32, 32 * f, 32);
     perf_enable(heavy, CC_RR, 1'b1);
     perf_enable(light_func, CC_RR, 1'b1);
@@ -566,21 +670,27 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
     start_window();
     q.running = 1'b1;
     while (samples.size() < sample_count && !tb_ocn_check_pkg::failed) env.cycles(100);
+    q.running = 1'b0;
+    while (msix_samples.size() < samples.size() && waited < 200 && !tb_ocn_check_pkg::failed) begin
+      env.cycles(100);
+      waited++;
+    end
     window = 1'b0;
     if (samples.size() == 0) begin
       tb_fail("no light function sample taken");
       return;
     end
 
-    samples.sort();
-    index = (samples.size() * 999 + 999) / 1000 - 1;
-    p999  = samples[index];
-    worst = samples[samples.size()-1];
-    busy  = heavy_writes ? r_busy : w_busy;
+    p999 = percentile_999(samples);
+    p999_over = percentile_999(over_read);
+    p999_cqe = percentile_999(cqe_samples);
+    p999_msix = percentile_999(msix_samples);
+    busy = heavy_writes ? r_busy : w_busy;
     $display(
-        "measure: light_latency_%s p999=%0d max=%0d median=%0d samples=%0d heavy_%s_busy=%s%% host_latency=%0d+-%0d%% limit=%0d",
-        kind, p999, worst, samples[samples.size()/2], samples.size(), channel, permille(
-        busy, window_cycles), env.host.latency, env.host.jitter_pct, limit);
+        "measure: light_latency_%s dispatch_p999=%0d dispatch_over_own_read_p999=%0d cqe_p999=%0d msix_p999=%0d samples=%0d/%0d/%0d heavy_%s_busy=%s%% host_latency=%0d+-%0d%% limit=%0d",
+        kind, p999, p999_over, p999_cqe, p999_msix, samples.size(), cqe_samples.size(),
+        msix_samples.size(), channel, permille(busy, window_cycles), env.host.latency,
+        env.host.jitter_pct, limit);
     drain(200000);
     check(busy * 10 >= window_cycles * 9, $sformatf(
           "the heavy function kept the host %s channel only %s%% busy, so it did not saturate",
@@ -589,9 +699,27 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
               busy, window_cycles
           )
           ));
-    check(p999 <= limit, $sformatf(
-          "light function doorbell to dispatch 99.9th percentile %0d cycles, limit %0d", p999, limit
+    check(cqe_samples.size() == samples.size() && msix_samples.size() == samples.size(), $sformatf(
+          "%0d light function samples, of which %0d have a CQE and %0d an MSI-X write",
+          samples.size(),
+          cqe_samples.size(),
+          msix_samples.size()
           ));
+    check(p999_over <= slack, $sformatf(
+          "light function doorbell to dispatch 99.9th percentile %0d cycles over its own SQE read, limit %0d (%0d cycles in all)",
+          p999_over,
+          slack,
+          p999
+          ));
+    check(p999_cqe <= limit, $sformatf(
+          "light function completion message to CQE AW 99.9th percentile %0d cycles, limit %0d",
+          p999_cqe,
+          limit
+          ));
+    check(
+        p999_msix <= limit, $sformatf(
+        "light function CQE B to MSI-X AW 99.9th percentile %0d cycles, limit %0d", p999_msix, limit
+        ));
   endtask
 
   // eight functions at equal DMA weight, half with 4 KB and half with 128 KB reads

@@ -487,7 +487,7 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     bit flr_done = 1'b0;
     longint unsigned value;
     tb_bar_op first;
-    int limit = env.host.latency * (100 + env.host.jitter_pct) / 100 + 600;
+    int limit = env.host.latency + 600;
     int flush_be = env.be.flush_count;
     split_funcs(3);
     up(0);
