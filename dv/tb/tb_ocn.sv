@@ -187,6 +187,7 @@ module tb_ocn;
   `include "tb_ocn_tests_order.svh"
   `include "tb_ocn_tests_service.svh"
   `include "tb_ocn_tests_bar.svh"
+  `include "tb_ocn_tests_paths.svh"
 
   tb_ocn_env env;
   tb_ocn_tests tests;
@@ -195,6 +196,7 @@ module tb_ocn;
   tb_ocn_tests_order order_tests;
   tb_ocn_tests_service service_tests;
   tb_ocn_tests_bar bar_tests;
+  tb_ocn_tests_paths paths_tests;
   tb_ocn_tests_sgl_pi sgl_pi_tests;
   bit reported = 1'b0;
 
@@ -240,6 +242,7 @@ module tb_ocn;
     order_tests = new(env);
     service_tests = new(env);
     bar_tests = new(env);
+    paths_tests = new(env);
     sgl_pi_tests = new(env);
     sgl_pi_tests.sgl_en = SGL_EN;
     sgl_pi_tests.pi_en = PI_EN;
@@ -257,6 +260,7 @@ module tb_ocn;
         else if (order_tests.owns_order(name)) order_tests.run_order(name);
         else if (service_tests.owns_service(name)) service_tests.run_service(name);
         else if (bar_tests.owns_bar(name)) bar_tests.run_bar(name);
+        else if (paths_tests.owns_paths(name)) paths_tests.run_paths(name);
         else tests.run(name);
       end
     end

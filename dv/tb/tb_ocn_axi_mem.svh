@@ -99,6 +99,11 @@ class tb_axi_mem;
   int list_peak[int];
   int list_total;
   int list_total_peak;
+  // writes within [slow_lo, slow_hi) are answered between slow_min and slow_max cycles after WLAST
+  longint unsigned slow_lo;
+  longint unsigned slow_hi;
+  int slow_min;
+  int slow_max;
 
   function new(virtual tb_ocn_axi_if vif, bit host, int latency, int jitter_pct);
     this.vif = vif;
@@ -127,6 +132,10 @@ class tb_axi_mem;
     this.list_hi = 0;
     this.list_total = 0;
     this.list_total_peak = 0;
+    this.slow_lo = 0;
+    this.slow_hi = 0;
+    this.slow_min = 0;
+    this.slow_max = 0;
     reset();
   endfunction
 
@@ -348,7 +357,9 @@ class tb_axi_mem;
         b_t b;
         b.id = a.id;
         b.seq = a.seq;
-        b.ready = cycle + longint'(draw_latency());
+        if (a.addr >= slow_lo && a.addr < slow_hi)
+          b.ready = cycle + longint'($urandom_range(slow_max, slow_min));
+        else b.ready = cycle + longint'(draw_latency());
         b.err = a.err;
         b_wait.push_back(b);
         void'(aw_q.pop_front());

@@ -231,8 +231,12 @@ data byte and interrupt of them is checked against the reference model.
 | Host data bytes of a PRP function at four times the quantum of a 128-byte-SGL function, 30,000 cycles | at least the bound that the charge in doc/interface.rst (Transfers) gives for the SGL function's bytes, 663,040 in this run | 711,392 against 109,952 bytes | make test (top_sgl_fairness) |
 | 4 KB random reads, one function, 64 SQs at depth 32: host W channel busy | at least 90% | 100.0% | make test (top_throughput) |
 | the same: cycles per completed command | at most 142 | 130.3 | make test (top_throughput) |
-| Light function doorbell to dispatch, 99.9th percentile, another function saturating reads | at most 1,133 cycles | 701 cycles | make test (top_light_latency_reads) |
-| the same, another function saturating writes | at most 1,133 cycles | 814 cycles | make test (top_light_latency_writes) |
+| Light function doorbell to dispatch, 99.9th percentile, another function saturating reads with interrupts on every CQ | at most the latency of the command's own SQE read plus 600 cycles | 701 cycles, 280 over its SQE read | make test (top_light_latency_reads) |
+| the same, completion message to the CQE's AW | at most 1,133 cycles | 145 cycles | make test (top_light_latency_reads) |
+| the same, the CQE's B to the MSI-X write's AW | at most 1,133 cycles | 2,309 cycles, not met | make test (top_light_latency_reads) |
+| Light function doorbell to dispatch, 99.9th percentile, another function saturating writes with interrupts on every CQ | at most the latency of the command's own SQE read plus 600 cycles | 814 cycles, 265 over its SQE read | make test (top_light_latency_writes) |
+| the same, completion message to the CQE's AW | at most 1,133 cycles | 16 cycles | make test (top_light_latency_writes) |
+| the same, the CQE's B to the MSI-X write's AW | at most 1,133 cycles | 205 cycles | make test (top_light_latency_writes) |
 | Host data bytes per function, eight functions at equal DMA weight, four with 4 KB and four with 128 KB reads, 200,000 cycles | 12.5% plus or minus 1.5% each | 12.2% to 12.8% | make test (top_fairness) |
 | Weighted round robin classes over 20,000 SQEs, weights 4, 2 and 1, share over weight share | 0.98 to 1.02 | high 1.000, medium 1.000, low 1.000 | make test (top_wrr) |
 | Line and branch coverage of rtl/, over every test that passed | at least 90% of each | 97.8% of lines (1,233 of 1,261), 98.4% of branches (1,965 of 1,996) | make coverage |
@@ -738,6 +742,17 @@ now builds once with coverage, and make coverage only merges.
 Each line is a failing test, a feature not yet built, a target not yet met
 or measured, or a weakness found by a test or by reading the RTL.
 
+- The light function's MSI-X write misses its target while another function
+  saturates the host write channel with interrupts on every CQ: the CQE's B
+  to the MSI-X AW takes 2,309 cycles at the 99.9th percentile in
+  top_light_latency_reads, against 1,133. One queue of decided MSI-X writes
+  serves every function, so the light function's write waits behind the
+  heavy function's.
+- top_wrr_urgent, top_msix_mask_backlog, top_prp_error_ahead,
+  top_prp_chain and top_sgl_bucket_count fail on faults of the urgent class
+  in the fetch arbiter, of the mask and PBA timing in the interrupt unit, of
+  the bytes ahead of a PRP list error and of the count of Segment
+  descriptors without data. dv/known_issues.txt gives each one's reason.
 - The fetch arbiter's service property is stated in SQEs and grants: while
   a function waits with credits, the others are granted at most the sum of
   their fetch weight plus 7 SQEs, and as many grants. It was a bound in
