@@ -749,10 +749,11 @@ or measured, or a weakness found by a test or by reading the RTL.
   serves every function, so the light function's write waits behind the
   heavy function's.
 - top_wrr_urgent, top_msix_mask_backlog, top_prp_error_ahead,
-  top_prp_chain and top_sgl_bucket_count fail on faults of the urgent class
-  in the fetch arbiter, of the mask and PBA timing in the interrupt unit, of
-  the bytes ahead of a PRP list error and of the count of Segment
-  descriptors without data. dv/known_issues.txt gives each one's reason.
+  top_prp_chain, small/top_prp_chain, top_random_3 and top_sgl_bucket_count
+  fail on faults of the urgent class in the fetch arbiter, of the mask and
+  PBA timing in the interrupt unit, of the bytes ahead of a PRP list or
+  offset error and of the count of Segment descriptors without data.
+  dv/known_issues.txt gives each one's reason.
 - The fetch arbiter's service property is stated in SQEs and grants: while
   a function waits with credits, the others are granted at most the sum of
   their fetch weight plus 7 SQEs, and as many grants. It was a bound in
