@@ -1,6 +1,6 @@
 [options]
 mode cover
-depth 10
+depth 11
 
 [engines]
 smtbmc yices

@@ -1,6 +1,6 @@
 [options]
 mode cover
-depth 15
+depth 16
 
 [engines]
 smtbmc yices
