@@ -194,6 +194,32 @@ always_comb begin
   end
 end
 
+// The queues and ports of the pool open one edge after rst_n rises, and
+// nothing reaches the last stage before then.
+logic running_r;
+
+always_ff @(posedge i_clk) running_r <= rst_n;
+
+always_comb begin
+  if (rst_n) begin
+    assert (dut.u_free.running_r == running_r && dut.u_intake.running_r == running_r);
+    assert (dut.u_free.u_recycled.running_r == running_r);
+    assert (dut.u_intake.u_fw_skid.running_r == running_r);
+    assert (dut.u_intake.u_be_skid.running_r == running_r);
+    assert (dut.u_intake.u_end_skid.running_r == running_r);
+    assert (dut.u_intake.u_rel_skid.running_r == running_r);
+    assert (dut.u_intake.u_qb_skid.running_r == running_r);
+    assert (dut.u_xfer_fifo.running_r == running_r && dut.u_cpl_fifo.running_r == running_r);
+    assert (dut.u_fw_done_fifo.running_r == running_r);
+    assert (dut.u_be_done_fifo.running_r == running_r);
+    assert (dut.u_evt_fifo.running_r == running_r);
+    if (!running_r) begin
+      assert (!dut.p4_xfer_r && !dut.p4_done_r && !dut.p4_cpl_r && !dut.p4_evt_r);
+      assert (!dut.p4_free_r);
+    end
+  end
+end
+
 // every tag
 always_comb begin
   if (rst_n) begin
