@@ -55,9 +55,10 @@ Proofs
        error.
    * - ``intr_order``
      - ``ocn_intr``
-     - The MSI-X writes decided for the watched vector never outnumber the
-       CQE events of that vector that have entered the vector pipeline.
-       Every MSI-X write put on AW for the vector was decided for it.
+     - The MSI-X writes put on AW for the watched vector never outnumber
+       the CQE events of that vector that have entered the vector pipeline.
+       Every such write was queued by a send of the vector, and none is put
+       on AW while the vector's mask bit is set.
    * - ``tag_order``
      - ``ocn_tag_pool``
      - No completion request for the watched tag is presented while a
@@ -97,10 +98,10 @@ responses of all its data (``dma_done_buf``).
 Each harness is run three ways: an unbounded proof, a bounded proof with
 ``abc bmc3`` to the stated depth in cycles from reset, and a cover run with
 ``smtbmc yices`` that must reach every cover statement of the harness within
-the same depth. The unbounded proof of ``intr_order`` runs ``abc pdr``. That
-of ``cpl_tail`` runs k-induction with ``smtbmc yices`` over 6 cycles, which
-holds because the harness asserts, and proves with the properties, the
-invariants listed in the section of its unit. That of ``tag_order`` runs
+the same depth. The unbounded proofs of ``cpl_tail`` and ``intr_order`` run
+k-induction with ``smtbmc yices`` over 6 cycles, which holds because each
+harness asserts, and proves with the properties, the invariants listed in the
+section of its unit. That of ``tag_order`` runs
 k-induction with ``smtbmc bitwuzla`` over one cycle on the invariants of the
 tag pool section. The cover statements show which cases the bounded proof
 reaches.
@@ -115,9 +116,9 @@ reaches.
      - a completion of the watched CQ parked because the CQ is full, and a
        CQE written into the last free slot of the watched CQ
    * - ``intr_order``
-     - an MSI-X write of the watched vector put on AW, a write decided by the
-       coalescing sweep, and a write decided by an unmask of an entry with
-       its PBA bit set
+     - an MSI-X write of the watched vector put on AW, a queued write of it
+       withdrawn, a write owed by the coalescing sweep, and a write owed by
+       a table write that unmasks the entry with its PBA bit set
    * - ``tag_order``
      - a held completion released by the end of the tag's transfer, and a
        transfer end of the watched tag
@@ -163,20 +164,20 @@ from other jobs, from the runs named below the table.
      - pass
      - 128 s
    * - ``intr_order``
-     - abc pdr
+     - smtbmc yices, k-induction
      - unbounded
      - pass
-     - 137 s
+     - 7 s
    * - ``intr_order_bmc``
      - abc bmc3
      - 22 cycles
      - pass
-     - 10 s
+     - 9 s
    * - ``intr_order_cover``
      - smtbmc yices
      - 22 cycles
      - pass
-     - 7 s
+     - 8 s
    * - ``tag_order``
      - smtbmc bitwuzla, k-induction over 1 cycle
      - unbounded
@@ -226,7 +227,10 @@ the admission rule of the step cut to a free signal, the one-cycle step was
 still undecided when it was stopped after 580 s. The three ``cpl_tail`` rows come from one run of
 ``bash scripts/formal.sh cpl_tail cpl_tail_bmc cpl_tail_cover`` with three
 jobs at a load average of about 33, after the CQ head check against the CQEs
-sent on W was added. The two ``dma_done`` rows come from separate runs on the same machine at a
+sent on W was added. The three ``intr_order`` rows come from one run of
+``bash scripts/formal.sh intr_order intr_order_bmc intr_order_cover`` with two
+jobs at a load average of about 13. The two ``dma_done`` rows come from
+separate runs on the same machine at a
 load average of about 8. At a load of 50 to 60 an earlier form of the proof
 took 504 s. The unbounded form of ``dma_done`` (in
 ``dv/formal/open``) was not run to a result. The two ``dma_done_buf`` rows
@@ -316,20 +320,33 @@ Interrupt unit
 
 The harness of ``intr_order`` plays the completion engine, the register unit,
 firmware and the host write port. The function owns all four vectors. The
-credit of the watched vector rises by one for each CQE operation of the
-vector that enters the vector pipeline and falls by one for each MSI-X write
-decided for it. The credit saturates at seven, which can only make the check
-stricter. Coalescing lets one write stand for several CQEs, so the property
-bounds the number of writes and does not pair each write with one CQE.
+interrupt proofs also define ``OCN_INTR_OWED_W`` as 3, so CQE events, the
+sweep and table writes wait once 7 writes are owed in all. The credit of the watched
+vector rises by one for each CQE operation of the vector that enters the
+vector pipeline and falls by one for each MSI-X write of the vector put on
+AW. The credit saturates at 31, which can only make the check stricter.
+Coalescing lets one write stand for several CQEs, so the property bounds the
+number of writes and does not pair each write with one CQE.
 
-The harness also asserts three invariants that abc pdr needs to close the
-proof, and proves them with it. The credit covers every write still owed to
-the vector: a CQE operation of the vector in the decision stage, its PBA
-bit, and an active coalescing count in its RAM word or in the write about to
-reach the RAM. The count of writes decided and not yet on AW equals the
-entries of the vector in the MSI-X write queue. The RAM word read for an
-operation of the vector equals the RAM contents when neither of the two
-forwarded writes is for that vector.
+For the unbounded proof the harness asserts, and proves with the
+properties, these invariants:
+
+- the credit covers every write the vector still holds: a CQE operation of
+  it in stage 1, its PBA bit, an active coalescing count and the owed count
+  in its coalescing word (or in the write about to reach the RAM), a send
+  of it in stage 2 and its writes in the send queue;
+- the writes of the vector queued by sends and not yet put on AW or
+  withdrawn equal its entries in the send queue;
+- a held BAR operation is a table read, a table write or a PBA read, and a
+  write is queued from stage 2 only by a send operation there;
+- no send of the vector leaves stage 2 while its mask bit is set, and every
+  write of it in the send queue is marked withdrawn or dropped while its
+  mask bit is set;
+- the send queue count plus the sends in stages 1 and 2 is at most 4;
+- the owed flag of the vector is set exactly when its coalescing word holds
+  a nonzero owed count;
+- the coalescing word read for an operation of the vector equals the RAM
+  contents when neither of the two forwarded writes is for that vector.
 
 .. list-table::
    :header-rows: 1
@@ -620,10 +637,15 @@ assertion named below, at the cycle from reset given.
    * - ``intr_order_bmc``
      - ``ocn_intr``: the sweep fires without the active flag
        (``s1_fire = state_ok &&``)
-     - FAIL, the credit assertion at cycle 8
+     - FAIL at cycle 9. A run of the same fault with ``smtbmc yices`` in
+       place of abc names the invariant that the credit covers the writes
+       the vector holds.
    * - ``intr_order``
      - the same fault
-     - FAIL after 59 s
+     - FAIL, the induction step fails after 1 s on the same invariant,
+       while the base case of 6 cycles holds. SymbiYosys reports ERROR,
+       because yices stops with an error while it writes the induction
+       trace.
    * - ``tag_order_bmc``
      - ``ocn_tag_step``: a completion is never held for an active transfer
        (``end else if (1'b0) begin``)
@@ -788,4 +810,5 @@ Limits
   the bind modules in simulation only.
 - The interrupt proof bounds the number of MSI-X writes by the CQE events of
   the vector. A write that is early but paid for by an earlier coalesced
-  event is not told apart.
+  event is not told apart. Its mask check covers the entry's mask bit only,
+  not ``i_func_mask`` or ``i_msix_en``.

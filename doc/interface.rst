@@ -2080,27 +2080,37 @@ vector. A vector fires:
   later than time ticks plus 2,048 cycles after that CQE.
 
 Firing clears the vector's count and timer. A vector that fires while
-unmasked issues one MSI-X write: 4 bytes of the entry's Message Data to the
-entry's address, one beat, with ``o_host_awuser`` the function. A decided
-write that is not yet in the host port's AW register when its vector becomes
-masked is not issued and sets the PBA bit instead, as PCIe forbids a message
-while masked. A vector is masked when its entry's mask bit is 1, when
-``i_func_mask`` of its function is 1, or when ``i_msix_en`` of its function
-is 0. A vector that fires while masked sets its PBA bit instead. When a
-vector with its PBA bit set becomes unmasked, one MSI-X write is issued and
-the bit cleared. Unmasking by a table write takes effect at once, and a table
-write that unmasks an entry and writes its Message Data in the same access
-sends the new data. Unmasking by the configuration levels takes effect within
-2,048 cycles. The MSI-X write of a firing on the aggregation time has its AW
-handshake at most 64 cycles after the latest time given above. No cycle bound
-is given from any other firing to its MSI-X write.
+unmasked owes one MSI-X write: 4 bytes of the entry's Message Data to the
+entry's address, one beat, with ``o_host_awuser`` the function. A vector is
+masked when its entry's mask bit is 1, when ``i_func_mask`` of its function
+is 1, or when ``i_msix_en`` of its function is 0. A vector that fires while
+masked sets its PBA bit instead. When a vector with its PBA bit set becomes
+unmasked, one MSI-X write is owed and the bit cleared. Unmasking by a table
+write takes effect at once, and a table write that unmasks an entry and
+writes its Message Data in the same access sends the new data. Unmasking by
+the configuration levels takes effect within 2,048 cycles. The MSI-X write
+of a firing on the aggregation time has its AW handshake at most 64 cycles
+after the latest time given above. No cycle bound is given from any other
+firing to its MSI-X write.
+
+An owed write that has not entered the host port's AW register by the cycle
+in which its vector becomes masked, by a table write that sets the mask bit,
+by ``i_func_mask`` or by ``i_msix_en``, is not issued and sets the PBA bit
+instead, as PCIe forbids a message while masked. The bit is set when the
+interrupt unit next handles the vector or the withdrawn write, which can be
+some cycles after the mask, and several such writes of one vector set the
+one bit. In an FLR, an owed write of the function that has not entered the
+AW register when the clear at the end of the drain reaches its vector is
+dropped and sets no PBA bit. Owed writes are sent in turn over the vectors
+that owe them, starting after the vector sent last, so writes of different
+vectors need not keep the order of their firings.
 
 The 2,048-cycle and 64-cycle bounds hold only while MSI-X writes are not
 held off at the host port. They do not apply to an interval, from a CQE or
 an unmask to the AW handshake of the MSI-X write that follows it, that
 contains a cycle in which any of the following is true:
 
-* 60 or more host writes are outstanding, or 10 or more MSI-X writes,
+* 60 or more host writes are outstanding, or 11 or more MSI-X writes,
 * ``o_host_awvalid`` is high and ``i_host_awready`` is low,
 * a host write whose AW handshake has taken place still has W beats to
   send.
@@ -2108,14 +2118,19 @@ contains a cycle in which any of the following is true:
 Here a write is outstanding from its AW handshake until it and every earlier
 write of the same kind (data, CQE or MSI-X) have had their B handshake,
 because the host port frees write slots in that order. The block holds 64
-host write slots, of which MSI-X writes may take 16, and the limits above
-leave room for the writes waiting inside the host port. The interrupt unit
-keeps at most 4 decided MSI-X writes and issues them one at a time. Each
-waits for the W beat of the one before it, and that beat goes out only after
-the W beats of every host write granted earlier. This order holds inside the
-host port, so at the port an MSI-X AW can come before the W beats of up to
-two earlier MSI-X writes. The sweep slows as decided writes queue up and
-stops when 4 are queued, so a held write can delay every running timer.
+host write slots, of which MSI-X writes may take 16, and the interrupt unit
+tracks at most 16 MSI-X writes from the host port's AW register to their
+responses. The limits above leave room for the writes that hold a slot or
+a place in the interrupt unit without being outstanding. An MSI-X AW does
+not wait for the W beat of an earlier MSI-X write, and W beats leave the
+host port in AW order, so at the port an MSI-X AW can come before the W
+beats of up to 15 earlier MSI-X writes.
+
+CQE events, the coalescing sweep and MSI-X table writes wait only while 255
+MSI-X writes are owed over all vectors, counting those being decided. While
+they wait no coalescing timer fires. CQE posting stops once the CQE writes in
+flight fill the completion engine's queues, because the response of a CQE
+write is taken only with room for its event.
 
 The interrupt unit checks the vector of each posted CQE against the current
 vector range of its function. A CQE whose vector lies outside that range
@@ -2353,9 +2368,10 @@ running throughout, unaffected.
        data or CQE writes of f have their AW handshake after the start. A
        dropped CQE is discarded like the other completions of f. A CQE
        write issued before the start may be followed by its MSI-X write.
-       MSI-X writes of f are not dropped, because a timer of f may still
-       fire during the drain. Host reads and writes of f already issued
-       complete, and the transfers of f then stop.
+       MSI-X writes of f are still sent, because a timer of f may fire
+       during the drain. In an FLR, those dropped at the clear (see
+       `Interrupts`_) are the exception. Host reads and writes of f already
+       issued complete, and the transfers of f then stop.
    * - Admin command out
      - Exactly one ``CM_FLUSH`` marker for f, after every admin command of
        f sent before the start. It is sent even when no command of f was.

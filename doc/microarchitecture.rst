@@ -745,7 +745,10 @@ Interrupt unit
 
 ``ocn_intr`` passes CQE events, the coalescing sweep, MSI-X table and PBA
 accesses, coalescing settings, sends and the interrupt clear walk through
-one pipeline, at one operation per cycle.
+one pipeline, at one operation per cycle. The sweep takes at least every
+other issue slot while the owed limit below allows it. The remaining slots
+go to BAR accesses, then coalescing settings, then the clear walk, and then
+to sends and CQE events.
 
 =====  ============================================================
 Stage  Work
@@ -779,12 +782,14 @@ reads as zero, and so does any part of it not yet written.
 A firing of an unmasked vector, or its pending bit found with the vector
 unmasked, does not queue a write. It adds one to the count of writes the
 vector owes, kept in its coalescing word, and sets its owed flag. A vector
-that is masked when an operation meets it with writes owed clears the count
-and sets its PBA bit instead. CQE events therefore never wait for the host
-port, and each owed write still stands for exactly one firing. Firings, and
-the sweep with them, wait only once the owed total, with the two counts
-still on their way to it, would pass 254, which keeps every count within its
-8-bit field.
+that is masked when a CQE event, the sweep, a table write or a send meets
+it with writes owed clears the count and sets its PBA bit instead. CQE
+events therefore never wait for the host port, and each owed write stands
+for exactly one firing or one pending bit. The owed total over all vectors
+is kept from the registered coalescing write. CQE events, the sweep and
+table writes are not issued while that total, plus one for the write in
+flight and one for an operation in stage 1 that may owe a write, is 255 or
+more, which keeps every count within its 8-bit field.
 
 A send operation takes one owed write of a vector. The owed flags are
 searched in turn from the vector sent last, a group of 64 first and the
@@ -794,12 +799,16 @@ turn. Sends and CQE events alternate when both wait. Stage 2 reads the
 entry for a send and queues the write in ``ocn_intr_send``, which holds up
 to 4 writes. A queued write is withdrawn, and sets the PBA bit of its
 vector, when a table write masks the vector or when ``i_func_mask`` or
-``i_msix_en`` of its function masks it, the levels being registered once.
-An FLR clear of the vector drops it without a PBA bit.
+``i_msix_en`` of its function masks it. The marks are taken in every cycle,
+but a marked write leaves only from the head of the queue, so its PBA bit
+is set once the writes ahead of it have gone. An FLR clear of the vector
+drops it without a PBA bit.
 
 ``ocn_host_wr`` takes an MSI-X request only as it enters its AW register,
-so a withdrawn write never reaches the host. The W beat of each write
-waits in a queue of 16 behind its AW, and the next AW does not wait for it.
+so a withdrawn write never reaches the host. The request valid from
+``ocn_intr_send`` can therefore fall without a handshake. The W beat of each
+write waits in a queue of 16 behind its AW, and the next AW does not wait
+for it.
 Up to 16 issued writes await their responses, shared by all vectors.
 
 Each CQE write response with IEN set queues an event for ``ocn_intr`` and
@@ -984,9 +993,10 @@ the text, not from a search over depths.
        looking at the client's ready
      - not slot bound
    * - ``ocn_host_wr``
-     - client request queues, AW and W registers
+     - data and CQE request queues, AW and W registers
      - 2 each
-     - registered ready, one request or beat per cycle
+     - registered ready, one request or beat per cycle. MSI-X requests have
+       no queue and go straight to the AW pick.
      - not slot bound
    * - ``ocn_host_wr``
      - data cap and B order queue
