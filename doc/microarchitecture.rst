@@ -808,8 +808,8 @@ drops it without a PBA bit.
 so a withdrawn write never reaches the host. The request valid from
 ``ocn_intr_send`` can therefore fall without a handshake. The W beat of each
 write waits in a queue of 16 behind its AW, and the next AW does not wait
-for it.
-Up to 16 issued writes await their responses, shared by all vectors.
+for it. Up to 16 issued writes await their responses, shared by all
+vectors.
 
 Each CQE write response with IEN set queues an event for ``ocn_intr`` and
 is reported on ``intr_push``. ``ocn_intr`` counts these events per function
@@ -817,8 +817,8 @@ until it picks or drops them, and its clear step for a function in reset
 ends only when that count is zero. Otherwise an event of a CQE posted before
 the reset, still queued when the reset ends, would fire its vector or set its
 pending bit after the end. The clear step also waits until no vector of the
-function owes a write. A controller reset keeps the owed counts, which are
-sent during the drain, and an FLR clears them.
+function owes a write. A controller reset keeps the owed counts, whose
+writes are sent before the clear step ends, and an FLR clears them.
 
 Host and buffer ports
 ~~~~~~~~~~~~~~~~~~~~~
