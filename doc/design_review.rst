@@ -298,7 +298,8 @@ exist yet.
      - The tag pool offered a free tag and accepted an allocation while
        i_rst_n was low.
      - minor
-     - Both are gated by i_rst_n and asserted low in reset.
+     - Both are held low by a flag registered from i_rst_n, from the edge
+       that samples the reset, and asserted low in reset.
      - tag_pool (every ready and valid through reset), top_reset_parked,
        small/top_reset_parked, top_flr
    * - 26
@@ -384,8 +385,9 @@ exist yet.
        the first cycle of a hardware reset in mid-traffic, so the sender
        counted it as taken while the parser's state was held in reset.
      - major
-     - Every ready of the parser is gated by the reset, as at every other
-       port, and an assertion checks that none is high in reset.
+     - Every ready of the parser is held low by a flag registered from the
+       reset, as at every other port, and an assertion checks that none is
+       high after an edge that samples the reset.
      - make gate UNITS=ocn_cmd_parse (the netlist reset check that found
        the first four), top_hw_reset and small/top_hw_reset (whose run
        with that assertion found the SQE ready), cmd_parse unit test

@@ -210,7 +210,7 @@ from other jobs, from the runs named below the table.
      - 176 s
    * - ``dma_done_buf_cover``
      - smtbmc yices
-     - 12 cycles
+     - 13 cycles
      - pass
      - 115 s
 
@@ -562,7 +562,7 @@ listed under Limits.
      - no grant of an SQ after its idle report for a delete, none out at
        that report, one grant out per SQ
      - 1, 4, 8
-     - bounded, depth 12, covers reached at steps 7, 9 and 11
+     - bounded, depth 12, and a cover run of 13 steps
      - 45 s, 53 s
      - ``ocn_fetch_arb_list`` treats a deleting SQ as live
        (``assign l_live = l_sq_valid && !i_func_rst[l_fidx];``): FAIL at
@@ -597,7 +597,7 @@ listed under Limits.
        for its request and behind every SQE read, and every SQE in queue
        order with the CQ of its SQ
      - 1, 4, 8
-     - bounded, depth 12
+     - bounded, depth 12, and a cover run of 11 steps
      - 128 s, 92 s, at a machine load of about 20
      - ``ocn_sqe_fetch`` reads to the wrap point whatever the tail
        (``assign to_tail = to_wrap;``): FAIL at step 8. A fault that gives

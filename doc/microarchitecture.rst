@@ -530,7 +530,8 @@ a waiting allocation. The completion engine takes a completion only when it
 has room for its CQE write, and that room comes back only as releases are
 taken, so a release held behind a full ``cpl_req`` queue would deadlock the
 two units under a burst of completions. The free tag output and the
-allocation ready are low while ``i_rst_n`` is low.
+allocation ready are low from the edge that samples ``i_rst_n`` low until the
+edge that samples it high.
 
 Completion engine
 ~~~~~~~~~~~~~~~~~
