@@ -408,6 +408,9 @@ k-induction over one cycle can close. A state word is compared by its
 phase, admin, active and error fields, which are the fields that decide
 phases and transfers.
 
+- the out-of-reset flag of every queue and port of the unit equals the
+  reset input of the edge before, and the last pipeline stage pushes
+  nothing while the flags are clear;
 - the completion and transfer queues and the free list hold counts that
   agree with their pointers, and each of the two queues has room for every
   event in the pipeline that can push it;
