@@ -694,7 +694,7 @@ static void raise_event(long long cycle, int etype, int func, uint32_t info) {
 /* MSI-X bounds lapse over an interval with a cycle that has this many host
    writes outstanding, or this many MSI-X writes */
 #define HOLD_WRITES 60
-#define HOLD_MSIX_WRITES 10
+#define HOLD_MSIX_WRITES 11
 
 enum { WK_DATA, WK_CQE, WK_MSIX, WK_KINDS };
 
