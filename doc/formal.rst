@@ -190,7 +190,7 @@ from other jobs, from the runs named below the table.
      - 251 s
    * - ``tag_order_cover``
      - smtbmc yices
-     - 16 cycles
+     - 17 cycles
      - pass
      - 232 s
    * - ``dma_done_bmc``
