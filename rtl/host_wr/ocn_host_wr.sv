@@ -200,6 +200,7 @@ module ocn_host_wr
   logic                                    w_out_valid;
   w_t                                      w_out;
   logic                                    w_out_take;
+  logic                                    cqe_w_sent_r;
   logic                                    data_drop_done;
   logic                                    cqe_drop_done;
 
@@ -517,8 +518,17 @@ module ocn_host_wr
   assign o_host_wstrb = w_out.strb;
   assign o_host_wlast = w_out.last;
 
-  // the completion engine counts a CQE as written once its beat is taken here
-  assign o_cqe_w_sent = w_out_take && w_out.cqe;
+  // The completion engine counts a CQE as written a cycle after its beat is
+  // taken here. The flop keeps the W ready off this port.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cqe_w_sent_r <= 1'b0;
+    end else begin
+      cqe_w_sent_r <= w_out_take && w_out.cqe;
+    end
+  end
+
+  assign o_cqe_w_sent = cqe_w_sent_r;
 
   // a dropped burst is answered OKAY once its beats are taken
   assign data_drop_done = w_order_pop && w_head_skip;

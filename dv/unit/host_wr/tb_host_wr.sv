@@ -157,6 +157,9 @@ module tb_host_wr;
   longint cycle = 0;
   bit release_next = 1'b0;
   bit rst_phase = 1'b0;
+  int rst_edges = 0;
+  bit w_held = 1'b0;
+  w_rec_t w_held_beat;
   bit expect_first = 1'b0;
   bit rec_on = 1'b0;
   int rec_cls[$];
@@ -261,6 +264,7 @@ module tb_host_wr;
     end
     aw_list.delete();
     w_list.delete();
+    w_held = 1'b0;
     b_pend.delete();
     w_match_pos = 0;
     for (int c = 0; c < CLIENTS; c++) begin
@@ -451,7 +455,7 @@ module tb_host_wr;
   endtask
 
   task automatic check_reset_outputs();
-    if (awvalid || wvalid || bready || cqe_w_sent) fail("AXI output high in reset");
+    if (awvalid || wvalid || bready) fail("AXI output high in reset");
     for (int c = 0; c < CLIENTS; c++) begin
       if (aw_ready[c] || w_ready[c] || b_valid[c]) fail("client output high in reset");
     end
@@ -466,6 +470,9 @@ module tb_host_wr;
     if (cycle > WATCHDOG) fail("watchdog");
     if (!rst_n) begin
       check_reset_outputs();
+      // the sent flag is a flop, cleared by the first reset edge
+      if (rst_edges > 0 && cqe_w_sent) fail("CQE sent flag high in reset");
+      rst_edges++;
       clear_models();
       awready <= 1'b0;
       wready  <= 1'b0;
@@ -481,6 +488,7 @@ module tb_host_wr;
         drive_aw(CL_CQE, 1'b1);
       end
     end else begin
+      rst_edges = 0;
       for (int f = 0; f < FUNCS; f++) begin
         if (wr_idle[f] != (idle_cnt[f] == 0)) fail($sformatf("wr_idle[%0d] wrong", f));
       end
@@ -508,14 +516,21 @@ module tb_host_wr;
       end
       if (cqe_w_sent) cqe_sent_seen++;
       if (awvalid && awready) take_aw();
-      // a dropped CQE is reported sent without a W beat, possibly before the
-      // next AW shows that it was dropped
-      if (cqe_w_sent && !(wvalid && wready)) begin
+      // The sent flag follows its beat by a cycle. A dropped CQE is reported
+      // sent without a W beat, possibly before the next AW shows that it was
+      // dropped.
+      if (cqe_w_sent && !w_held) begin
         if (cqe_sent_owed > 0) cqe_sent_owed--;
         else if (!(|func_rst) && !rst_phase) fail("CQE sent flag without a W handshake");
       end
+      if (w_held) begin
+        w_held_beat.cqe_sent = cqe_w_sent;
+        w_list.push_back(w_held_beat);
+        w_held = 1'b0;
+      end
       if (wvalid && wready) begin
-        w_list.push_back('{wdata, wstrb, wlast, cqe_w_sent});
+        w_held_beat = '{wdata, wstrb, wlast, 1'b0};
+        w_held = 1'b1;
         if (measure) begin
           if (meas_beats == 0) meas_first = cycle;
           meas_last = cycle;
