@@ -165,6 +165,9 @@ module ocn_host_rd
   ar_t                             ar_out;
   logic                            fetch_ok;
   logic                            fetch_drop;
+  logic                            fetch_sent_valid_r;
+  logic                            fetch_sent_drop_r;
+  func_t                           fetch_sent_func_r;
   logic                            prp_func_full;
   logic                            sgl_func_full;
   logic                            data_fits;
@@ -196,7 +199,7 @@ module ocn_host_rd
   logic        [   DATA_CNT_W-1:0] data_count_r;
   logic        [LIST_RD_SLOTS-1:0] list_free_r;
   logic        [   LIST_IDX_W-1:0] list_pick;
-  logic        [   LIST_CNT_W-1:0] list_cnt_r      [FUNCS];
+  logic        [   LIST_CNT_W-1:0] list_cnt_r         [FUNCS];
 
   // reorder side
   logic                            fetch_pop;
@@ -330,14 +333,29 @@ module ocn_host_rd
 
   // Reads of a function in reset are dropped here rather than issued, so
   // after the start only reads already in the AR register go out. The fetch
-  // engine learns of each fetch read leaving the queue, in order, and makes
-  // up the SQEs of a dropped one. A dropped list or data read takes its slot
-  // as usual and is answered from the reorder side with zero data marked as
-  // failed, in its place in the client order.
+  // engine learns of each fetch read leaving the queue, in order and a cycle
+  // later, and makes up the SQEs of a dropped one. A dropped list or data
+  // read takes its slot as usual and is answered from the reorder side with
+  // zero data marked as failed, in its place in the client order.
   assign fetch_drop = fetch_q_valid && i_func_rst[func_index(fetch_q.req.func)];
-  assign fetch_ok = fetch_q_valid && !fetch_drop && fetch_count_r != FETCH_CNT_W'(FETCH_RD_SLOTS);
-  assign o_fetch_sent_valid = pick_fetch || fetch_drop;
-  assign o_fetch_sent_drop = fetch_drop;
+  assign fetch_ok   = fetch_q_valid && !fetch_drop && fetch_count_r != FETCH_CNT_W'(FETCH_RD_SLOTS);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_sent_valid_r <= 1'b0;
+      fetch_sent_drop_r  <= 1'b0;
+    end else begin
+      fetch_sent_valid_r <= pick_fetch || fetch_drop;
+      fetch_sent_drop_r  <= fetch_drop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    fetch_sent_func_r <= fetch_q.req.func;
+  end
+
+  assign o_fetch_sent_valid = fetch_sent_valid_r;
+  assign o_fetch_sent_drop = fetch_sent_drop_r;
   assign prp_func_full = list_cnt_r[func_index(prp_q.req.func)] == LIST_CNT_W'(LIST_PER_FUNC);
   assign sgl_func_full = list_cnt_r[func_index(sgl_q.req.func)] == LIST_CNT_W'(LIST_PER_FUNC);
   assign prp_ok = prp_q_valid && list_free_r != '0 && !prp_func_full;
@@ -550,8 +568,8 @@ module ocn_host_rd
       .i_rst_n    (i_rst_n),
       .i_inc_valid(accept_valid),
       .i_inc_func (accept_func),
-      .i_dec_valid({fetch_drop, done_valid}),
-      .i_dec_func ({fetch_q.req.func, done_func}),
+      .i_dec_valid({fetch_sent_drop_r, done_valid}),
+      .i_dec_func ({fetch_sent_func_r, done_func}),
       .o_idle     (o_rd_idle)
   );
 

@@ -70,6 +70,7 @@ module tb_host_rd;
   logic                      rlast;
   logic      [    FUNCS-1:0] rd_idle;
   logic      [    FUNCS-1:0] func_rst = '0;
+  logic      [    FUNCS-1:0] rst_prev = '0;
   logic                      sent_valid;
   logic                      sent_drop;
 
@@ -446,9 +447,10 @@ module tb_host_rd;
     rq_t r;
     if (fetch_unsent.size() == 0) fail("fetch read sent that was never requested");
     r = fetch_unsent.pop_front();
-    if (sent_drop != func_rst[r.func])
+    // the notice follows the cycle of the decision
+    if (sent_drop != rst_prev[r.func])
       fail($sformatf("fetch read of function %0d %s with its reset flag at %0d", r.func,
-                     sent_drop ? "dropped" : "issued", func_rst[r.func]));
+                     sent_drop ? "dropped" : "issued", rst_prev[r.func]));
     if (sent_drop) begin
       foreach (ar_q[CL_FETCH][i]) begin
         if (ar_q[CL_FETCH][i].addr == r.addr) begin
@@ -529,6 +531,7 @@ module tb_host_rd;
       // transfers of this edge
       if (arvalid && arready) take_ar();
       if (sent_valid) take_sent();
+      rst_prev = func_rst;
       if (rvalid && rready) take_r();
       for (int c = 0; c < CLIENTS; c++) begin
         if (req_valid[c] && req_ready[c]) take_req(c);
