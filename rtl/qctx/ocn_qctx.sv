@@ -214,6 +214,9 @@ module ocn_qctx
   held_rsp_t                 held_in;
   held_rsp_t                 held;
   logic                      held_ready;
+  logic       [   FUNCS-1:0] func_rst_r;
+  logic                      job_free;
+  logic                      adm_seen_r;
 
   // function reset walk
   logic       [   FUNCS-1:0] walk_req;
@@ -236,20 +239,31 @@ module ocn_qctx
   logic                      walk_b_free;
   logic       [    QIDX_W:0] walk_room;
 
-  // job selection: finished deletes, held delete responses, reset walks, admin creates, then firmware
-  assign held_ready = held_valid && !i_func_rst[FIDX_W'(held.func)];
+  // Job selection: finished deletes, held delete responses, reset walks,
+  // admin creates, then firmware. The readies come from flops only. A held
+  // response sees the function resets a cycle late, as if it had been taken
+  // a cycle before the reset. An admin create is taken a cycle after its
+  // valid is seen, and firmware requests wait from then on.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      func_rst_r <= '0;
+      adm_seen_r <= 1'b0;
+    end else begin
+      func_rst_r <= i_func_rst;
+      adm_seen_r <= i_adm_create_valid && !take_adm;
+    end
+  end
+
+  assign held_ready = held_valid && !func_rst_r[FIDX_W'(held.func)];
+  assign job_free = state_r == E_IDLE && !fin_valid && !held_ready && !walk_pick_valid;
   assign take_fin = state_r == E_IDLE && fin_valid;
   assign take_held = state_r == E_IDLE && !fin_valid && held_ready;
   assign take_walk = state_r == E_IDLE && !fin_valid && !held_ready && walk_pick_valid;
-  assign take_adm = state_r == E_IDLE && !fin_valid && !held_ready && !walk_pick_valid
-      && i_adm_create_valid;
-  assign take_ctl  = state_r == E_IDLE && !fin_valid && !held_ready && !walk_pick_valid
-      && !i_adm_create_valid && i_ctl_valid;
+  assign take_adm = job_free && adm_seen_r && i_adm_create_valid;
+  assign take_ctl = job_free && !adm_seen_r && i_ctl_valid;
 
-  assign o_ctl_ready = i_rst_n && state_r == E_IDLE && !fin_valid && !held_ready
-      && !walk_pick_valid && !i_adm_create_valid;
-  assign o_adm_create_ready = i_rst_n && state_r == E_IDLE && !fin_valid && !held_ready
-      && !walk_pick_valid;
+  assign o_ctl_ready = i_rst_n && job_free && !adm_seen_r;
+  assign o_adm_create_ready = i_rst_n && job_free && adm_seen_r;
   assign o_q_inval_ready = i_rst_n;
 
   // queue number decode
