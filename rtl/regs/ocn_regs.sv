@@ -166,8 +166,12 @@ module ocn_regs
   bar_acc_t                       s2_r;
   region_e                        s2_region_r;
   logic                           s2_func_ok_r;
-  logic        [       IOQ_W-1:0] s2_qbase_r;
-  logic        [ IOQ_COUNT_W-1:0] s2_qcount_r;
+  logic        [            11:0] s1_qid;
+  logic        [        QIDX_W:0] s1_qid_sum;
+  logic                           s1_db_in_range;
+  qidx_t                          s1_db_qidx;
+  logic                           s2_db_in_range_r;
+  qidx_t                          s2_db_qidx_r;
   logic        [ VEC_COUNT_W-1:0] s2_vcount_r;
   logic                           s2_cc_r;
   logic                           s2_msix_r;
@@ -374,16 +378,32 @@ module ocn_regs
     end
   end
 
+  // doorbell QID to qidx through the function's range, QID 0 is the admin queue
+  assign s1_qid = s1_r.word[11:0] - 12'h200;
+  assign s1_qid_sum = (QIDX_W + 1)'(i_func_res[s1_fidx].qbase)
+      + (QIDX_W + 1)'(s1_qid[QIDX_W-1:0]) - 1'b1;
+
+  always_comb begin
+    if (s1_qid == '0) begin
+      s1_db_in_range = 1'b1;
+      s1_db_qidx = admin_qidx(s1_r.func);
+    end else begin
+      s1_db_in_range = 12'(i_func_res[s1_fidx].qcount) >= s1_qid
+          && s1_qid_sum < (QIDX_W + 1)'(NUM_IOQ);
+      s1_db_qidx = qidx_t'(s1_qid_sum);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (s1_valid_r) begin
-      s2_r         <= s1_r;
-      s2_region_r  <= s1_region;
-      s2_func_ok_r <= s1_func_ok;
-      s2_qbase_r   <= i_func_res[s1_fidx].qbase;
-      s2_qcount_r  <= i_func_res[s1_fidx].qcount;
-      s2_vcount_r  <= i_func_res[s1_fidx].vcount;
-      s2_cc_r      <= s1_cc;
-      s2_msix_r    <= s1_msix;
+      s2_r             <= s1_r;
+      s2_region_r      <= s1_region;
+      s2_func_ok_r     <= s1_func_ok;
+      s2_db_in_range_r <= s1_db_in_range;
+      s2_db_qidx_r     <= s1_db_qidx;
+      s2_vcount_r      <= i_func_res[s1_fidx].vcount;
+      s2_cc_r          <= s1_cc;
+      s2_msix_r        <= s1_msix;
     end
   end
 
@@ -610,8 +630,8 @@ module ocn_regs
       .i_cq_wr          (s2_hi_wr),
       .i_sq_value       (s2_r.wdata[15:0]),
       .i_cq_value       (s2_r.wdata[47:32]),
-      .i_qbase          (s2_qbase_r),
-      .i_qcount         (s2_qcount_r),
+      .i_in_range       (s2_db_in_range_r),
+      .i_qidx           (s2_db_qidx_r),
       .i_inflight       (db_inflight),
       .o_room           (db_room),
       .o_db_ctx_rd_valid(o_db_ctx_rd_valid),
@@ -636,7 +656,8 @@ module ocn_regs
   );
 
   // control requests: shutdown status
-  assign o_ctl_ready = i_rst_n && (!ctl_rsp_valid_r || i_ctl_rsp_ready);
+  // one request per response, so the response ready stays off the request port
+  assign o_ctl_ready = i_rst_n && !ctl_rsp_valid_r;
   assign ctl_take = i_ctl_valid && o_ctl_ready;
   assign ctl_func_ok = 32'(i_ctl.func) < FUNCS;
   assign ctl_fidx = ctl_func_ok ? FIDX_W'(i_ctl.func) : '0;

@@ -8,15 +8,15 @@ module ocn_regs_db
     input logic i_rst_n,
 
     // doorbell beat of a ready function
-    input logic                    i_valid,
-    input func_t                   i_func,
-    input logic  [           11:0] i_word,
-    input logic                    i_sq_wr,
-    input logic                    i_cq_wr,
-    input logic  [           15:0] i_sq_value,
-    input logic  [           15:0] i_cq_value,
-    input logic  [      IOQ_W-1:0] i_qbase,
-    input logic  [IOQ_COUNT_W-1:0] i_qcount,
+    input logic         i_valid,
+    input func_t        i_func,
+    input logic  [11:0] i_word,
+    input logic         i_sq_wr,
+    input logic         i_cq_wr,
+    input logic  [15:0] i_sq_value,
+    input logic  [15:0] i_cq_value,
+    input logic         i_in_range,
+    input qidx_t        i_qidx,
 
     // room in the doorbell queues for the beats in flight ahead of this unit and one more
     input  logic [1:0] i_inflight,
@@ -66,7 +66,6 @@ module ocn_regs_db
   } db_stage_t;
 
   logic      [          11:0] qid;
-  logic      [      QIDX_W:0] sum;
   db_stage_t                  entry;
   logic      [LOOKUP_LAT-1:0] pipe_valid_r;
   db_stage_t                  pipe_r         [LOOKUP_LAT];
@@ -82,6 +81,8 @@ module ocn_regs_db
   logic      [           1:0] cq_reason;
   logic                       last_rst;
   logic                       last_deleting;
+  logic      [           1:0] pass_valid_r;
+  func_t                      pass_func_r;
 
   logic                       sq_db_in_ready;
   logic      [   COUNT_W-1:0] sq_db_count;
@@ -95,9 +96,7 @@ module ocn_regs_db
   func_t                      out_func       [         2];
   logic      [    INFO_W-1:0] out_info       [         2];
 
-  // local QID to qidx through the function's range, QID 0 is the admin queue
   assign qid = i_word - 12'h200;
-  assign sum = (QIDX_W + 1)'(i_qbase) + (QIDX_W + 1)'(qid[QIDX_W-1:0]) - 1'b1;
 
   always_comb begin
     entry.func = i_func;
@@ -106,13 +105,8 @@ module ocn_regs_db
     entry.qid = qid;
     entry.sq_value = i_sq_value;
     entry.cq_value = i_cq_value;
-    if (qid == '0) begin
-      entry.in_range = 1'b1;
-      entry.qidx = admin_qidx(i_func);
-    end else begin
-      entry.in_range = 12'(i_qcount) >= qid && sum < (QIDX_W + 1)'(NUM_IOQ);
-      entry.qidx = qidx_t'(sum);
-    end
+    entry.in_range = i_in_range;
+    entry.qidx = i_qidx;
   end
 
   assign o_db_ctx_rd_valid = i_valid && entry.in_range;
@@ -180,8 +174,22 @@ module ocn_regs_db
     end
   end
 
-  assign o_pass_valid = {cq_ok, sq_ok};
-  assign o_pass_func = last.func;
+  // The pass notice leaves through a flop, a cycle after the doorbell enters
+  // its queue. The reset drain and the delete marker wait many cycles longer.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pass_valid_r <= '0;
+    end else begin
+      pass_valid_r <= {cq_ok, sq_ok};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pass_func_r <= last.func;
+  end
+
+  assign o_pass_valid = pass_valid_r;
+  assign o_pass_func = pass_func_r;
 
   // doorbell queues, each beat may leave one entry in both
   assign inflight = 4'(i_inflight) + 4'($countones(pipe_valid_r));
