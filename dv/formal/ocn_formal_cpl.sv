@@ -443,6 +443,7 @@ module ocn_formal_cpl
 
   cq_state_t ram_state;
   qptr_t ram_head;
+  logic [2:0] intr_ring_sum;
   logic create_pending;
   logic queued_watch;
   logic w1_hit;
@@ -450,6 +451,7 @@ module ocn_formal_cpl
 
   assign ram_state = cq_state_t'(u_dut.u_state.g_flop.mem[watch_r]);
   assign ram_head = u_dut.u_head.g_flop.mem[watch_r];
+  assign intr_ring_sum = 3'(u_dut.u_out.u_intr.rd_ptr_r) + 3'(u_dut.u_out.u_intr.count_r);
   // the broadcast skid holds {kind, qidx}
   assign create_pending = (u_dut.u_qb_in.out_valid_r &&
       u_dut.u_qb_in.out_data_r == {QB_CQ_CREATE, watch_r})
@@ -500,12 +502,13 @@ module ocn_formal_cpl
 
   if (AT_QUEUE) begin : g_helpers
     always_ff @(posedge i_clk) begin
-      // interrupt notices queued behind their write responses
+      // interrupt notices in the flop and the queue behind their write responses
       if (i_rst_n) begin
-        assert (u_dut.u_out.u_intr.count_r <= 2'd2);
-        assert (1'(u_dut.u_out.u_intr.wr_ptr_r - u_dut.u_out.u_intr.rd_ptr_r)
-            == u_dut.u_out.u_intr.count_r[0]);
-        assert (3'(u_dut.u_out.u_intr.count_r) <= intr_credit_r);
+        assert (u_dut.u_out.u_intr.wr_ptr_r <= 2'd2 && u_dut.u_out.u_intr.rd_ptr_r <= 2'd2);
+        assert (3'(u_dut.u_out.u_intr.count_r) + 3'(u_dut.u_out.intr_push_r) <= 3'd3);
+        assert (intr_ring_sum == 3'(u_dut.u_out.u_intr.wr_ptr_r)
+            || intr_ring_sum == 3'(u_dut.u_out.u_intr.wr_ptr_r) + 3'd3);
+        assert (3'(u_dut.u_out.u_intr.count_r) + 3'(u_dut.u_out.intr_push_r) <= intr_credit_r);
       end
       if (i_rst_n && created_r && !create_pending) begin
         assert (ram_state.tail == (queued_watch ? tail_next : tail_r));

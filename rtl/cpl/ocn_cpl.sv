@@ -107,9 +107,11 @@ module ocn_cpl
   logic                                  flush_valid;
   qidx_t                                 flush_cq;
   logic                                  pop_starved_r;
-  logic                                  room_cqe;
-  logic                                  room_db;
-  logic                                  room_chain;
+  logic                                  room_cqe_r;
+  logic                                  room_db_r;
+  logic                                  room_chain_r;
+  logic                                  issue_cqe;
+  logic                                  issue_chain;
   logic       [                     1:0] inflight_cqe;
   logic       [                     1:0] inflight_db;
   logic       [                     1:0] inflight_chain;
@@ -296,13 +298,28 @@ module ocn_cpl
     if (s2_valid_r && s2_r.kind inside {CO_DB, CO_FLUSH}) inflight_chain++;
   end
 
-  // stage 3 pushes what stage 2 decided, so three operations may be ahead
-  assign room_cqe = 32'(cqe_count) + 32'(inflight_cqe) + 32'(s3_cqe_r) < CQE_DEPTH &&
-      32'(pend_count) + 32'(inflight_cqe) + 32'(s3_cqe_r) < PEND_DEPTH &&
-      32'(rel_count) + 32'(inflight_cqe) + 32'(s3_release_r) < REL_DEPTH &&
-      32'(sent_count) + 32'(inflight_cqe) + 32'(s3_cqe_r) < SENT_DEPTH;
-  assign room_db = 32'(evt_count) + 32'(inflight_db) + 32'(s3_evt_r) < EVT_DEPTH;
-  assign room_chain = 32'(chains_r) + 32'(inflight_chain) < MAX_CHAINS;
+  // Stage 3 pushes what stage 2 decided, so three operations may be ahead.
+  // The room flags are registered to keep the sums off the context read
+  // port. They count the operation issued now, and a queue pop shows a
+  // cycle later.
+  assign issue_cqe   = pick_cpl || pick_pop;
+  assign issue_chain = pick_db || pick_flush;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      room_cqe_r   <= 1'b1;
+      room_db_r    <= 1'b1;
+      room_chain_r <= 1'b1;
+    end else begin
+      room_cqe_r <=
+          32'(cqe_count) + 32'(inflight_cqe) + 32'(s3_cqe_r) + 32'(issue_cqe) < CQE_DEPTH &&
+          32'(pend_count) + 32'(inflight_cqe) + 32'(s3_cqe_r) + 32'(issue_cqe) < PEND_DEPTH &&
+          32'(rel_count) + 32'(inflight_cqe) + 32'(s3_release_r) + 32'(issue_cqe) < REL_DEPTH &&
+          32'(sent_count) + 32'(inflight_cqe) + 32'(s3_cqe_r) + 32'(issue_cqe) < SENT_DEPTH;
+      room_db_r <= 32'(evt_count) + 32'(inflight_db) + 32'(s3_evt_r) + 32'(pick_db) < EVT_DEPTH;
+      room_chain_r <= 32'(chains_r) + 32'(inflight_chain) + 32'(issue_chain) < MAX_CHAINS;
+    end
+  end
 
   // chain pops get every other slot at least, then creates, flushes,
   // doorbells and completions
@@ -312,17 +329,17 @@ module ocn_cpl
     pick_qb    = 1'b0;
     pick_db    = 1'b0;
     pick_cpl   = 1'b0;
-    if (pop_valid && room_cqe && pop_starved_r) begin
+    if (pop_valid && room_cqe_r && pop_starved_r) begin
       pick_pop = 1'b1;
     end else if (qb_valid && qb_kind == QB_CQ_CREATE) begin
       pick_qb = 1'b1;
-    end else if (flush_valid && room_chain) begin
+    end else if (flush_valid && room_chain_r) begin
       pick_flush = 1'b1;
-    end else if (db_valid && room_db && room_chain) begin
+    end else if (db_valid && room_db_r && room_chain_r) begin
       pick_db = 1'b1;
-    end else if (cpl_valid && room_cqe) begin
+    end else if (cpl_valid && room_cqe_r) begin
       pick_cpl = 1'b1;
-    end else if (pop_valid && room_cqe) begin
+    end else if (pop_valid && room_cqe_r) begin
       pick_pop = 1'b1;
     end
   end
@@ -437,10 +454,10 @@ module ocn_cpl
     end
   end
 
+  // Stage 1 loads whether or not it is valid, which keeps the issue pick off
+  // a wide enable. Every use of it is qualified by its valid.
   always_ff @(posedge i_clk) begin
-    if (issue) begin
-      s1_r <= issue_op;
-    end
+    s1_r <= issue_op;
     if (s1_valid_r) begin
       s2_r <= s1_r;
       s2_state_r <= ram_state;
@@ -485,10 +502,8 @@ module ocn_cpl
   // its slot decoded by groups of 32 a stage ahead of the flag write.
   (* keep *)
   always_ff @(posedge i_clk) begin
-    if (issue) begin
-      s1_link_tag_r  <= issue_op.tag;
-      s1_words_tag_r <= issue_op.tag;
-    end
+    s1_link_tag_r  <= issue_op.tag;
+    s1_words_tag_r <= issue_op.tag;
     if (s1_valid_r && s1_r.kind == CO_FLUSH) begin
       live_rd_cq_r <= s1_r.cq;
     end

@@ -45,6 +45,7 @@ module ocn_cpl_out
 );
 
   localparam int PTR_W = $clog2(CQE_DEPTH);
+  localparam int INTR_DEPTH = 3;
   localparam logic [BURST_LEN_W-1:0] CQE_BYTES = BURST_LEN_W'(16);
 
   // CQE ring: aw runs ahead of w, w frees the entry
@@ -68,6 +69,9 @@ module ocn_cpl_out
   logic                   rel_b_valid;
   cpl_release_t           rel_b;
   logic                   intr_ready;
+  logic                   intr_push_r;
+  intr_evt_t              intr_in_r;
+  logic         [    1:0] intr_count;
   cpl_release_t           rel_b_in;
   intr_evt_t              intr_in;
   logic                   fatal_valid_r;
@@ -154,8 +158,27 @@ module ocn_cpl_out
   assign intr_in.vector = pend_head.vector;
   assign intr_in.func = pend_head.func;
   assign intr_in.admin = pend_head.admin;
-  assign o_intr_push_valid = b_take && !i_cqe_b && pend_head.ien;
-  assign o_intr_push_func = pend_head.func;
+
+  // The interrupt notice leaves through a flop, which the queue keeps room
+  // for, so the B handshake stays off the notice port.
+  assign intr_ready = 32'(intr_count) + 32'(intr_push_r) < INTR_DEPTH;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      intr_push_r <= 1'b0;
+    end else begin
+      intr_push_r <= b_take && !i_cqe_b && pend_head.ien;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (b_take) begin
+      intr_in_r <= intr_in;
+    end
+  end
+
+  assign o_intr_push_valid = intr_push_r;
+  assign o_intr_push_func  = intr_in_r.func;
 
   ocn_fifo #(
       .WIDTH($bits(cpl_release_t)),
@@ -174,17 +197,17 @@ module ocn_cpl_out
 
   ocn_fifo #(
       .WIDTH($bits(intr_evt_t)),
-      .DEPTH(2)
+      .DEPTH(INTR_DEPTH)
   ) u_intr (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_in_valid (o_intr_push_valid),
-      .o_in_ready (intr_ready),
-      .i_in_data  (intr_in),
+      .i_in_valid (intr_push_r),
+      .o_in_ready (),
+      .i_in_data  (intr_in_r),
       .o_out_valid(o_intr_evt_valid),
       .i_out_ready(i_intr_evt_ready),
       .o_out_data (o_intr_evt),
-      .o_count    ()
+      .o_count    (intr_count)
   );
 
   always_ff @(posedge i_clk) begin
@@ -259,6 +282,8 @@ module ocn_cpl_out
   else $error("ocn_cpl_out: CQE queue overflow");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rel_valid |-> rel_s_ready)
   else $error("ocn_cpl_out: release queue overflow");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) intr_push_r |-> 32'(intr_count) < INTR_DEPTH)
+  else $error("ocn_cpl_out: interrupt notice queue overflow");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cqe_b_valid |-> pend_valid)
   else $error("ocn_cpl_out: CQE response without a write");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
