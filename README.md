@@ -124,6 +124,13 @@ function is used.
 | PI types 1 to 3, 512 and 4096-byte blocks, PRACT 0 and 1 in both directions, each PRCHK bit, blocks spanning pages and split between SGL chunks, injected guard, application tag and reference tag errors | top_pi_formats |
 | SGL commands and PI formats taken or refused as SGL_EN and PI_EN give, in the default and the lean build | top_sgl_pi_switches, lean/top_sgl_pi_switches |
 | Lean build: enable, PRP read and write | lean/top_enable, lean/top_prp_page |
+| Lean build: BAR read of a reserved function window reads zero | lean/top_bar_reserved_window |
+| SQ created while firmware holds six transfer dones, a Read on it, and the SQ deleted right after the Read completes | top_sq_create_tags_held, lean/top_sq_create_tags_held |
+| i_rst_n driven low between clock edges, with no ready or valid changing before the next edge | top_reset_between_edges |
+| Weighted round robin with urgent at a fetch weight of 8, with no SQE read of another SQ while the urgent SQ has entries | top_wrr_urgent |
+| MSI-X writes answered late with many owed: PBA set at each CQE of a masked vector, one write after its unmask, and no write of a vector masked while its write was owed | top_msix_mask_backlog |
+| PRP list read error and chain pointer with a page offset, with the bytes ahead of the error moved in both directions | top_prp_error_ahead |
+| SGL segment looping through a zero-length data block and a bit bucket, failing at the 16th Segment descriptor | top_sgl_bucket_count |
 | Reduced build: the tests above that fit its 4 functions, 8 queues, 16 vectors and 8 namespaces, among them enable, admin and I/O queues, PRP page, list and chain, CQ wrap and shared CQ, MSI-X, coalescing, controller reset, FLR, abort, SGL, PI and random traffic on three seeds (48 tests, all passing) | small/TEST in dv/tb/tests.list |
 
 With two or more functions:
@@ -142,6 +149,9 @@ With two or more functions:
 | SQE fetch reads held at the host port by ARREADY when a controller reset or FLR starts, at most 2 issued after it (the host monitor counts the reads of every client after a reset in every test) | top_reset_fetch_hold |
 | PRP list and SGL segment reads held at the host port by ARREADY when a controller reset or FLR starts, at most 2 reads of the function issued after it, the other function unaffected and the function usable again | top_reset_list_hold |
 | FLR offered around the end of a controller reset, and a BAR write in the first cycle after an FLR response followed by a controller reset | top_reset_edges |
+| Firmware holding its event port while 63 functions raise doorbell events, BAR0 and transfers of another function going on, and one event per function and type afterwards | top_evt_hold_bar |
+| Firmware holding its done queue while the back end moves data, and the back end holding its done queue while firmware moves data | top_done_hold_sources |
+| BAR reads and MSI-X Message Data writes taken in the cycles around the acceptance of CTL_FLR | top_flr_bar_edge |
 | FLR of one function while the host holds AWREADY, or holds its B responses, with that function's data, CQE and MSI-X writes waiting and two other functions running: at most 2 data or CQE writes after the start, MSI-X writes only for CQEs written before it, every write answered before the FLR response | top_flr_aw_hold, top_flr_b_hold |
 | Coalescing threshold and timer of a vector while the host holds the CQE write responses, or holds AWREADY over the timer's window | top_coalescing_b_hold, top_coalescing_aw_hold |
 | All 4,096 tags held over 64 functions, the next I/O and admin command refused by their credits, then every command released at once | top_tag_full_depth |
