@@ -776,18 +776,70 @@ now builds once with coverage, and make coverage only merges.
 Each line is a failing test, a feature not yet built, a target not yet met
 or measured, or a weakness found by a test or by reading the RTL.
 
-- The light function's MSI-X write misses its target while another function
-  saturates the host write channel with interrupts on every CQ: the CQE's B
-  to the MSI-X AW takes 2,309 cycles at the 99.9th percentile in
-  top_light_latency_reads, against 1,133. One queue of decided MSI-X writes
-  serves every function, so the light function's write waits behind the
-  heavy function's.
-- top_wrr_urgent, top_msix_mask_backlog, top_prp_error_ahead,
-  top_prp_chain, small/top_prp_chain, top_random_3 and top_sgl_bucket_count
-  fail on faults of the urgent class in the fetch arbiter, of the mask and
-  PBA timing in the interrupt unit, of the bytes ahead of a PRP list or
-  offset error and of the count of Segment descriptors without data.
-  dv/known_issues.txt gives each one's reason.
+- make synth TOP=<unit> under the present budgets (35% of the period for
+  inputs and 65% for outputs, which add up to the period) has passed on
+  ocn_rst_db_track, ocn_host_wr, ocn_cpl, ocn_qctx, ocn_regs and ocn_host_rd
+  only. The last five pass only with the paths from i_rst_n set aside,
+  which were measured on a tree before the reset's combinational gates
+  were removed. ocn_be_if, ocn_buf_axi, ocn_rst_err, ocn_sqe_fetch,
+  ocn_cmd_parse, ocn_tag_pool, ocn_intr, ocn_fw_if, ocn_prp, ocn_sgl,
+  ocn_fetch_arb and ocn_dma have not been run since that removal, so
+  whether each meets the new budgets is not known.
+- No unit has been laid out with the present constraints or RTL, and the
+  RTL of every unit changed (the library queues among it). The layout
+  figures under Place and route are of earlier RTL and constraints, and
+  make gate's netlists are older still.
+- A BAR beat taken before an FLR but held in the register unit past the
+  whole FLR drain, because the host holds B or R ready low that long, is
+  applied after the FLR ends. Each beat records only whether its function
+  was in FLR at its handshake, and an FLR count per function would be
+  needed.
+- The data mover sends the transfer ends of both sources on one queue. A
+  source that holds its done queue while one of its own transfers is still
+  moving holds that end at the head of the queue, and the other source's
+  ends wait behind it. top_done_hold_sources does not reach this, because
+  every transfer of the held source has ended before the other source
+  starts.
+- While firmware holds its event port, the tag pool takes no completion of
+  either source, because a completion can raise an event and needs room in
+  the event queue. The event hub takes that queue's events at once, so the
+  wait lasts only while the queue is refilled, but no test measures it.
+- A vector masked through i_func_mask or i_msix_en keeps its owed MSI-X
+  writes until the interrupt unit next reaches it with a send, the sweep or
+  a CQE, and a withdrawn write sets its PBA bit only from the head of the
+  send queue. A mask that is lifted before the unit reaches the vector
+  lets the owed writes go out instead of one write after the PBA bit, and
+  a PBA read can show the bit clear for as long as a write ahead of it
+  waits on AWREADY. The specification gives no cycle bound for either.
+- The reference model judges a mask against an owed MSI-X write by
+  windows: 16 cycles from the table write's handshake, and 2,064 cycles
+  for a mask by the configuration levels, inside which either outcome is
+  accepted.
+- The reference model does not merge an event raised after a rearm that
+  firmware sent before taking the waiting event of that type, as
+  doc/interface.rst (Events) states. The testbench firmware rearms only
+  after taking the event, so no test reaches the case.
+- A PRP list read whose beats fail only in part is placed by the RTL at
+  the first entry of the read and by the reference model at the failing
+  entry. The specification does not say which. The host model fails whole
+  reads, so no test reaches the difference.
+- top_light_latency_reads and top_light_latency_writes issue Flush
+  commands for the light function, as before. With one 4 KB Read at a
+  time top_light_latency_reads ran past its watchdog, which was set for
+  the Flush run, and that run was not repeated with a longer watchdog.
+- On an intermediate tree of this work (commit e66cd4d, with the tag pool,
+  register, fetch arbiter, PRP, SGL and reset changes but before the
+  interrupt unit and port-path changes), top_fetch_service (function 2
+  came back 20 times, below the test's own count), top_reset_list_hold (no
+  list read of function 1 waited at the host port), top_drain_rules and
+  small/top_drain_rules (the delete answered in the cycle in which
+  EVT_RESET_DONE was offered, where the test wants a later cycle) and
+  top_random_full_3 (its watchdog, after all traffic had ended) failed. All
+  pass on this tree. The first two are checks of the tests' own stimulus.
+  top_drain_rules compares the delete response with the cycle the event
+  is offered, which the event hub can delay after the reset's end, so the
+  check may be stricter than the rule, but this was not confirmed. The
+  cause of the top_random_full_3 watchdog was not found.
 - The fetch arbiter's service property is stated in SQEs and grants: while
   a function waits with credits, the others are granted at most the sum of
   their fetch weight plus 7 SQEs, and as many grants. It was a bound in
