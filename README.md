@@ -197,8 +197,9 @@ tags (doc/formal.rst and doc/formal_fetch.rst). Five properties are proved
 unbounded: the completion engine writes CQEs in slot order and never into a
 full CQ (cpl_tail, by k-induction with the auxiliary invariants that it
 needs, for one watched CQ created once), the tag pool holds a completion
-while its transfer is with the data mover and hands out no transfer between
-a completion request and its release (tag_order), the tag pool hands a tag
+while its transfer is with the data mover, hands out no transfer between
+a completion request and its release, and admits a transfer end with the
+source that owns its tag (tag_order), the tag pool hands a tag
 out only when free, completes it once per allocation and passes the
 completion context written at allocation (tag_pool_once), both by
 induction over one cycle on the tag pool's invariants, the interrupt unit
@@ -210,7 +211,10 @@ write response (13 cycles), the parser takes one tag and gives at most one
 command per SQE (15), the completion engine makes at most one CQE and one
 release per completion request (13) and refuses a CQ head past a CQE whose
 beat is not yet sent (13), the fetch arbiter grants no SQ after its delete
-is reported idle (12), the fetch engine reads only granted SQEs of an SQ
+is reported idle (12) and picks no weighted class of a function while an
+urgent grant of that function is in service (fetch_arb_urgent_bmc, two
+functions with two grants out each, 30), the fetch engine reads only
+granted SQEs of an SQ
 and sends its delete marker only for its request with no grant out
 (sqe_fetch_grant, 12), and the data mover ends a host-bound transfer only
 after the write responses of all its bursts and a buffer-bound transfer
