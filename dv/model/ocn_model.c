@@ -409,7 +409,7 @@ typedef struct {
   int used, seq, kind, cmd, cq, gv, func;
   long long bytes, aw_cycle;
   uint64_t addr;
-  int nbeats;
+  int nbeats, b_resp;
 } burst_t;
 
 #define NBURST 4096
@@ -774,11 +774,15 @@ static void wport_beat(int seq, int kind, int last) {
   if (w->nbeats == w->beats) writes_owing_w--;
 }
 
-/* a write slot is freed once this write and every earlier one of its kind have their B */
-static void wport_b(int seq) {
+static void cqe_b_taken(long long cycle, int seq);
+
+/* A write slot is freed once this write and every earlier one of its kind
+   have their B, and CQE responses are taken in that order too. Returns 0
+   for a write that the port does not track. */
+static int wport_b(long long cycle, int seq) {
   wport_t *w = &wport[seq & (NBURST - 1)];
   int k;
-  if (!w->used || w->seq != seq || w->kind < 0) return;
+  if (!w->used || w->seq != seq || w->kind < 0) return 0;
   w->b_seen = 1;
   k = w->kind;
   while (wport_head[k] != wport_tail[k]) {
@@ -788,7 +792,9 @@ static void wport_b(int seq) {
     wport_head[k]++;
     writes_out--;
     if (k == WK_MSIX) msix_out--;
+    if (k == WK_CQE) cqe_b_taken(cycle, head->seq);
   }
+  return 1;
 }
 
 /* called once per cycle after its handshakes */
@@ -2903,10 +2909,35 @@ void ocn_model_host_wbeat(long long cycle, int seq, long long aw_cycle, long lon
   wport_beat(seq, bu ? bu->kind : BK_DATA, last);
 }
 
+/* a CQE write's response, taken after those of every earlier CQE write */
+static void cqe_b_taken(long long cycle, int seq) {
+  burst_t *bu = burst_at(host_bursts, seq, 0);
+  if (!bu || bu->kind != BK_CQE) return;
+  bu->used = 0;
+  if (bu->cmd >= 0) {
+    cmds[bu->cmd].released = 1;
+    cmd_retire(bu->cmd);
+  }
+  if (bu->b_resp != 0) {
+    int b;
+    for (b = 0; b < 16; b++) img_dont_care(&host_img, bu->addr + (uint64_t)b);
+    fns[bu->func].cfs = 1;
+    fns[bu->func].cfs_pending = 1;
+    raise_event(cycle, EVT_FATAL, bu->func, 2u | ((cqs[bu->cq].qid & 0xFFFu) << 16));
+  } else if (cqs[bu->cq].exists) {
+    cqe_posted(cycle, bu->cq);
+  }
+}
+
 void ocn_model_host_b(long long cycle, int seq, int resp) {
   burst_t *bu = burst_at(host_bursts, seq, 0);
-  wport_b(seq);
+  if (bu && bu->kind == BK_CQE) bu->b_resp = resp;
+  if (wport_b(cycle, seq) && bu && bu->kind == BK_CQE) return;
   if (!bu) return;
+  if (bu->kind == BK_CQE) {
+    cqe_b_taken(cycle, seq);
+    return;
+  }
   bu->used = 0;
   switch (bu->kind) {
     case BK_DATA:
@@ -2915,21 +2946,6 @@ void ocn_model_host_b(long long cycle, int seq, int resp) {
         c->pending_b -= bu->bytes;
         c->acked += bu->bytes;
         if (cycle > c->last_b_cycle) c->last_b_cycle = cycle;
-      }
-      break;
-    case BK_CQE:
-      if (bu->cmd >= 0) {
-        cmds[bu->cmd].released = 1;
-        cmd_retire(bu->cmd);
-      }
-      if (resp != 0) {
-        int b;
-        for (b = 0; b < 16; b++) img_dont_care(&host_img, bu->addr + (uint64_t)b);
-        fns[bu->func].cfs = 1;
-        fns[bu->func].cfs_pending = 1;
-        raise_event(cycle, EVT_FATAL, bu->func, 2u | ((cqs[bu->cq].qid & 0xFFFu) << 16));
-      } else if (cqs[bu->cq].exists) {
-        cqe_posted(cycle, bu->cq);
       }
       break;
     case BK_MSIX:

@@ -163,12 +163,29 @@ class tb_ocn_tests_paths extends tb_ocn_tests_reset;
     return addr >= cq_base(0, qid) && addr < cq_base(0, qid) + 256;
   endfunction
 
-  // B cycles of the CQE writes of a CQ not yet in seen
+  function bit msix_write(int seq);
+    longint unsigned addr = env.host.watch_addr[seq];
+    return addr >= MSIX_BASE && addr < MSIX_BASE + 64'h1000;
+  endfunction
+
+  // B cycles of the CQE writes of a CQ not yet in seen. The host port takes
+  // CQE write responses in issue order, so a CQE counts from the latest B of
+  // itself and of every CQE write issued before it. The watched function
+  // writes nothing but CQEs and MSI-X messages here.
   function void new_cqe_responses(int qid, ref bit seen[int], ref longint b_cycles[$]);
     foreach (env.host.watch_b[seq])
     if (!seen.exists(seq) && cqe_of(seq, qid)) begin
+      longint taken = env.host.watch_b[seq];
+      bit ready = 1'b1;
+      foreach (env.host.watch_aw[other])
+      if (other != seq && env.host.watch_aw[other] <= env.host.watch_aw[seq] && !msix_write(other))
+      begin
+        if (!env.host.watch_b.exists(other)) ready = 1'b0;
+        else if (env.host.watch_b[other] > taken) taken = env.host.watch_b[other];
+      end
+      if (!ready) break;
       seen[seq] = 1'b1;
-      b_cycles.push_back(env.host.watch_b[seq]);
+      b_cycles.push_back(taken);
     end
   endfunction
 
