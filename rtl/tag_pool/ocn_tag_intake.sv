@@ -214,8 +214,10 @@ module ocn_tag_intake
 
   // A waiting SQ create goes ahead of allocations. Its count clear would
   // otherwise erase the count of an allocation of the new SQ taken first.
+  // Every allocation waits for completion room, not only one with an error
+  // status, so the ready has no path from the request.
   assign qb_create = qb_valid && qb_msg.kind == QB_SQ_CREATE;
-  assign o_tag_alloc_ready = running_r && !qb_create && (i_tag_alloc.kind != TA_ERROR || i_room.cpl);
+  assign o_tag_alloc_ready = running_r && !qb_create && i_room.cpl;
   assign alloc_go = i_tag_alloc_valid && o_tag_alloc_ready;
 
   // Round robin over the other sources. A message can reach the input ahead
