@@ -372,8 +372,36 @@ measured target is still met, with the figures given under Measured results.
 
 ### Unit runs
 
-Every unit synthesized alone meets 533 MHz at the slow corner (worst slack
-of any group, resized). Each figure was taken when that unit's fixes were
+make synth TOP=<unit> was run on 15 units with the present constraints, on
+commit 0d3b025, whose RTL differs from this tree's only in the tag pool's
+allocation ready (see below). Slack is resized, in ps, per path group.
+
+| Unit | Cells | reg2reg | in2reg | reg2out | in2out | Failing endpoints |
+|---|---|---|---|---|---|---|
+| ocn_be_if | 9,313 | +1,173.8 | +615.9 | +451.2 | no paths | 0 |
+| ocn_buf_axi | 13,891 | +920.8 | +631.1 | +330.9 | no paths | 0 |
+| ocn_host_wr | 23,236 | +674.1 | +187.2 | -145.4 | -632.3 | 2 |
+| ocn_qctx | 74,326 | +58.0 | +52.2 | +59.7 | no paths | 0 |
+| ocn_rst_err | 39,941 | +823.9 | +468.3 | +391.0 | no paths | 0 |
+| ocn_cpl | 56,760 | +426.4 | +169.8 | -16.2 | no paths | 7 |
+| ocn_sqe_fetch | 30,455 | +835.6 | +573.0 | +155.2 | no paths | 0 |
+| ocn_cmd_parse | 48,343 | +915.4 | +727.8 | +206.4 | no paths | 0 |
+| ocn_intr | 80,956 | +150.4 | -17.2 | -15.9 | no paths | 123 |
+| ocn_fw_if | 58,804 | +38.7 | +682.6 | +244.0 | no paths | 0 |
+| ocn_regs | 82,393 | +848.5 | +539.8 | +141.2 | no paths | 0 |
+| ocn_prp | 72,466 | +170.0 | +533.3 | +285.5 | no paths | 0 |
+| ocn_host_rd | 60,269 | +364.1 | +268.0 | +271.1 | no paths | 0 |
+| ocn_sgl | 40,262 | +1,034.6 | +764.2 | +212.8 | no paths | 0 |
+| ocn_tag_pool | 116,260 | +633.3 | +234.6 | +242.7 | -260.3 | 1 |
+
+Four units fail (see Known issues). The tag pool's in2out path ran from the
+kind of an allocation request to its ready, and the ready now depends on
+completion room alone. ocn_fetch_arb and ocn_dma were not run with the
+present constraints.
+
+The figures below were taken with the earlier constraints. Every unit
+synthesized alone then met 533 MHz at the slow corner (worst slack of any
+group, resized). Each figure was taken when that unit's fixes were
 made. Those taken before the switch to hierarchical mapping with the area
 script used flat mapping and the speed script. The full-size run above
 contains every unit at a later state and failed only in ocn_fetch_arb.
@@ -780,15 +808,16 @@ now builds once with coverage, and make coverage only merges.
 Each line is a failing test, a feature not yet built, a target not yet met
 or measured, or a weakness found by a test or by reading the RTL.
 
-- make synth TOP=<unit> under the present budgets (35% of the period for
-  inputs and 65% for outputs, which add up to the period) has passed on
-  ocn_rst_db_track, ocn_host_wr, ocn_cpl, ocn_qctx, ocn_regs and ocn_host_rd
-  only. The last five pass only with the paths from i_rst_n set aside,
-  which were measured on a tree before the reset's combinational gates
-  were removed. ocn_be_if, ocn_buf_axi, ocn_rst_err, ocn_sqe_fetch,
-  ocn_cmd_parse, ocn_tag_pool, ocn_intr, ocn_fw_if, ocn_prp, ocn_sgl,
-  ocn_fetch_arb and ocn_dma have not been run since that removal, so
-  whether each meets the new budgets is not known.
+- Under the present port budgets make synth TOP=<unit> fails on four units
+  (see Synthesis, Unit runs). ocn_host_wr misses by 632.3 ps on the path
+  from i_func_rst through the write arbitration to o_msix_aw_ready, which
+  the interrupt unit's request needs in the same cycle because an MSI-X
+  request is taken only into the AW register, and by 145.4 ps on a
+  register-to-output path. ocn_intr misses by 17.2 ps (in2reg, from the
+  function resource ranges into the per-function CQE counts, 123
+  endpoints) and ocn_cpl by 16.2 ps (reg2out). The tag pool's miss of
+  260.3 ps was mended, and its run on this tree had not finished.
+  ocn_fetch_arb and ocn_dma were not run with these budgets.
 - No unit has been laid out with the present constraints or RTL, and the
   RTL of every unit changed (the library queues among it). The layout
   figures under Place and route are of earlier RTL and constraints, and
