@@ -393,10 +393,11 @@ allocation ready (see below). Slack is resized, in ps, per path group.
 | ocn_host_rd | 60,269 | +364.1 | +268.0 | +271.1 | no paths | 0 |
 | ocn_sgl | 40,262 | +1,034.6 | +764.2 | +212.8 | no paths | 0 |
 | ocn_tag_pool | 116,260 | +633.3 | +234.6 | +242.7 | -260.3 | 1 |
+| ocn_tag_pool, this tree | 116,433 | +633.3 | +367.1 | +242.7 | no paths | 0 |
 
-Four units fail (see Known issues). The tag pool's in2out path ran from the
-kind of an allocation request to its ready, and the ready now depends on
-completion room alone. ocn_fetch_arb and ocn_dma were not run with the
+Three units fail (see Known issues). The tag pool's in2out path ran from
+the kind of an allocation request to its ready, which now depends on
+completion room alone, and the tag pool passes on this tree. ocn_fetch_arb and ocn_dma were not run with the
 present constraints.
 
 The figures below were taken with the earlier constraints. Every unit
@@ -815,9 +816,8 @@ or measured, or a weakness found by a test or by reading the RTL.
   request is taken only into the AW register, and by 145.4 ps on a
   register-to-output path. ocn_intr misses by 17.2 ps (in2reg, from the
   function resource ranges into the per-function CQE counts, 123
-  endpoints) and ocn_cpl by 16.2 ps (reg2out). The tag pool's miss of
-  260.3 ps was mended, and its run on this tree had not finished.
-  ocn_fetch_arb and ocn_dma were not run with these budgets.
+  endpoints) and ocn_cpl by 16.2 ps (reg2out). ocn_fetch_arb and ocn_dma
+  were not run with these budgets.
 - No unit has been laid out with the present constraints or RTL, and the
   RTL of every unit changed (the library queues among it). The layout
   figures under Place and route are of earlier RTL and constraints, and
