@@ -809,7 +809,7 @@ now builds once with coverage, and make coverage only merges.
 Each line is a failing test, a feature not yet built, a target not yet met
 or measured, or a weakness found by a test or by reading the RTL.
 
-- Under the present port budgets make synth TOP=<unit> fails on four units
+- Under the present port budgets make synth TOP=<unit> fails on three units
   (see Synthesis, Unit runs). ocn_host_wr misses by 632.3 ps on the path
   from i_func_rst through the write arbitration to o_msix_aw_ready, which
   the interrupt unit's request needs in the same cycle because an MSI-X
