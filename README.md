@@ -164,11 +164,14 @@ top_random_full now makes the first command with a PRP list, and every
 tenth after it, enter its list in the last 8 entries of a list page and
 chain over at least two list pages, so its own check that one command in
 twenty does so holds on every seed. That changed the draws of every seed.
-make test-seeds on this tree's RTL and testbench (commit 77bda86, which
-differs from this tree only in the gating of the parser's SQE ready and in
-documents), with COVERAGE=0 and at low priority beside the CI run: 49 of
-50 seeds passed, among them seeds 4, 9, 10, 17, 21, 23, 26, 33, 36 and 39,
-which failed on earlier trees, and seed 25 failed (see Known issues).
+make test-seeds has not been run on this tree. Seeds 4 to 18, 25 and 26
+of top_random_full were run one by one with COVERAGE=0, seeds 4 to 13 on
+commit 0d3b025 (this tree less the tag pool's allocation ready and the
+model's order of CQE responses) and the others on this tree's RTL, and all
+passed. On the tree before this one (commit 77bda86), make test-seeds
+passed 49 of 50 seeds, among them seeds 4, 9, 10, 17, 21, 23, 26, 33, 36
+and 39, which failed on earlier trees, and seed 25 failed (see Known
+issues).
 
 Before this tree, with the new draw but before the host write port dropped
 writes of a function in reset and before the reference model followed the
@@ -990,12 +993,14 @@ or measured, or a weakness found by a test or by reading the RTL.
 - The dma_done proof ties the host write port's function reset input to 0,
   so writes dropped for a function in reset are checked only by the
   tb_ocn_props_dma_done bind module and the host_wr unit test.
-- Seed 25 of top_random_full fails on this tree: the reference model
-  still counts vector 18's aggregation timer as running at the end of the
-  run, long after its latest expiry at cycle 23,571, so the test never sees
-  the model idle. The model leaves a timer running past its latest expiry
-  when writes were held off at the host port in its interval, and whether
-  the vector fired or was lost was not found.
+- Seed 25 of top_random_full failed on the tree before this one: the
+  reference model still counted vector 18's aggregation timer as running
+  at the end of the run, long after its latest expiry at cycle 23,571, so
+  the test never saw the model idle. The model leaves a timer running past
+  its latest expiry when writes were held off at the host port in its
+  interval, and whether the vector fired or was lost was not found. Seed 25
+  passes on this tree, whose interrupt unit and model differ, so that
+  shows nothing about the cause.
 - On the tree with the new PRP list draw and the RTL before the host write
   port's drop,
   seed 10 reached the watchdog after its traffic ended. The four commands
