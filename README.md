@@ -316,44 +316,56 @@ their in2out figures leave out the reset.
 
 ### Full-size runs
 
-The latest full-size make synth was run on commit f9f0981, the RTL of
-this tree except the gating of the parser's SQE ready by the reset (one
-gate), and took 1 hour 59 minutes on the shared machine with a peak of 6.5
-GB. It meets 533 MHz at the slow corner before placement. The unit table
-below is of commit f9f0981.
+The latest full-size make synth was run on commit 0d3b025, the RTL of this
+tree except the tag pool's allocation ready (one expression), with the
+present constraints. It took 61 minutes beside other runs, 41 of them in
+Yosys, with a peak of 5.3 GB, and meets 533 MHz at the slow corner before
+placement. The earlier columns were taken with the earlier constraints
+(30% port budgets, no output load, the reset untimed), and the unit table
+is of commit 0d3b025.
 
-| make synth, full-size default build | Commit f9f0981 | Commit f444732 | Commit 4178226 | Commit 5b72e5e |
-|---|---|---|---|---|
-| cells | 1,402,321 | 1,422,544 | 1,419,772 | 1,413,687 |
-| area | 421,408.7 um2 | 424,738.9 um2 | 424,292.5 um2 | 423,621.6 um2 |
-| macros | 879 | 879 | 879 | 879 |
-| worst setup slack, reg2reg, as synthesized and resized | +81.9 ps, +81.9 ps | +81.9 ps, +81.9 ps | +81.9 ps, +81.9 ps | -146.7 ps, -146.7 ps |
-| worst setup slack, in2reg, as synthesized and resized | +562.0 ps, +663.3 ps | +562.0 ps, +663.3 ps | +562.0 ps, +663.3 ps | +562.0 ps, +663.3 ps |
-| worst setup slack, reg2out, as synthesized and resized | +842.5 ps, +842.5 ps | +837.9 ps, +837.9 ps | +837.9 ps, +837.9 ps | +837.9 ps, +837.9 ps |
-| in2out | no paths | no paths | no paths | no paths |
-| failing endpoints after resizing | 0 | 0 | 0 | 586, all in ocn_fetch_arb from ocn_fetch_arb |
+| make synth, full-size default build | Commit 0d3b025 | Commit f9f0981 | Commit f444732 | Commit 4178226 | Commit 5b72e5e |
+|---|---|---|---|---|---|
+| cells | 1,497,007 | 1,402,321 | 1,422,544 | 1,419,772 | 1,413,687 |
+| area | 433,726.0 um2 | 421,408.7 um2 | 424,738.9 um2 | 424,292.5 um2 | 423,621.6 um2 |
+| macros | 881 | 879 | 879 | 879 | 879 |
+| worst setup slack, reg2reg, as synthesized and resized | +28.2 ps, +28.2 ps | +81.9 ps, +81.9 ps | +81.9 ps, +81.9 ps | +81.9 ps, +81.9 ps | -146.7 ps, -146.7 ps |
+| worst setup slack, in2reg, as synthesized and resized | +376.3 ps, +555.7 ps | +562.0 ps, +663.3 ps | +562.0 ps, +663.3 ps | +562.0 ps, +663.3 ps | +562.0 ps, +663.3 ps |
+| worst setup slack, reg2out, as synthesized and resized | +173.8 ps, +173.8 ps | +842.5 ps, +842.5 ps | +837.9 ps, +837.9 ps | +837.9 ps, +837.9 ps | +837.9 ps, +837.9 ps |
+| in2out | no paths | no paths | no paths | no paths | no paths |
+| failing endpoints after resizing | 0 | 0 | 0 | 0 | 586, all in ocn_fetch_arb from ocn_fetch_arb |
 
 | Unit | Instance | Cells | Area (um2) | Macros |
 |---|---|---|---|---|
-| ocn_dma | u_dma | 445,323 | 123,272.0 | 236 |
-| ocn_fetch_arb | u_fetch_arb | 229,416 | 31,384.7 | 12 |
-| ocn_tag_pool | u_tag_pool | 88,118 | 97,212.9 | 315 |
-| ocn_qctx | u_qctx | 72,659 | 27,733.2 | 68 |
-| ocn_prp | u_prp | 68,658 | 10,589.9 | 7 |
-| ocn_host_rd | u_host_rd | 60,340 | 25,309.7 | 64 |
-| ocn_intr | u_intr | 59,060 | 13,932.1 | 24 |
-| ocn_regs | u_regs | 56,947 | 7,874.3 | 2 |
-| ocn_cpl | u_cpl | 56,403 | 31,049.2 | 87 |
-| ocn_fw_if | u_fw_if | 52,250 | 9,633.0 | 9 |
-| ocn_cmd_parse | u_cmd_parse | 47,564 | 9,393.5 | 9 |
-| ocn_sgl | g_sgl.u_sgl | 40,241 | 11,441.3 | 23 |
-| ocn_rst_err | u_rst_err | 39,722 | 4,733.5 | 0 |
-| ocn_sqe_fetch | u_sqe_fetch | 29,699 | 6,243.1 | 8 |
-| ocn_host_wr | u_host_wr | 25,142 | 3,296.7 | 0 |
-| ocn_buf_axi | u_buf_axi | 13,927 | 3,394.4 | 5 |
-| ocn_be_if | u_be_if | 7,670 | 3,869.8 | 10 |
-| ocn_rst_db_track | u_db_track | 5,498 | 725.0 | 0 |
-| ocn_top's own cells | | 3,684 | 320.4 | 0 |
+| ocn_dma | u_dma | 447,085 | 123,499.1 | 236 |
+| ocn_fetch_arb | u_fetch_arb | 232,243 | 31,613.1 | 12 |
+| ocn_tag_pool | u_tag_pool | 117,774 | 100,915.7 | 315 |
+| ocn_regs | u_regs | 83,429 | 11,314.0 | 2 |
+| ocn_intr | u_intr | 79,499 | 16,601.2 | 24 |
+| ocn_qctx | u_qctx | 73,120 | 27,771.7 | 68 |
+| ocn_prp | u_prp | 72,442 | 11,084.1 | 7 |
+| ocn_host_rd | u_host_rd | 63,915 | 25,677.7 | 64 |
+| ocn_fw_if | u_fw_if | 59,404 | 10,995.0 | 11 |
+| ocn_cpl | u_cpl | 56,430 | 31,050.0 | 87 |
+| ocn_cmd_parse | u_cmd_parse | 48,258 | 9,409.4 | 9 |
+| ocn_sgl | g_sgl.u_sgl | 40,003 | 11,409.1 | 23 |
+| ocn_rst_err | u_rst_err | 40,035 | 4,753.3 | 0 |
+| ocn_sqe_fetch | u_sqe_fetch | 29,853 | 6,252.0 | 8 |
+| ocn_host_wr | u_host_wr | 24,205 | 3,175.1 | 0 |
+| ocn_buf_axi | u_buf_axi | 13,646 | 3,384.7 | 5 |
+| ocn_be_if | u_be_if | 7,683 | 3,883.6 | 10 |
+| ocn_rst_db_track | u_db_track | 5,461 | 717.4 | 0 |
+| ocn_top's own cells | | 2,522 | 219.8 | 0 |
+
+Between commits f9f0981 and 0d3b025 the tag pool grew by about 29,000
+cells, the register unit by about 26,000, the interrupt unit by about
+20,000 and the firmware port by about 7,000. The tag pool now keeps the
+source of every tag in 4,096 flops, below the macro size, for the
+transfer-end lookup. The register unit and the firmware port hold events
+pending per function and type, and the register unit records the reset
+and FLR state of each BAR beat at its handshake. The interrupt unit keeps
+a count of owed writes per vector and picks owing vectors in turn. The
+share of each addition in the growth was not measured.
 
 The data mover grew from 421,536 cells at commit f444732, which predates
 the change that derives its queue depths from the slot counts and chunk
@@ -937,11 +949,16 @@ or measured, or a weakness found by a test or by reading the RTL.
   the RTL before their last changes. The top-level netlist test has run
   top_enable with six unit netlists at once (53,080 cells). All 18 would
   need about 15 GB in Verilator, and no traffic test has run on netlists.
-- The full-size make synth of this tree's RTL (commit f9f0981, before the
-  one-gate change to the parser's SQE ready) meets 533 MHz at the slow
-  corner with +81.9 ps (reg2reg) and no failing endpoint, but before
-  placement the flow builds no buffer tree, so the figures are without
-  wire load and without buffering of nets into macro pins.
+- The full-size make synth of this tree's RTL (commit 0d3b025, before the
+  one-expression change to the tag pool's allocation ready) meets 533 MHz
+  at the slow corner with +28.2 ps (reg2reg) and no failing endpoint, but
+  before placement the flow builds no buffer tree, so the figures are
+  without wire load and without buffering of nets into macro pins. The
+  margin fell from +81.9 ps on the tree before. The worst path now runs in
+  ocn_fw_if from its stage-1 function register into the write mask of the
+  register-file macros that hold the pending events' info, and its last
+  gate drives 32 mask pins (160 fF, 1,060 ps). The write mask of that RAM
+  must be registered, or the net split, before the unit is laid out.
 - The reduced build has not been synthesized whole since its data mover
   depths were sized to the slot counts. Its 18 units synthesized one by one
   (make synth TOP=<unit> OCN_LIST=rtl/ocn_small.f, for make gate) add up to
