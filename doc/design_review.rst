@@ -470,8 +470,7 @@ exist yet.
      - major
      - A function that picked its urgent list offers none of its weighted
        classes until it has no grant in service.
-     - fetch_arb (test_urgent), fetch_arb_urgent_bmc, top_fetch_classes and
-       the urgent test of the top-level paths file
+     - fetch_arb (test_urgent), fetch_arb_urgent_bmc, top_wrr_urgent
    * - 42
      - MSI-X writes are backed up at the host. A CQE of a masked immediate
        vector waits for room in the send queue, so its PBA bit is set
@@ -482,7 +481,7 @@ exist yet.
        mask is judged when the write enters the host port's AW register. A
        write not yet there when its vector is masked becomes its PBA bit.
      - intr (phase_mask_held), host_wr (MSI-X request taken only into the
-       AW register)
+       AW register), top_msix_mask_backlog
    * - 43
      - A function's MSI-X write waits behind every queued write of another
        function and their W beats, 1,541 to 2,049 cycles after its CQE's B
@@ -508,14 +507,15 @@ exist yet.
      - major
      - The walker reports the index of the first entry it cannot
        translate, and the generator fails a chunk only from that page on.
-     - prp (list read error after PRP1, chain pointer with an offset)
+     - prp (list read error after PRP1, chain pointer with an offset),
+       top_prp_error_ahead, top_prp_chain
    * - 46
      - A segment of a zero-length data block, a bit bucket and a segment
        pointing at itself. The bit bucket restarts the count of segments
        without data, so the loop never fails.
      - minor
      - Only a data block of nonzero length restarts the count.
-     - sgl (t_loop)
+     - sgl (t_loop), top_sgl_bucket_count
    * - 47
      - Lean build, a BAR read of a reserved function window indexes the
        admin queue RAM out of range.
