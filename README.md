@@ -701,7 +701,7 @@ the targets below and closes with one line `N passed, N failed`.
 | make test-seeds | top_random_full on seeds 1 to 50, JOBS at a time, with a pass and fail count (SEEDS and SEED_TEST pick others), outside CI |
 | make formal-open | the unbounded proofs in dv/formal/open, which have not closed, each under FORMAL_OPEN_TIMEOUT seconds (1,800 unless set), outside CI |
 | make model | the two Murphi models in dv/murphi (outside CI; needs the rumur package) |
-| make synth | synthesis of the full-size default build for ASAP7 in the stock OpenROAD flow, then OpenSTA at 533 MHz at the slow corner (outside CI; needs the flow in FLOW_HOME) |
+| make synth | synthesis of the full-size default build for ASAP7 in the stock OpenROAD flow, then OpenSTA at 533 MHz at the slow corner, failing on negative setup slack (outside CI; needs the flow in FLOW_HOME) |
 | make pnr | the stock OpenROAD flow for ASAP7 from synthesis to the final report on the reduced build, or on one unit at reduced sizes with TOP=<module>, then its routing, router DRC and slack figures at both corners (outside CI) |
 | make gate | the reset check of every unit netlist of the reduced build from unknown state in Icarus (UNITS=<module> for some), then one top-level test (GATE_TEST, top_enable unless set) in Verilator with the netlists of GATE_NETLISTS in place of their RTL, outside CI |
 
