@@ -585,12 +585,14 @@ the flow's default cap of 20% of the instances, so syn/pnr_repair.tcl lets
 the repair steps of clock tree synthesis and global routing insert up to
 60%.
 
-The layouts below were run with the earlier constraints named under
-Synthesis (30% budgets and no output load). None has been run with the
-present ones.
+The rows of commit 6c99c43, this tree's RTL, were run with the present
+constraints. The others were run with the earlier constraints named under
+Synthesis (30% budgets and no output load) on earlier RTL.
 
 | make pnr TOP= | Commit | Cells after synthesis | Signal nets, unrouted | Router DRC | WC setup, hold | BC setup, hold | Result |
 |---|---|---|---|---|---|---|---|
+| ocn_rst_db_track | 6c99c43 | 932 | 946, 0 | 0 | +374.4 ps, +104.3 ps | +525.7 ps, +50.8 ps | pass |
+| ocn_be_if | 6c99c43 | 9,034 | 16,630, 0 | 0 | +112.7 ps, +68.4 ps | +379.3 ps, +35.8 ps | pass |
 | ocn_host_wr | before 4178226 | 11,062 | 13,135, 0 | 0 | +298.7 ps, +47.7 ps | +509.5 ps, +40.1 ps | pass |
 | ocn_rst_db_track | 4178226 | 899 | 915, 0 | 0 | +901.9 ps, +104.0 ps | +1,127.7 ps, +51.5 ps | pass |
 | ocn_rst_err | f444732 | 2,117 | 2,341, 0 | 0 | +372.5 ps, +78.1 ps | +578.7 ps, +49.8 ps | pass |
@@ -835,8 +837,9 @@ or measured, or a weakness found by a test or by reading the RTL.
   function resource ranges into the per-function CQE counts, 123
   endpoints) and ocn_cpl by 16.2 ps (reg2out). ocn_fetch_arb and ocn_dma
   were not run with these budgets.
-- No unit has been laid out with the present constraints or RTL, and the
-  RTL of every unit changed (the library queues among it). The layout
+- Of the units whose RTL changed, which is every unit because the library
+  queues changed, only ocn_rst_db_track and ocn_be_if have been laid out
+  again, with the present constraints, and both pass. The other layout
   figures under Place and route are of earlier RTL and constraints, and
   make gate's netlists are older still.
 - A BAR beat taken before an FLR but held in the register unit past the
