@@ -593,6 +593,7 @@ Synthesis (30% budgets and no output load) on earlier RTL.
 |---|---|---|---|---|---|---|---|
 | ocn_rst_db_track | 6c99c43 | 932 | 946, 0 | 0 | +374.4 ps, +104.3 ps | +525.7 ps, +50.8 ps | pass |
 | ocn_be_if | 6c99c43 | 9,034 | 16,630, 0 | 0 | +112.7 ps, +68.4 ps | +379.3 ps, +35.8 ps | pass |
+| ocn_rst_err | 6c99c43 | 2,103 | 2,310, 0 | 0 | +223.2 ps, +82.9 ps | +450.7 ps, +49.8 ps | pass |
 | ocn_host_wr | before 4178226 | 11,062 | 13,135, 0 | 0 | +298.7 ps, +47.7 ps | +509.5 ps, +40.1 ps | pass |
 | ocn_rst_db_track | 4178226 | 899 | 915, 0 | 0 | +901.9 ps, +104.0 ps | +1,127.7 ps, +51.5 ps | pass |
 | ocn_rst_err | f444732 | 2,117 | 2,341, 0 | 0 | +372.5 ps, +78.1 ps | +578.7 ps, +49.8 ps | pass |
@@ -838,8 +839,8 @@ or measured, or a weakness found by a test or by reading the RTL.
   endpoints) and ocn_cpl by 16.2 ps (reg2out). ocn_fetch_arb and ocn_dma
   were not run with these budgets.
 - Of the units whose RTL changed, which is every unit because the library
-  queues changed, only ocn_rst_db_track and ocn_be_if have been laid out
-  again, with the present constraints, and both pass. The other layout
+  queues changed, only ocn_rst_db_track, ocn_be_if and ocn_rst_err have
+  been laid out again, with the present constraints, and all three pass. The other layout
   figures under Place and route are of earlier RTL and constraints, and
   make gate's netlists are older still.
 - A BAR beat taken before an FLR but held in the register unit past the
