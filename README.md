@@ -594,6 +594,7 @@ Synthesis (30% budgets and no output load) on earlier RTL.
 | ocn_rst_db_track | 6c99c43 | 932 | 946, 0 | 0 | +374.4 ps, +104.3 ps | +525.7 ps, +50.8 ps | pass |
 | ocn_be_if | 6c99c43 | 9,034 | 16,630, 0 | 0 | +112.7 ps, +68.4 ps | +379.3 ps, +35.8 ps | pass |
 | ocn_rst_err | 6c99c43 | 2,103 | 2,310, 0 | 0 | +223.2 ps, +82.9 ps | +450.7 ps, +49.8 ps | pass |
+| ocn_host_wr | 6c99c43 | 9,636 | 11,802, 0 | 0 | -357.7 ps, +52.7 ps | -165.8 ps, +41.9 ps | fail (setup) |
 | ocn_host_wr | before 4178226 | 11,062 | 13,135, 0 | 0 | +298.7 ps, +47.7 ps | +509.5 ps, +40.1 ps | pass |
 | ocn_rst_db_track | 4178226 | 899 | 915, 0 | 0 | +901.9 ps, +104.0 ps | +1,127.7 ps, +51.5 ps | pass |
 | ocn_rst_err | f444732 | 2,117 | 2,341, 0 | 0 | +372.5 ps, +78.1 ps | +578.7 ps, +49.8 ps | pass |
@@ -770,10 +771,10 @@ of the shared machine at a load of 21 to 34, against the CI run before it:
 | Unit testbenches other than dma, fetch_arb, pi and sgl built at -O0 | build and run of those 20 | 1,071 s | 624 s |
 | The same rule in mutant copies | m005, m011, m013, m017, m027, m035 | 347 s | 178 s |
 
-This tree's run above took 6,750 s of CPU time, so on two cores it would
-take at least 56 minutes. The run before this tree took 15,792 s on a
-loaded machine. A .ci/run of commit 6c99c43 pinned to two cores with JOBS=2
-is the measure that counts, and its figure is given under Known issues.
+A .ci/run of the same commit on a fresh clone with an empty HOME, pinned to
+two cores with JOBS=2 while layouts ran on the other cores, closed with 258
+passed, 0 failed in 53.6 minutes of wall time (make test 2,040 s, make
+mutants-ci 797 s, make formal 295 s) and 104.4 minutes of CPU time.
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
 abc and yices, and rumur from Debian for make model. make synth, make pnr and
@@ -839,8 +840,12 @@ or measured, or a weakness found by a test or by reading the RTL.
   endpoints) and ocn_cpl by 16.2 ps (reg2out). ocn_fetch_arb and ocn_dma
   were not run with these budgets.
 - Of the units whose RTL changed, which is every unit because the library
-  queues changed, only ocn_rst_db_track, ocn_be_if and ocn_rst_err have
-  been laid out again, with the present constraints, and all three pass. The other layout
+  queues changed, ocn_rst_db_track, ocn_be_if, ocn_rst_err and ocn_host_wr
+  have been laid out again, with the present constraints. The first three
+  pass. ocn_host_wr routes with no DRC violation but misses setup by
+  357.7 ps at WC and 165.8 ps at BC, on the combinational path from the
+  interrupt unit's MSI-X request to its ready that make synth also finds
+  (first attempt). The other layout
   figures under Place and route are of earlier RTL and constraints, and
   make gate's netlists are older still.
 - A BAR beat taken before an FLR but held in the register unit past the
@@ -979,15 +984,13 @@ or measured, or a weakness found by a test or by reading the RTL.
   of its list gave 0.3285 to 0.3355 over seeds 1 to 3 but made
   top_random_full_3 fail on a transfer done status (0x4006 against 0x4004
   for tag 166), whose cause was not found, so it is not merged.
-- .ci/run has not been measured on two cores on this tree. Its CPU time
-  on eight cores was 6,750 s, which is at least 56 minutes on two, against
-  the 120-minute limit and the half hour aimed at. The run before this tree
-  took 15,792 s on a loaded machine, and why the two differ so much was not
-  examined. A change that samples only the indexed entries in four
-  property modules, instead of their whole arrays, cut top_cq_wrap from
-  over 647 s to 411 s of processor time and top_random_full_1 from 183 s to
-  160 s on an earlier tree, but is not merged, because it was not yet shown
-  that each changed check still fails on a planted fault.
+- .ci/run takes 53.6 minutes pinned to two cores, inside the 120-minute
+  limit but above the half hour aimed at. make test takes 34 minutes of it.
+  A change that samples only the indexed entries in four property modules,
+  instead of their whole arrays, cut top_cq_wrap from over 647 s to 411 s
+  of processor time and top_random_full_1 from 183 s to 160 s on an
+  earlier tree, but is not merged, because it was not yet shown that each
+  changed check still fails on a planted fault.
 - The buf_axi unit test follows another random run since its testbench is
   built without line coverage of its own lines. It still passes and hits
   the same RTL points.
