@@ -8,11 +8,17 @@ set clk_period 1876
 set io_delay_in_max [expr {0.35 * $clk_period}]
 set io_delay_out_max [expr {$clk_period - $io_delay_in_max}]
 
-# The minimum input delay stands for a launching flop on the same clock
-# tree, whose insertion delay the flops here also see once the tree is
-# built. With 0, every input path to a flop fails hold by the insertion
-# delay (about 180 ps).
-set io_delay_in_min [expr {0.1 * $clk_period}]
+# Every port is timed against io_clk, a virtual clock whose source latency
+# stands for the insertion delay of the clock tree at the flops of the
+# neighbouring unit. The same latency is set as the ideal latency of clk, so
+# before clock tree synthesis the two cancel and the budgets above hold as
+# they are. Once clk is propagated, a unit whose tree is deeper or shallower
+# than this estimate pays or gains the difference, and the two units of a
+# path between them still add up to the period.
+set insertion_delay [expr {0.1 * $clk_period}]
+
+# launching flop and receiving flop on the same tree, at the io_clk edge
+set io_delay_in_min 0
 set io_delay_out_min 0
 
 # Each output drives four inputs of the receiving unit, at the 0.51 fF of a
@@ -20,11 +26,14 @@ set io_delay_out_min 0
 set out_load [expr {4 * 0.51}]
 
 create_clock -name clk -period $clk_period [get_ports i_clk]
+set_clock_latency $insertion_delay [get_clocks clk]
+create_clock -name io_clk -period $clk_period
+set_clock_latency -source $insertion_delay [get_clocks io_clk]
 
-set_input_delay -clock clk -max $io_delay_in_max [all_inputs -no_clocks]
-set_input_delay -clock clk -min $io_delay_in_min [all_inputs -no_clocks]
-set_output_delay -clock clk -max $io_delay_out_max [all_outputs]
-set_output_delay -clock clk -min $io_delay_out_min [all_outputs]
+set_input_delay -clock io_clk -max $io_delay_in_max [all_inputs -no_clocks]
+set_input_delay -clock io_clk -min $io_delay_in_min [all_inputs -no_clocks]
+set_output_delay -clock io_clk -max $io_delay_out_max [all_outputs]
+set_output_delay -clock io_clk -min $io_delay_out_min [all_outputs]
 set_load $out_load [all_outputs]
 
 # The synchronous reset fans out to every control register and gets no
