@@ -411,11 +411,20 @@ allocation ready (see below). Slack is resized, in ps, per path group.
 | ocn_sgl | 40,262 | +1,034.6 | +764.2 | +212.8 | no paths | 0 |
 | ocn_tag_pool | 116,260 | +633.3 | +234.6 | +242.7 | -260.3 | 1 |
 | ocn_tag_pool, this tree | 116,433 | +633.3 | +367.1 | +242.7 | no paths | 0 |
+| ocn_fetch_arb, this tree | 229,782 | +266.4 | +288.5 | +336.4 | no paths | 0 |
+| ocn_dma, this tree | 444,885 | +130.9 | +372.4 | +281.6 | no paths | 0 |
 
 Three units fail (see Known issues). The tag pool's in2out path ran from
 the kind of an allocation request to its ready, which now depends on
-completion room alone, and the tag pool passes on this tree. ocn_fetch_arb and ocn_dma were not run with the
-present constraints.
+completion room alone, and the tag pool passes on this tree. ocn_fetch_arb
+and ocn_dma were run on this tree only, and both pass, with the same slack
+as synthesized and resized. ocn_fetch_arb has an area of 31,425.6 um2 and
+12 macros, and ocn_dma 123,352.5 um2 and 236 macros. The worst reg2reg
+path of ocn_fetch_arb runs from the registered list end address into the
+list end RAM, and that of ocn_dma from the B2H write descriptor queue
+through the align shifter into the write address credit. The worst in2reg
+paths start at i_func_rst (into the link RAM of ocn_fetch_arb) and at
+i_data_rdata_valid (into the H2B read information queue of ocn_dma).
 
 The figures below were taken with the earlier constraints. Every unit
 synthesized alone then met 533 MHz at the slow corner (worst slack of any
@@ -837,8 +846,7 @@ or measured, or a weakness found by a test or by reading the RTL.
   request is taken only into the AW register, and by 145.4 ps on a
   register-to-output path. ocn_intr misses by 17.2 ps (in2reg, from the
   function resource ranges into the per-function CQE counts, 123
-  endpoints) and ocn_cpl by 16.2 ps (reg2out). ocn_fetch_arb and ocn_dma
-  were not run with these budgets.
+  endpoints) and ocn_cpl by 16.2 ps (reg2out).
 - Of the units whose RTL changed, which is every unit because the library
   queues changed, ocn_rst_db_track, ocn_be_if, ocn_rst_err and ocn_host_wr
   have been laid out again, with the present constraints. The first three
