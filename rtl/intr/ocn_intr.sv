@@ -92,6 +92,7 @@ module ocn_intr
   endfunction
 
   // intake
+  vec_range_t  [       FUNCS-1:0] range_r;
   logic                           cqe_in_valid;
   intr_evt_t                      cqe_in;
   logic                           cqe_in_pop;
@@ -281,6 +282,16 @@ module ocn_intr
   logic                           ctl_done;
   logic                           tick_load;
 
+  // The vector ranges are taken a cycle late, to keep the resource port off
+  // the CQE counts. The copy has no reset, so it leaves reset holding the
+  // ranges the resource table resets to.
+  always_ff @(posedge i_clk) begin
+    for (int f = 0; f < FUNCS; f++) begin
+      range_r[f].vbase  <= i_func_res[f].vbase;
+      range_r[f].vcount <= i_func_res[f].vcount;
+    end
+  end
+
   // cqe events
   ocn_skid #(
       .WIDTH($bits(intr_evt_t))
@@ -299,8 +310,8 @@ module ocn_intr
   // they are dropped here. So are CQE events of a function in reset, which
   // could otherwise reach a vector after the clear walk has passed it and
   // leave a count or a PBA bit behind the reset.
-  assign cqe_local = {1'b0, cqe_in.vector - i_func_res[FIDX_W'(cqe_in.func)].vbase};
-  assign cqe_owned = cqe_local < (VEC_W + 1)'(i_func_res[FIDX_W'(cqe_in.func)].vcount);
+  assign cqe_local = {1'b0, cqe_in.vector - range_r[FIDX_W'(cqe_in.func)].vbase};
+  assign cqe_owned = cqe_local < (VEC_W + 1)'(range_r[FIDX_W'(cqe_in.func)].vcount);
   assign cqe_in_pop = cqe_in_valid && (!cqe_valid || pick_cqe || cqe_func_rst);
   assign cqe_func_rst = i_func_rst[FIDX_W'(cqe.func)];
 
@@ -355,8 +366,8 @@ module ocn_intr
       .o_out_data (acc)
   );
 
-  assign acc_vbase  = i_func_res[FIDX_W'(acc.func)].vbase;
-  assign acc_vcount = (VEC_W + 1)'(i_func_res[FIDX_W'(acc.func)].vcount);
+  assign acc_vbase  = range_r[FIDX_W'(acc.func)].vbase;
+  assign acc_vcount = (VEC_W + 1)'(range_r[FIDX_W'(acc.func)].vcount);
   assign acc_entry  = acc.offset[13:4];
   assign acc_word   = acc.offset[6:3];
   assign acc_left   = LEFT_W'(acc_vcount) - LEFT_W'({acc_word, 6'd0});
@@ -431,9 +442,9 @@ module ocn_intr
       clear_flr_r  <= i_intr_clear.flr;
     end
     if (clear_start_r) begin
-      clear_next_r <= {1'b0, i_func_res[FIDX_W'(clear_func_r)].vbase};
-      clear_end_r <= {1'b0, i_func_res[FIDX_W'(clear_func_r)].vbase} +
-          (VEC_W + 1)'(i_func_res[FIDX_W'(clear_func_r)].vcount);
+      clear_next_r <= {1'b0, range_r[FIDX_W'(clear_func_r)].vbase};
+      clear_end_r <= {1'b0, range_r[FIDX_W'(clear_func_r)].vbase} +
+          (VEC_W + 1)'(range_r[FIDX_W'(clear_func_r)].vcount);
     end else if (pick_clear) begin
       clear_next_r <= clear_next_r + 1'b1;
     end
@@ -923,7 +934,7 @@ module ocn_intr
   assign send_msg.data = table_next.data;
   assign send_msg.func = s2_r.func;
   assign send_msg.vector = s2_r.vector;
-  assign send_msg.local_vector = s2_r.vector - i_func_res[FIDX_W'(s2_r.func)].vbase;
+  assign send_msg.local_vector = s2_r.vector - range_r[FIDX_W'(s2_r.func)].vbase;
 
   // writes waiting at the host port are withdrawn by a mask and dropped by an FLR
   assign s1_mask_event = table_wr_mask && s1_r.wdata[32];
@@ -1066,8 +1077,8 @@ module ocn_intr
 
   // control requests: coalescing settings and the tick
   assign o_ctl_ready = running_r && !ctl_busy_r;
-  assign ctl_vbase = i_func_res[ctl_fidx].vbase;
-  assign ctl_vcount = (VEC_W + 1)'(i_func_res[ctl_fidx].vcount);
+  assign ctl_vbase = range_r[ctl_fidx].vbase;
+  assign ctl_vcount = (VEC_W + 1)'(range_r[ctl_fidx].vcount);
   assign ctl_vector = ctl_vbase + ctl_index_r[VEC_W-1:0];
   assign ctl_vec_ok = 32'(ctl_func_r) < FUNCS && ctl_index_r < 16'(ctl_vcount);
   assign ctl_tick_ok = ctl_arg_r != '0;

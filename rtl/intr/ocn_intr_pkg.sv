@@ -78,6 +78,12 @@ package ocn_intr_pkg;
     logic [6:0] pba_bits;
   } intr_late_t;
 
+  // vector range of one function
+  typedef struct packed {
+    vec_t                   vbase;
+    logic [VEC_COUNT_W-1:0] vcount;
+  } vec_range_t;
+
   // one MSI-X table entry, reading zero until first written
   typedef struct packed {
     logic [31:0] addr_high;
