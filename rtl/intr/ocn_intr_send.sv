@@ -82,6 +82,12 @@ module ocn_intr_send
   logic                   w_in_ready;
   w_entry_t               w_in;
   w_entry_t               w_head;
+  logic                   w_queued;
+  logic                   w_load;
+  w_entry_t               w_next;
+  logic                   w_valid_r;
+  data_t                  w_data_r;
+  strb_t                  w_strb_r;
   logic                   b_valid;
   b_entry_t               b_head;
   b_entry_t               b_entry;
@@ -165,23 +171,45 @@ module ocn_intr_send
   assign w_in.lane = head.msg.addr[4:2];
   assign w_in.data = head.msg.data;
 
+  // The beat leaves from a register, loaded from the queue head or, with the
+  // queue empty, straight from the aw, so a beat is offered in the cycle
+  // after its aw. Queue and register hold B_DEPTH beats between them.
+  assign w_load = !w_valid_r || i_msix_w_ready;
+  assign w_next = w_queued ? w_head : w_in;
+
   ocn_fifo #(
       .WIDTH($bits(w_entry_t)),
-      .DEPTH(B_DEPTH)
+      .DEPTH(B_DEPTH - 1)
   ) u_w_q (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_in_valid (aw_take),
+      .i_in_valid (aw_take && (w_queued || !w_load)),
       .o_in_ready (w_in_ready),
       .i_in_data  (w_in),
-      .o_out_valid(o_msix_w_valid),
-      .i_out_ready(i_msix_w_ready),
+      .o_out_valid(w_queued),
+      .i_out_ready(w_load),
       .o_out_data (w_head),
       .o_count    ()
   );
 
-  assign o_msix_w.data = data_t'(w_head.data) << {w_head.lane, 5'b00000};
-  assign o_msix_w.strb = strb_t'(4'hf) << {w_head.lane, 2'b00};
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_valid_r <= 1'b0;
+    end else if (w_load) begin
+      w_valid_r <= w_queued || aw_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (w_load && (w_queued || aw_take)) begin
+      w_data_r <= data_t'(w_next.data) << {w_next.lane, 5'b00000};
+      w_strb_r <= strb_t'(4'hf) << {w_next.lane, 2'b00};
+    end
+  end
+
+  assign o_msix_w_valid = w_valid_r;
+  assign o_msix_w.data = w_data_r;
+  assign o_msix_w.strb = w_strb_r;
   assign o_msix_w.last = 1'b1;
 
   // responses come back in issue order
@@ -268,6 +296,8 @@ module ocn_intr_send
       o_msix_w
   ))
   else $error("ocn_intr_send: w changed while stalled");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_queued |-> w_valid_r)
+  else $error("ocn_intr_send: w beat queued behind an empty register");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       head_valid |-> head.msg.addr[1:0] == 2'b00)
   else $error("ocn_intr_send: unaligned message address");
