@@ -746,7 +746,11 @@ Interrupt unit
 
 ``ocn_intr`` passes CQE events, the coalescing sweep, MSI-X table and PBA
 accesses, coalescing settings, sends and the interrupt clear walk through
-one pipeline, at one operation per cycle. The sweep takes at least every
+one pipeline, at one operation per cycle. It reads the vector ranges from a
+copy of ``func_res`` registered at its input, to keep that port off the
+per-function CQE event counts. A range change therefore reaches it one cycle
+after the other readers, which is still no later than the cycle the
+``CTL_FUNC_RES`` response is first offered. The sweep takes at least every
 other issue slot while the owed limit below allows it. The remaining slots
 go to BAR accesses, then coalescing settings, then the clear walk, and then
 to sends and CQE events.
@@ -808,9 +812,9 @@ drops it without a PBA bit.
 ``ocn_host_wr`` takes an MSI-X request only as it enters its AW register,
 so a withdrawn write never reaches the host. The request valid from
 ``ocn_intr_send`` can therefore fall without a handshake. The W beat of each
-write waits in a queue of 16 behind its AW, and the next AW does not wait
-for it. Up to 16 issued writes await their responses, shared by all
-vectors.
+write waits behind its AW in a queue of 15 ahead of an output register,
+16 beats in all, and is offered from the cycle after the AW handshake. The next AW does not wait for it. Up to 16 issued writes
+await their responses, shared by all vectors.
 
 Each CQE write response with IEN set queues an event for ``ocn_intr`` and
 is reported on ``intr_push``. ``ocn_intr`` counts these events per function

@@ -411,10 +411,13 @@ allocation ready (see below). Slack is resized, in ps, per path group.
 | ocn_sgl | 40,262 | +1,034.6 | +764.2 | +212.8 | no paths | 0 |
 | ocn_tag_pool | 116,260 | +633.3 | +234.6 | +242.7 | -260.3 | 1 |
 | ocn_tag_pool, this tree | 116,433 | +633.3 | +367.1 | +242.7 | no paths | 0 |
+| ocn_intr, this tree | 82,080 | +312.2 | +101.1 | +410.1 | no paths | 0 |
 
-Three units fail (see Known issues). The tag pool's in2out path ran from
+Two units fail (see Known issues). The tag pool's in2out path ran from
 the kind of an allocation request to its ready, which now depends on
-completion room alone, and the tag pool passes on this tree. ocn_fetch_arb and ocn_dma were not run with the
+completion room alone, and the tag pool passes on this tree. ocn_intr
+reads the vector ranges through a registered copy and sends its MSI-X W
+beat from a register, so it also passes on this tree. ocn_fetch_arb and ocn_dma were not run with the
 present constraints.
 
 The figures below were taken with the earlier constraints. Every unit
@@ -830,15 +833,13 @@ now builds once with coverage, and make coverage only merges.
 Each line is a failing test, a feature not yet built, a target not yet met
 or measured, or a weakness found by a test or by reading the RTL.
 
-- Under the present port budgets make synth TOP=<unit> fails on three units
+- Under the present port budgets make synth TOP=<unit> fails on two units
   (see Synthesis, Unit runs). ocn_host_wr misses by 632.3 ps on the path
   from i_func_rst through the write arbitration to o_msix_aw_ready, which
   the interrupt unit's request needs in the same cycle because an MSI-X
   request is taken only into the AW register, and by 145.4 ps on a
-  register-to-output path. ocn_intr misses by 17.2 ps (in2reg, from the
-  function resource ranges into the per-function CQE counts, 123
-  endpoints) and ocn_cpl by 16.2 ps (reg2out). ocn_fetch_arb and ocn_dma
-  were not run with these budgets.
+  register-to-output path. ocn_cpl misses by 16.2 ps (reg2out).
+  ocn_fetch_arb and ocn_dma were not run with these budgets.
 - Of the units whose RTL changed, which is every unit because the library
   queues changed, ocn_rst_db_track, ocn_be_if, ocn_rst_err and ocn_host_wr
   have been laid out again, with the present constraints. The first three
