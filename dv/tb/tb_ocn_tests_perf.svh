@@ -117,8 +117,9 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
     found = 1'b1;
     case (name)
       "top_throughput": t_throughput();
-      "top_light_latency_reads": t_light_latency(1'b0);
-      "top_light_latency_writes": t_light_latency(1'b1);
+      "top_light_latency_reads": t_light_latency(1'b0, 1'b0);
+      "top_light_latency_writes": t_light_latency(1'b1, 1'b0);
+      "top_light_latency_read_data": t_light_latency(1'b0, 1'b1);
       "top_fairness": t_fairness();
       "top_wrr": t_wrr();
       default: found = 1'b0;
@@ -631,11 +632,15 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
   // A heavy function floods the block, with interrupts on every CQ, while a
   // light one issues one command at a time. Doorbell to dispatch is held
   // to the latency of the command's own SQE read plus 600, the completion
-  // steps to the nominal latency plus 600.
-  task automatic t_light_latency(bit heavy_writes);
-    int heavy = 1;
+  // steps to the nominal latency plus 600. The light function issues Flush
+  // commands, or with light_data 4 KB reads against function 0 at depth 32.
+  task automatic t_light_latency(bit heavy_writes, bit light_data);
+    int heavy = light_data ? 0 : 1;
+    int heavy_size = light_data ? 64 : 32;
+    int heavy_depth = light_data ? 32 : 16;
+    int light_blocks = light_data ? 8 : 0;
     int sample_count = 300;
-    string kind = heavy_writes ? "writes" : "reads";
+    string kind = light_data ? "read_data" : heavy_writes ? "writes" : "reads";
     string channel = heavy_writes ? "r" : "w";
     int warm = 20000;
     int slack = 600;
@@ -650,18 +655,18 @@ class tb_ocn_tests_perf extends tb_ocn_tests;
     env.set_stall(0);
     be_buf_window = 32'h0040_0000;
     long_watchdog();
-    light_func = 2;
+    light_func = heavy + 1;
     env.host.watch_func = light_func;
-    for (int f = 0; f <= 2; f++) resources(f, 32 * f, 32, 32 * f, 32);
+    for (int f = 0; f <= light_func; f++) resources(f, 32 * f, 32, 32 * f, 32);
     perf_enable(heavy, CC_RR, 1'b1);
     perf_enable(light_func, CC_RR, 1'b1);
     namespace_for('{heavy, light_func});
     for (int qid = 1; qid <= 8; qid++) begin
       vector(heavy, qid);
-      add_queue(heavy, qid, 32, 32, qid, 1'b1, 0, 16, 8, heavy_writes, q);
+      add_queue(heavy, qid, heavy_size, heavy_size, qid, 1'b1, 0, heavy_depth, 8, heavy_writes, q);
     end
     vector(light_func, 1);
-    add_queue(light_func, 1, 16, 16, 1, 1'b1, 0, 1, 0, 1'b0, q);
+    add_queue(light_func, 1, 16, 16, 1, 1'b1, 0, 1, light_blocks, 1'b0, q);
 
     start_traffic();
     run_queues(1'b1);
