@@ -490,7 +490,7 @@ exist yet.
      - Owed writes are picked round robin over vectors, and an MSI-X AW no
        longer waits for the W beat of the write before it.
      - intr (phase_light), top_light_latency_reads,
-       top_light_latency_writes
+       top_light_latency_writes, top_light_latency_read_data
    * - 44
      - BAR reads taken in the cycles before the acceptance of CTL_FLR
        return zero and a Message Data write is lost, because the FLR

@@ -157,6 +157,7 @@ With two or more functions:
 | All 4,096 tags held over 64 functions, the next I/O and admin command refused by their credits, then every command released at once | top_tag_full_depth |
 | Data mover deficit round robin in bytes by DMA weight, both directions | top_dma_drr |
 | A flooding function and one never draining its CQ beside a light function | top_isolation |
+| A light function issuing one 4 KB read at a time while another saturates the host W channel with 4 KB reads, its dispatch, CQE and MSI-X latencies held to the light-function limits | top_light_latency_read_data |
 | Constrained-random traffic on fixed seeds: many functions and queues, queue sizes from 2 entries, lengths up to MDTS, PRP lists, random host latency, back-end completions out of order with transfers cut at random byte offsets, error statuses and back-pressure | top_random_1, top_random_2, top_random_3 |
 | Constrained-random traffic over every feature on fixed seeds: CC.MPS 0 to 4 per function with PRP lists chained at each page size, SGLs of every descriptor type, PI types 1 to 3 and metadata without PI at 512 and 4096 bytes with PRACT 0 and 1 and random PRCHK in both directions, SQ and CQ deletes with commands outstanding, aborts, controller resets and FLRs of random functions while the others run, and coalescing thresholds and timers on random vectors | top_random_full_1, top_random_full_2, top_random_full_3 |
 
@@ -254,6 +255,9 @@ data byte and interrupt of them is checked against the reference model.
 | Light function doorbell to dispatch, 99.9th percentile, another function saturating writes with interrupts on every CQ | at most the latency of the command's own SQE read plus 600 cycles | 845 cycles, 247 over its SQE read | make test (top_light_latency_writes) |
 | the same, completion message to the CQE's AW | at most 1,133 cycles | 15 cycles | make test (top_light_latency_writes) |
 | the same, the CQE's B to the MSI-X write's AW | at most 1,133 cycles | 206 cycles | make test (top_light_latency_writes) |
+| Light function doorbell to dispatch, 99.9th percentile, the light function issuing one 4 KB read at a time while another function saturates reads with interrupts on every CQ | at most the latency of the command's own SQE read plus 600 cycles | 701 cycles, 256 over its SQE read | make test (top_light_latency_read_data) |
+| the same, completion message to the CQE's AW | at most 1,133 cycles | 66 cycles | make test (top_light_latency_read_data) |
+| the same, the CQE's B to the MSI-X write's AW | at most 1,133 cycles | 216 cycles | make test (top_light_latency_read_data) |
 | Light function doorbell to dispatch during an FLR of another function, worst of 17 samples | at most 1,133 cycles | 699 cycles | make test (top_flr) |
 | Host data bytes per function, eight functions at equal DMA weight, four with 4 KB and four with 128 KB reads, 200,000 cycles | 12.5% plus or minus 1.5% each | 12.3% to 12.7% | make test (top_fairness) |
 | Weighted round robin classes over 20,000 SQEs, weights 4, 2 and 1, share over weight share | 0.98 to 1.02 | high 1.001, medium 1.000, low 0.998 | make test (top_wrr) |
@@ -263,7 +267,8 @@ data byte and interrupt of them is checked against the reference model.
 The throughput window is 40,000 cycles after 10,000 of warm-up. The
 light-function figures come from 300 samples each, so their 99.9th
 percentile by nearest rank is the largest sample. The light function issues
-one Flush at a time, and every CQ of both functions has interrupts enabled. Fairness counts host W
+one Flush at a time, except in top_light_latency_read_data, and every CQ of
+both functions has interrupts enabled. Fairness counts host W
 data bytes only. The weighted round robin run keeps every SQ backlogged with
 a tag cap of 128 and SQ sizes of 100, 124 and 128 entries, whose wraps cut
 reads short of 8 SQEs.
@@ -882,10 +887,6 @@ or measured, or a weakness found by a test or by reading the RTL.
   the first entry of the read and by the reference model at the failing
   entry. The specification does not say which. The host model fails whole
   reads, so no test reaches the difference.
-- top_light_latency_reads and top_light_latency_writes issue Flush
-  commands for the light function, as before. With one 4 KB Read at a
-  time top_light_latency_reads ran past its watchdog, which was set for
-  the Flush run, and that run was not repeated with a longer watchdog.
 - On an intermediate tree of this work (commit e66cd4d, with the tag pool,
   register, fetch arbiter, PRP, SGL and reset changes but before the
   interrupt unit and port-path changes), top_fetch_service (function 2
@@ -936,8 +937,9 @@ or measured, or a weakness found by a test or by reading the RTL.
   top_fetch_classes and top_wrr_charge (more than 2 queues per function),
   top_tag_partition, top_isolation, top_func_views, top_tag_full_depth and
   top_fetch_service (functions above 3), and top_fairness,
-  top_light_latency_reads, top_light_latency_writes, top_wrr and
-  top_throughput, whose targets are stated for the default sizes.
+  top_light_latency_reads, top_light_latency_writes,
+  top_light_latency_read_data, top_wrr and top_throughput, whose targets
+  are stated for the default sizes.
 - By reading the RTL, NUM_NS must be a power of two, because the parser
   reads the namespace table at the low bits of NSID - 1 before its range
   check, and the list and fetch read slot counts must sit on boundaries of
