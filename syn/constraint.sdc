@@ -8,23 +8,37 @@ set clk_period 1876
 set io_delay_in_max [expr {0.35 * $clk_period}]
 set io_delay_out_max [expr {$clk_period - $io_delay_in_max}]
 
-# The minimum input delay stands for a launching flop on the same clock
-# tree, whose insertion delay the flops here also see once the tree is
-# built. With 0, every input path to a flop fails hold by the insertion
-# delay (about 180 ps).
-set io_delay_in_min [expr {0.1 * $clk_period}]
-set io_delay_out_min 0
+# Every port is timed against io_clk, a virtual clock whose source latency
+# stands for the insertion delay of the clock tree at the flops of the
+# neighbouring unit. The same latency is set as the ideal latency of clk, so
+# before clock tree synthesis the two cancel and the budgets above hold as
+# they are. Once clk is propagated, a unit whose tree is deeper or shallower
+# than this estimate pays or gains the difference, and the two units of a
+# path between them still add up to the period.
+set insertion_delay [expr {0.1 * $clk_period}]
+
+# For hold, data launched in a neighbouring unit is taken to change no
+# earlier than 5% of the period after the clock edge, which covers a small
+# tree and a flop's clock-to-output time at the fast corner. The input and
+# output minimum delays are set so that both sides see that same instant,
+# so hold also adds up across a boundary.
+set hold_reference [expr {0.05 * $clk_period}]
+set io_delay_in_min [expr {$hold_reference - $insertion_delay}]
+set io_delay_out_min [expr {$insertion_delay - $hold_reference}]
 
 # Each output drives four inputs of the receiving unit, at the 0.51 fF of a
 # BUFx2 or DFFHQNx1 input at the slow corner.
 set out_load [expr {4 * 0.51}]
 
 create_clock -name clk -period $clk_period [get_ports i_clk]
+set_clock_latency $insertion_delay [get_clocks clk]
+create_clock -name io_clk -period $clk_period
+set_clock_latency -source $insertion_delay [get_clocks io_clk]
 
-set_input_delay -clock clk -max $io_delay_in_max [all_inputs -no_clocks]
-set_input_delay -clock clk -min $io_delay_in_min [all_inputs -no_clocks]
-set_output_delay -clock clk -max $io_delay_out_max [all_outputs]
-set_output_delay -clock clk -min $io_delay_out_min [all_outputs]
+set_input_delay -clock io_clk -max $io_delay_in_max [all_inputs -no_clocks]
+set_input_delay -clock io_clk -min $io_delay_in_min [all_inputs -no_clocks]
+set_output_delay -clock io_clk -max $io_delay_out_max [all_outputs]
+set_output_delay -clock io_clk -min $io_delay_out_min [all_outputs]
 set_load $out_load [all_outputs]
 
 # The synchronous reset fans out to every control register and gets no
