@@ -17,9 +17,14 @@ set io_delay_out_max [expr {$clk_period - $io_delay_in_max}]
 # path between them still add up to the period.
 set insertion_delay [expr {0.1 * $clk_period}]
 
-# launching flop and receiving flop on the same tree, at the io_clk edge
-set io_delay_in_min 0
-set io_delay_out_min 0
+# For hold, data launched in a neighbouring unit is taken to change no
+# earlier than 5% of the period after the clock edge, which covers a small
+# tree and a flop's clock-to-output time at the fast corner. The input and
+# output minimum delays are set so that both sides see that same instant,
+# so hold also adds up across a boundary.
+set hold_reference [expr {0.05 * $clk_period}]
+set io_delay_in_min [expr {$hold_reference - $insertion_delay}]
+set io_delay_out_min [expr {$insertion_delay - $hold_reference}]
 
 # Each output drives four inputs of the receiving unit, at the 0.51 fF of a
 # BUFx2 or DFFHQNx1 input at the slow corner.
