@@ -236,7 +236,7 @@ bind ocn_top tb_ocn_props_dma_done #(
     .pick       (u_host_wr.pick[0]),
     .pick_slot  (u_host_wr.free_pick),
     .drop_take  (u_host_wr.data_drop_done),
-    .drop_slot  (u_host_wr.w_order_head.slot),
+    .drop_slot  (u_host_wr.w_head_r.slot),
     .aw_take    (u_host_wr.o_host_awvalid && u_host_wr.i_host_awready),
     .aw_id      (u_host_wr.o_host_awid),
     .w_last_take(u_host_wr.o_host_wvalid && u_host_wr.i_host_wready && u_host_wr.o_host_wlast),

@@ -91,6 +91,8 @@ module ocn_host_wr
   localparam int SMALL_RUN = 4;
   localparam int SMALL_RUN_W = $clog2(SMALL_RUN + 1);
   localparam int W_ORDER_DEPTH = 16;
+  localparam int W_QUEUE_DEPTH = W_ORDER_DEPTH - 1;
+  localparam int W_QUEUE_W = $clog2(W_QUEUE_DEPTH + 1);
   localparam int OUTST_W = $clog2(SLOTS + 2 * CLIENTS + 1);
   localparam int FUNC_IDX_W = (FUNCS > 1) ? $clog2(FUNCS) : 1;
 
@@ -143,84 +145,97 @@ module ocn_host_wr
   /* verilator lint_on UNUSEDSIGNAL */
 
   // client ports as arrays
-  logic      [                CLIENTS-1:0] aw_valid;
-  host_req_t                               aw_req         [CLIENTS];
-  logic      [                CLIENTS-1:0] w_valid;
-  wr_beat_t                                w_beat         [CLIENTS];
-  logic      [                CLIENTS-1:0] w_ready;
-  logic      [                CLIENTS-1:0] b_ready;
+  logic      [    CLIENTS-1:0] aw_valid;
+  host_req_t                   aw_req           [CLIENTS];
+  logic      [    CLIENTS-1:0] w_valid;
+  wr_beat_t                    w_beat           [CLIENTS];
+  logic      [    CLIENTS-1:0] w_ready;
+  logic      [    CLIENTS-1:0] b_ready;
 
   // request queues and arbitration
-  logic      [                CLIENTS-1:0] aw_in_ready;
-  logic      [                CLIENTS-1:0] q_valid;
-  wr_req_t                                 q_req          [CLIENTS];
-  logic      [                CLIENTS-1:0] client_ok;
-  logic      [                CLIENTS-1:0] head_in_rst;
-  logic      [                CLIENTS-1:0] cand;
-  logic                                    drop;
-  logic      [                CLIENTS-1:0] pick;
-  logic      [                  CAP_W-1:0] client_count_r [CLIENTS];
-  logic                                    small_ok;
-  logic                                    data_first;
-  logic                                    pick_small;
-  logic                                    pick_any;
-  logic                                    grant_ready;
-  logic      [            SMALL_RUN_W-1:0] small_run_r;
-  logic                                    small_turn_r;
-  wr_req_t                                 pick_req;
-  logic      [               CLIENT_W-1:0] pick_client;
+  logic      [    CLIENTS-1:0] aw_in_ready;
+  logic      [    CLIENTS-1:0] q_valid;
+  wr_req_t                     q_req            [CLIENTS];
+  logic      [    CLIENTS-1:0] client_ok;
+  logic      [    CLIENTS-1:0] head_in_rst;
+  logic      [    CLIENTS-1:0] cand;
+  logic                        drop;
+  logic      [    CLIENTS-1:0] pick;
+  logic      [      CAP_W-1:0] client_count_r   [CLIENTS];
+  logic                        data_first;
+  logic                        pick_small;
+  logic                        pick_any;
+  logic                        grant_ready;
+  logic      [SMALL_RUN_W-1:0] small_run_nxt;
+  logic      [SMALL_RUN_W-1:0] small_run_r;
+  logic                        msix_turn;
+  logic                        msix_ready_r;
+  logic                        slot_room_nxt;
+  logic                        w_queue_room_nxt;
+  logic                        aw_room_nxt;
+  logic                        data_turn_nxt;
+  wr_req_t                     pick_req;
+  logic      [   CLIENT_W-1:0] pick_client;
 
   // slots
-  logic      [                  SLOTS-1:0] free_r;
-  slot_t                                   free_pick;
-  logic      [                  SLOTS-1:0] resp_done_r;
-  logic      [                  SLOTS-1:0] resp_err_r;
-  func_t                                   slot_func_r    [  SLOTS];
+  logic      [      SLOTS-1:0] free_nxt;
+  logic      [      SLOTS-1:0] free_r;
+  slot_t                       free_pick;
+  logic      [      SLOTS-1:0] resp_done_r;
+  logic      [      SLOTS-1:0] resp_err_r;
+  func_t                       slot_func_r      [  SLOTS];
 
   // aw and w
-  logic                                    aw_in_valid;
-  aw_t                                     aw_in;
-  logic                                    aw_skid_ready;
-  logic                                    aw_out_valid;
-  aw_t                                     aw_out;
-  logic                                    w_order_ready;
-  logic                                    w_order_valid;
-  w_order_t                                w_order_in;
-  w_order_t                                w_order_head;
-  logic      [$clog2(W_ORDER_DEPTH+1)-1:0] w_order_count;
-  logic                                    w_order_pop;
-  beat_t                                   w_beat_r;
-  logic                                    w_in_ready;
-  logic                                    w_sel_valid;
-  wr_beat_t                                w_sel;
-  logic                                    w_head_skip;
-  logic                                    w_take;
-  logic                                    w_push;
-  w_t                                      w_in;
-  logic                                    w_out_valid;
-  w_t                                      w_out;
-  logic                                    w_out_take;
-  logic                                    cqe_w_sent_r;
-  logic                                    data_drop_done;
-  logic                                    cqe_drop_done;
+  logic                        aw_in_valid;
+  aw_t                         aw_in;
+  logic                        aw_skid_ready;
+  logic                        aw_out_valid;
+  aw_t                         aw_out;
+  w_order_t                    w_order_in;
+  logic                        w_order_pop;
+  logic                        w_queue_ready;
+  logic                        w_queue_valid;
+  logic                        w_queue_push;
+  logic                        w_queue_pop;
+  w_order_t                    w_queue_head;
+  logic      [  W_QUEUE_W-1:0] w_queue_count;
+  logic                        w_head_load;
+  logic                        w_head_bypass;
+  logic                        w_head_valid_r;
+  logic      [    CLIENTS-1:0] w_head_client_r;
+  w_order_t                    w_head_r;
+  beat_t                       w_beat_r;
+  logic                        w_in_ready;
+  logic                        w_sel_valid;
+  wr_beat_t                    w_sel;
+  logic                        w_head_skip;
+  logic                        w_take;
+  logic                        w_push;
+  w_t                          w_in;
+  logic                        w_out_valid;
+  w_t                          w_out;
+  logic                        w_out_take;
+  logic                        cqe_w_sent_r;
+  logic                        data_drop_done;
+  logic                        cqe_drop_done;
 
   // b
-  logic                                    b_valid_r;
-  logic      [              HOST_ID_W-1:0] b_id_r;
-  slot_t                                   b_slot;
-  logic                                    running_r;
-  logic                                    b_err_r;
-  logic      [                CLIENTS-1:0] b_order_ready;
-  logic      [                CLIENTS-1:0] b_order_valid;
-  slot_t                                   b_order_slot   [CLIENTS];
-  logic      [                CLIENTS-1:0] b_load;
-  logic      [                CLIENTS-1:0] b_out_valid_r;
-  logic      [                CLIENTS-1:0] b_out_err_r;
-  func_t                                   b_out_func_r   [CLIENTS];
-  logic      [                CLIENTS-1:0] accept_valid;
-  func_t     [                CLIENTS-1:0] accept_func;
-  logic      [                CLIENTS-1:0] release_valid;
-  func_t     [                CLIENTS-1:0] release_func;
+  logic                        b_valid_r;
+  logic      [  HOST_ID_W-1:0] b_id_r;
+  slot_t                       b_slot;
+  logic                        running_r;
+  logic                        b_err_r;
+  logic      [    CLIENTS-1:0] b_order_ready;
+  logic      [    CLIENTS-1:0] b_order_valid;
+  slot_t                       b_order_slot     [CLIENTS];
+  logic      [    CLIENTS-1:0] b_load;
+  logic      [    CLIENTS-1:0] b_out_valid_r;
+  logic      [    CLIENTS-1:0] b_out_err_r;
+  func_t                       b_out_func_r     [CLIENTS];
+  logic      [    CLIENTS-1:0] accept_valid;
+  func_t     [    CLIENTS-1:0] accept_func;
+  logic      [    CLIENTS-1:0] release_valid;
+  func_t     [    CLIENTS-1:0] release_func;
 
   assign aw_valid[CL_DATA] = i_data_aw_valid;
   assign aw_valid[CL_CQE] = i_cqe_aw_valid;
@@ -261,10 +276,11 @@ module ocn_host_wr
 
     // An MSI-X request is taken only into the AW register, because the
     // interrupt unit withdraws a request whose vector is masked before then.
+    // Its ready is the turn reserved a cycle ahead.
     if (client == CL_MSIX) begin : g_direct
       assign q_valid[client] = aw_valid[client];
       assign q_req[client] = in_req;
-      assign aw_in_ready[client] = pick[client];
+      assign aw_in_ready[client] = msix_ready_r;
     end else begin : g_queued
       ocn_skid #(
           .WIDTH($bits(wr_req_t))
@@ -287,10 +303,11 @@ module ocn_host_wr
     // may fire during the drain
     if (client == CL_MSIX) begin : g_keep
       assign head_in_rst[client] = 1'b0;
+      assign cand[client] = msix_ready_r && q_valid[client];
     end else begin : g_drop
       assign head_in_rst[client] = i_func_rst[func_index(q_req[client].req.func)];
+      assign cand[client] = client_ok[client] && (head_in_rst[client] == drop);
     end
-    assign cand[client] = client_ok[client] && (head_in_rst[client] == drop);
 
     ocn_fifo #(
         .WIDTH(SLOT_W),
@@ -341,39 +358,62 @@ module ocn_host_wr
     assign release_valid[client] = b_out_valid_r[client] && b_ready[client];
     assign release_func[client] = b_out_func_r[client];
 
-    assign w_ready[client] = w_order_valid && w_order_head.client == CLIENT_W'(client) &&
-        (w_in_ready || w_head_skip);
+    assign w_ready[client] = w_head_client_r[client] && (w_in_ready || w_head_skip);
   end
 
   // Data and CQE writes of a function in reset are dropped at the queue head
   // rather than issued, so after the start only writes already in the AW
   // register go out. A drop takes a slot and its place in the B order as
   // usual, and needs no AW room, so a host holding AWREADY low cannot hold it.
-  assign drop = w_order_ready && (client_ok & head_in_rst) != '0;
+  // It waits out a cycle reserved for MSI-X.
+  assign drop = w_queue_ready && !pick[CL_MSIX] && (client_ok & head_in_rst) != '0;
 
-  // aw arbitration: cqe and msi-x first, data after a run of them
-  assign grant_ready = w_order_ready && (aw_skid_ready || drop);
-  assign small_ok = cand[CL_CQE] || cand[CL_MSIX];
+  // aw arbitration: msi-x in its reserved cycle, then cqe, data after a run
+  // of cqe and msi-x writes
+  assign grant_ready = w_queue_ready && (aw_skid_ready || drop);
   assign data_first = cand[CL_DATA] && small_run_r == SMALL_RUN_W'(SMALL_RUN);
-  assign pick[CL_DATA] = grant_ready && cand[CL_DATA] && (!small_ok || data_first);
-  assign pick_small = grant_ready && small_ok && !pick[CL_DATA];
-  assign pick[CL_CQE] = pick_small && cand[CL_CQE] && (!cand[CL_MSIX] || small_turn_r);
-  assign pick[CL_MSIX] = pick_small && !pick[CL_CQE];
+  assign pick[CL_MSIX] = cand[CL_MSIX];
+  assign pick[CL_DATA] = grant_ready && !pick[CL_MSIX] && cand[CL_DATA] &&
+      (!cand[CL_CQE] || data_first);
+  assign pick[CL_CQE] = grant_ready && !pick[CL_MSIX] && cand[CL_CQE] && !pick[CL_DATA];
+  assign pick_small = pick[CL_CQE] || pick[CL_MSIX];
   assign pick_any = pick[CL_DATA] || pick_small;
+
+  always_comb begin
+    small_run_nxt = small_run_r;
+    if (pick[CL_DATA] || !client_ok[CL_DATA]) begin
+      small_run_nxt = '0;
+    end else if (pick_small && small_run_r != SMALL_RUN_W'(SMALL_RUN)) begin
+      small_run_nxt = small_run_r + 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      small_run_r  <= '0;
-      small_turn_r <= 1'b0;
+      small_run_r <= '0;
     end else begin
-      if (pick[CL_DATA] || !client_ok[CL_DATA]) begin
-        small_run_r <= '0;
-      end else if (pick_small && small_run_r != SMALL_RUN_W'(SMALL_RUN)) begin
-        small_run_r <= small_run_r + 1'b1;
-      end
-      if (pick_small) begin
-        small_turn_r <= pick[CL_MSIX];
-      end
+      small_run_r <= small_run_nxt;
+    end
+  end
+
+  // The MSI-X turn is reserved for the next cycle only when that cycle is
+  // sure to have a slot, W order room and AW room, so o_msix_aw_ready comes
+  // from a flop. A request taken ends the turn, and the next one is reserved
+  // a cycle later, so MSI-X takes at most every other AW cycle. No turn is
+  // reserved over a data write whose run of waiting is complete.
+  assign slot_room_nxt = free_nxt != '0;
+  assign w_queue_room_nxt = 32'(w_queue_count) + 32'(pick_any) < W_QUEUE_DEPTH;
+  assign aw_room_nxt = !aw_out_valid || i_host_awready || (aw_skid_ready && !aw_in_valid);
+  assign data_turn_nxt = client_ok[CL_DATA] && !pick[CL_DATA] &&
+      small_run_nxt == SMALL_RUN_W'(SMALL_RUN);
+  assign msix_turn = client_ok[CL_MSIX] && !msix_ready_r && slot_room_nxt && w_queue_room_nxt &&
+      aw_room_nxt && !data_turn_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      msix_ready_r <= 1'b0;
+    end else begin
+      msix_ready_r <= msix_turn;
     end
   end
 
@@ -399,20 +439,25 @@ module ocn_host_wr
     end
   end
 
+  always_comb begin
+    free_nxt = free_r;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (pick_any && free_pick == slot_t'(slot)) begin
+        free_nxt[slot] = 1'b0;
+      end
+      for (int client = 0; client < CLIENTS; client++) begin
+        if (b_load[client] && b_order_slot[client] == slot_t'(slot)) begin
+          free_nxt[slot] = 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       free_r <= '1;
     end else begin
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        if (pick_any && free_pick == slot_t'(slot)) begin
-          free_r[slot] <= 1'b0;
-        end
-        for (int client = 0; client < CLIENTS; client++) begin
-          if (b_load[client] && b_order_slot[client] == slot_t'(slot)) begin
-            free_r[slot] <= 1'b1;
-          end
-        end
-      end
+      free_r <= free_nxt;
     end
   end
 
@@ -457,28 +502,56 @@ module ocn_host_wr
   assign w_order_in.drop = drop;
   assign w_order_in.slot = free_pick;
 
+  // A pick goes straight to the head register when the queue is empty and
+  // the head is free or leaving.
+  assign w_head_load = !w_head_valid_r || w_order_pop;
+  assign w_queue_pop = w_head_load && w_queue_valid;
+  assign w_head_bypass = w_head_load && !w_queue_valid && pick_any;
+  assign w_queue_push = pick_any && !w_head_bypass;
+
   ocn_fifo #(
       .WIDTH($bits(w_order_t)),
-      .DEPTH(W_ORDER_DEPTH)
+      .DEPTH(W_QUEUE_DEPTH)
   ) u_w_order (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_in_valid (pick_any),
-      .o_in_ready (w_order_ready),
+      .i_in_valid (w_queue_push),
+      .o_in_ready (w_queue_ready),
       .i_in_data  (w_order_in),
-      .o_out_valid(w_order_valid),
-      .i_out_ready(w_order_pop),
-      .o_out_data (w_order_head),
-      .o_count    (w_order_count)
+      .o_out_valid(w_queue_valid),
+      .i_out_ready(w_queue_pop),
+      .o_out_data (w_queue_head),
+      .o_count    (w_queue_count)
   );
+
+  // w order head, with a valid flag per client so that the client W readies
+  // come from flops
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_head_valid_r  <= 1'b0;
+      w_head_client_r <= '0;
+    end else if (w_head_load) begin
+      w_head_valid_r <= w_queue_valid || pick_any;
+      for (int client = 0; client < CLIENTS; client++) begin
+        w_head_client_r[client] <= w_queue_valid ?
+            w_queue_head.client == CLIENT_W'(client) : pick[client];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (w_head_load) begin
+      w_head_r <= w_queue_valid ? w_queue_head : w_order_in;
+    end
+  end
 
   always_comb begin
     w_sel_valid = w_valid[CL_DATA];
     w_sel = w_beat[CL_DATA];
-    if (w_order_head.client == CLIENT_W'(CL_CQE)) begin
+    if (w_head_r.client == CLIENT_W'(CL_CQE)) begin
       w_sel_valid = w_valid[CL_CQE];
       w_sel = w_beat[CL_CQE];
-    end else if (w_order_head.client == CLIENT_W'(CL_MSIX)) begin
+    end else if (w_head_r.client == CLIENT_W'(CL_MSIX)) begin
       w_sel_valid = w_valid[CL_MSIX];
       w_sel = w_beat[CL_MSIX];
     end
@@ -487,16 +560,16 @@ module ocn_host_wr
   // Beats of a dropped data burst are taken and discarded here. A dropped
   // CQE beat goes on through the W register, so the completion engine learns
   // of it in order with the CQE beats ahead of it.
-  assign w_head_skip = w_order_head.drop && w_order_head.client == CLIENT_W'(CL_DATA);
-  assign w_take = w_order_valid && w_sel_valid && (w_in_ready || w_head_skip);
+  assign w_head_skip = w_head_r.drop && w_head_client_r[CL_DATA];
+  assign w_take = w_head_valid_r && w_sel_valid && (w_in_ready || w_head_skip);
   assign w_push = w_take && !w_head_skip;
-  assign w_order_pop = w_take && w_beat_r == w_order_head.len;
+  assign w_order_pop = w_take && w_beat_r == w_head_r.len;
   assign w_in.data = w_sel.data;
   assign w_in.strb = w_sel.strb;
-  assign w_in.last = w_beat_r == w_order_head.len;
-  assign w_in.cqe = w_order_head.client == CLIENT_W'(CL_CQE);
-  assign w_in.drop = w_order_head.drop;
-  assign w_in.slot = w_order_head.slot;
+  assign w_in.last = w_beat_r == w_head_r.len;
+  assign w_in.cqe = w_head_r.client == CLIENT_W'(CL_CQE);
+  assign w_in.drop = w_head_r.drop;
+  assign w_in.slot = w_head_r.slot;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -541,7 +614,7 @@ module ocn_host_wr
 
   // a dropped burst is answered OKAY once its beats are taken
   assign data_drop_done = w_order_pop && w_head_skip;
-  assign cqe_drop_done = w_out_take && w_out.drop && w_out.last;
+  assign cqe_drop_done  = w_out_take && w_out.drop && w_out.last;
 
   // out of reset
   always_ff @(posedge i_clk) begin
@@ -575,7 +648,7 @@ module ocn_host_wr
     end else begin
       for (int slot = 0; slot < SLOTS; slot++) begin
         if ((b_valid_r && b_slot == slot_t'(slot)) ||
-            (data_drop_done && w_order_head.slot == slot_t'(slot)) ||
+            (data_drop_done && w_head_r.slot == slot_t'(slot)) ||
             (cqe_drop_done && w_out.slot == slot_t'(slot))) begin
           resp_done_r[slot] <= 1'b1;
         end
@@ -593,7 +666,7 @@ module ocn_host_wr
       resp_err_r[b_slot] <= b_err_r;
     end
     if (data_drop_done) begin
-      resp_err_r[w_order_head.slot] <= 1'b0;
+      resp_err_r[w_head_r.slot] <= 1'b0;
     end
     if (cqe_drop_done) begin
       resp_err_r[w_out.slot] <= 1'b0;
@@ -665,11 +738,27 @@ module ocn_host_wr
   else $error("ocn_host_wr: W changed while stalled");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_take |-> w_sel.last == w_in.last)
   else $error("ocn_host_wr: client last beat does not match its burst");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(w_order_count) <= W_ORDER_DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(w_queue_count) <= W_QUEUE_DEPTH)
   else $error("ocn_host_wr: w order overflow");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pick_any |-> w_order_ready && (aw_skid_ready || drop))
+      pick_any |-> w_queue_ready && (aw_skid_ready || drop))
   else $error("ocn_host_wr: grant without room");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      w_head_client_r == (w_head_valid_r ? CLIENTS'(1) << w_head_r.client : '0))
+  else $error("ocn_host_wr: w head client flags do not match the head");
+
+  // msi-x turn
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      msix_ready_r |-> free_r != '0 && w_queue_ready && aw_skid_ready &&
+      client_count_r[CL_MSIX] != CAP_W'(CLIENT_CAP[CL_MSIX]))
+  else $error("ocn_host_wr: MSI-X turn without room");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick[CL_MSIX] |-> !drop && !pick[CL_DATA]
+      && !pick[CL_CQE])
+  else $error("ocn_host_wr: MSI-X turn shared");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) msix_ready_r |=> !msix_ready_r)
+  else $error("ocn_host_wr: MSI-X turn in two cycles running");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) data_first |-> !msix_ready_r)
+  else $error("ocn_host_wr: MSI-X turn over a data write due first");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_any |-> free_r[free_pick])
   else $error("ocn_host_wr: slot taken twice");
 
@@ -678,7 +767,7 @@ module ocn_host_wr
       b_valid_r |-> b_id_r[HOST_ID_W-1:SLOT_W] == '0 && !free_r[b_slot] && !resp_done_r[b_slot])
   else $error("ocn_host_wr: B for a slot not outstanding");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      b_valid_r && data_drop_done |-> b_slot != w_order_head.slot)
+      b_valid_r && data_drop_done |-> b_slot != w_head_r.slot)
   else $error("ocn_host_wr: B for the slot of a dropped data write");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       b_valid_r && cqe_drop_done |-> b_slot != w_out.slot)
