@@ -171,6 +171,7 @@ module ocn_host_wr
   logic                        msix_turn;
   logic                        msix_ready_r;
   logic                        slot_room_nxt;
+  logic                        cap_room_nxt;
   logic                        w_queue_room_nxt;
   logic                        aw_room_nxt;
   logic                        data_turn_nxt;
@@ -398,16 +399,20 @@ module ocn_host_wr
 
   // The MSI-X turn is reserved for the next cycle only when that cycle is
   // sure to have a slot, W order room and AW room, so o_msix_aw_ready comes
-  // from a flop. A request taken ends the turn, and the next one is reserved
-  // a cycle later, so MSI-X takes at most every other AW cycle. No turn is
-  // reserved over a data write whose run of waiting is complete.
+  // from a flop. The room is that of the next state, with this cycle's pick
+  // and frees, because data takes any room as soon as it frees up. A request
+  // taken ends the turn, and the next one is reserved a cycle later, so MSI-X
+  // takes at most every other AW cycle. No turn is reserved over a data
+  // write whose run of waiting is complete.
   assign slot_room_nxt = free_nxt != '0;
-  assign w_queue_room_nxt = 32'(w_queue_count) + 32'(pick_any) < W_QUEUE_DEPTH;
+  assign cap_room_nxt = client_count_r[CL_MSIX] != CAP_W'(CLIENT_CAP[CL_MSIX]) || b_load[CL_MSIX];
+  assign w_queue_room_nxt = {1'b0, w_queue_count} + (W_QUEUE_W + 1)'(w_queue_push) <
+      (W_QUEUE_W + 1)'(W_QUEUE_DEPTH) + (W_QUEUE_W + 1)'(w_queue_pop);
   assign aw_room_nxt = !aw_out_valid || i_host_awready || (aw_skid_ready && !aw_in_valid);
   assign data_turn_nxt = client_ok[CL_DATA] && !pick[CL_DATA] &&
       small_run_nxt == SMALL_RUN_W'(SMALL_RUN);
-  assign msix_turn = client_ok[CL_MSIX] && !msix_ready_r && slot_room_nxt && w_queue_room_nxt &&
-      aw_room_nxt && !data_turn_nxt;
+  assign msix_turn = q_valid[CL_MSIX] && !msix_ready_r && slot_room_nxt && cap_room_nxt &&
+      w_queue_room_nxt && aw_room_nxt && !data_turn_nxt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -12,6 +12,8 @@ module tb_host_wr;
   localparam int SMALL_RUN = 4;
   localparam int AW_BUFFER = 2;
   localparam longint WATCHDOG = 400_000;
+  // longest burst, plus the reserved cycle and the AW register
+  localparam int MSIX_WAIT = 16 + 3;
 
   typedef struct {
     logic [63:0] addr;
@@ -171,6 +173,9 @@ module tb_host_wr;
   bit b_busy = 1'b0;
   bit withdraw_msix = 1'b0;
   int msix_taken = 0;
+  int msix_wait = 0;
+  int msix_wait_max = 0;
+  bit msix_measure = 1'b0;
 
   // writes of functions in reset: dropped ones, and those still issued on AW
   int dropped[CLIENTS] = '{0, 0, 0};
@@ -543,6 +548,12 @@ module tb_host_wr;
       end
       match_w();
       if (aw_valid[CL_MSIX] && aw_ready[CL_MSIX]) msix_taken++;
+      if (!aw_valid[CL_MSIX] || aw_ready[CL_MSIX]) begin
+        if (msix_measure && msix_wait > msix_wait_max) msix_wait_max = msix_wait;
+        msix_wait = 0;
+      end else begin
+        msix_wait++;
+      end
       for (int c = 0; c < CLIENTS; c++) begin
         if (aw_valid[c] && aw_ready[c]) take_client_aw(c);
         if (w_valid[c] && w_ready[c]) take_client_w(c);
@@ -661,6 +672,19 @@ module tb_host_wr;
     $display("W channel: %0d beats in %0d cycles", meas_beats, meas_last - meas_first + 1);
     if (meas_beats != 128 * 16 + 32) fail("full-rate phase lost beats");
     if (meas_last - meas_first + 1 != longint'(meas_beats)) fail("bubble on the W channel");
+
+    // Sparse MSI-X writes beside data that keeps the W order full. Each
+    // waiting request gets the next W order entry freed, and one frees at
+    // least every burst of 16 beats.
+    aw_gap_pct = '{0, 0, 95};
+    msix_wait_max = 0;
+    msix_measure = 1'b1;
+    start_all(200, 0, 24);
+    wait_drain("MSI-X beside full-rate data");
+    msix_measure = 1'b0;
+    $display("MSI-X wait for AW ready beside full-rate data: at most %0d cycles", msix_wait_max);
+    if (msix_wait_max > MSIX_WAIT) fail("MSI-X request held off by data");
+    aw_gap_pct = '{0, 0, 0};
 
     // cqe and msi-x go first, data still gets its turn
     lat_min  = 1;
