@@ -807,10 +807,15 @@ drops it without a PBA bit.
 
 ``ocn_host_wr`` takes an MSI-X request only as it enters its AW register,
 so a withdrawn write never reaches the host. The request valid from
-``ocn_intr_send`` can therefore fall without a handshake. The W beat of each
-write waits in a queue of 16 behind its AW, and the next AW does not wait
-for it. Up to 16 issued writes await their responses, shared by all
-vectors.
+``ocn_intr_send`` can therefore fall without a handshake. The ready is a
+flop. When a request waits and the next cycle is sure to have a write slot,
+W order room and AW room, that cycle is reserved for MSI-X and the ready is
+raised in it. A request that is withdrawn by then leaves the cycle to the
+other clients. A turn is not reserved in the cycle after a handshake, so
+MSI-X takes at most every other AW cycle, and a request waits at least one
+cycle for its ready. The W beat of each write waits in a queue of 16 behind
+its AW, and the next AW does not wait for it. Up to 16 issued writes await
+their responses, shared by all vectors.
 
 Each CQE write response with IEN set queues an event for ``ocn_intr`` and
 is reported on ``intr_push``. ``ocn_intr`` counts these events per function
@@ -845,8 +850,11 @@ are fewer, which is 56, 24 and 16 of the 64 slots of the default build and
 the slots (6 of 16) held CQE writes back so long that their tags were
 missing for whole Arbitration Bursts (small/top_arb_burst). At least 8
 slots are required. CQE and MSI-X bursts are served first, but at most 4
-of them go ahead of a data AW that is waiting. Each CQE beat taken on the
-W channel is reported to the completion engine on ``cqe_w_sent``.
+of them go ahead of a data AW that is waiting. No MSI-X turn is reserved
+over a data AW whose turn has come. The W order keeps 16 entries, 15 in a
+queue and the head in flops, so that each client's W ready comes from
+registers. Each CQE beat taken on the W channel is reported to the
+completion engine on ``cqe_w_sent``.
 
 A data or CQE write whose function is in reset when it reaches the head of
 its client queue is dropped there, as reads are in ``ocn_host_rd``, so only
@@ -997,7 +1005,8 @@ the text, not from a search over depths.
      - data and CQE request queues, AW and W registers
      - 2 each
      - registered ready, one request or beat per cycle. MSI-X requests have
-       no queue and go straight to the AW pick.
+       no queue, and their ready is a turn at the AW pick reserved a cycle
+       ahead.
      - not slot bound
    * - ``ocn_host_wr``
      - data cap and B order queue

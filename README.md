@@ -247,13 +247,13 @@ data byte and interrupt of them is checked against the reference model.
 | Host data bytes of a PRP function against a one-byte-SGL function at equal weight, 30,000 cycles | the share in doc/interface.rst (Transfers) | 445,536 against 1,680 bytes (99.6%) | make test (top_sgl_fairness) |
 | Host data bytes of a PRP function at four times the quantum of a 128-byte-SGL function, 30,000 cycles | at least the bound that the charge in doc/interface.rst (Transfers) gives for the SGL function's bytes, 573,952 in this run | 725,728 against 98,816 bytes | make test (top_sgl_fairness) |
 | 4 KB random reads, one function, 64 SQs at depth 32: host W channel busy | at least 90% | 100.0% | make test (top_throughput) |
-| the same: cycles per completed command | at most 142 | 130.3 | make test (top_throughput) |
-| Light function doorbell to dispatch, 99.9th percentile, another function saturating reads with interrupts on every CQ | at most the latency of the command's own SQE read plus 600 cycles | 701 cycles, 244 over its SQE read | make test (top_light_latency_reads) |
-| the same, completion message to the CQE's AW | at most 1,133 cycles | 68 cycles | make test (top_light_latency_reads) |
-| the same, the CQE's B to the MSI-X write's AW | at most 1,133 cycles | 296 cycles | make test (top_light_latency_reads) |
-| Light function doorbell to dispatch, 99.9th percentile, another function saturating writes with interrupts on every CQ | at most the latency of the command's own SQE read plus 600 cycles | 845 cycles, 247 over its SQE read | make test (top_light_latency_writes) |
+| the same: cycles per completed command | at most 142 | 129.9 | make test (top_throughput) |
+| Light function doorbell to dispatch, 99.9th percentile, another function saturating reads with interrupts on every CQ | at most the latency of the command's own SQE read plus 600 cycles | 700 cycles, 269 over its SQE read | make test (top_light_latency_reads) |
+| the same, completion message to the CQE's AW | at most 1,133 cycles | 106 cycles | make test (top_light_latency_reads) |
+| the same, the CQE's B to the MSI-X write's AW | at most 1,133 cycles | 262 cycles | make test (top_light_latency_reads) |
+| Light function doorbell to dispatch, 99.9th percentile, another function saturating writes with interrupts on every CQ | at most the latency of the command's own SQE read plus 600 cycles | 829 cycles, 361 over its SQE read | make test (top_light_latency_writes) |
 | the same, completion message to the CQE's AW | at most 1,133 cycles | 15 cycles | make test (top_light_latency_writes) |
-| the same, the CQE's B to the MSI-X write's AW | at most 1,133 cycles | 206 cycles | make test (top_light_latency_writes) |
+| the same, the CQE's B to the MSI-X write's AW | at most 1,133 cycles | 222 cycles | make test (top_light_latency_writes) |
 | Light function doorbell to dispatch during an FLR of another function, worst of 17 samples | at most 1,133 cycles | 699 cycles | make test (top_flr) |
 | Host data bytes per function, eight functions at equal DMA weight, four with 4 KB and four with 128 KB reads, 200,000 cycles | 12.5% plus or minus 1.5% each | 12.3% to 12.7% | make test (top_fairness) |
 | Weighted round robin classes over 20,000 SQEs, weights 4, 2 and 1, share over weight share | 0.98 to 1.02 | high 1.001, medium 1.000, low 0.998 | make test (top_wrr) |
@@ -398,6 +398,7 @@ allocation ready (see below). Slack is resized, in ps, per path group.
 | ocn_be_if | 9,313 | +1,173.8 | +615.9 | +451.2 | no paths | 0 |
 | ocn_buf_axi | 13,891 | +920.8 | +631.1 | +330.9 | no paths | 0 |
 | ocn_host_wr | 23,236 | +674.1 | +187.2 | -145.4 | -632.3 | 2 |
+| ocn_host_wr, this tree | 23,226 | +748.6 | +289.5 | +389.9 | no paths | 0 |
 | ocn_qctx | 74,326 | +58.0 | +52.2 | +59.7 | no paths | 0 |
 | ocn_rst_err | 39,941 | +823.9 | +468.3 | +391.0 | no paths | 0 |
 | ocn_cpl | 56,760 | +426.4 | +169.8 | -16.2 | no paths | 7 |
@@ -412,9 +413,13 @@ allocation ready (see below). Slack is resized, in ps, per path group.
 | ocn_tag_pool | 116,260 | +633.3 | +234.6 | +242.7 | -260.3 | 1 |
 | ocn_tag_pool, this tree | 116,433 | +633.3 | +367.1 | +242.7 | no paths | 0 |
 
-Three units fail (see Known issues). The tag pool's in2out path ran from
-the kind of an allocation request to its ready, which now depends on
-completion room alone, and the tag pool passes on this tree. ocn_fetch_arb and ocn_dma were not run with the
+Three units fail on commit 0d3b025 (see Known issues). The tag pool's
+in2out path ran from the kind of an allocation request to its ready, which
+now depends on completion room alone, and the tag pool passes on this tree.
+ocn_host_wr's in2out path ran from every client request and the function
+resets through the write arbitration to the MSI-X AW ready. That ready is
+now a flop set for a turn reserved a cycle ahead, the client W readies come
+from the W order head held in flops, and ocn_host_wr passes on this tree. ocn_fetch_arb and ocn_dma were not run with the
 present constraints.
 
 The figures below were taken with the earlier constraints. Every unit
@@ -585,8 +590,9 @@ the flow's default cap of 20% of the instances, so syn/pnr_repair.tcl lets
 the repair steps of clock tree synthesis and global routing insert up to
 60%.
 
-The rows of commit 6c99c43, this tree's RTL, were run with the present
-constraints. The others were run with the earlier constraints named under
+The rows of commit 6c99c43 were run with the present constraints, on this
+tree's RTL except ocn_host_wr, whose MSI-X AW ready and client W readies
+have been registered since. The others were run with the earlier constraints named under
 Synthesis (30% budgets and no output load) on earlier RTL.
 
 | make pnr TOP= | Commit | Cells after synthesis | Signal nets, unrouted | Router DRC | WC setup, hold | BC setup, hold | Result |
@@ -830,22 +836,18 @@ now builds once with coverage, and make coverage only merges.
 Each line is a failing test, a feature not yet built, a target not yet met
 or measured, or a weakness found by a test or by reading the RTL.
 
-- Under the present port budgets make synth TOP=<unit> fails on three units
-  (see Synthesis, Unit runs). ocn_host_wr misses by 632.3 ps on the path
-  from i_func_rst through the write arbitration to o_msix_aw_ready, which
-  the interrupt unit's request needs in the same cycle because an MSI-X
-  request is taken only into the AW register, and by 145.4 ps on a
-  register-to-output path. ocn_intr misses by 17.2 ps (in2reg, from the
+- Under the present port budgets make synth TOP=<unit> fails on two units
+  (see Synthesis, Unit runs). ocn_intr misses by 17.2 ps (in2reg, from the
   function resource ranges into the per-function CQE counts, 123
   endpoints) and ocn_cpl by 16.2 ps (reg2out). ocn_fetch_arb and ocn_dma
   were not run with these budgets.
 - Of the units whose RTL changed, which is every unit because the library
   queues changed, ocn_rst_db_track, ocn_be_if, ocn_rst_err and ocn_host_wr
   have been laid out again, with the present constraints. The first three
-  pass. ocn_host_wr routes with no DRC violation but misses setup by
+  pass. ocn_host_wr routed with no DRC violation but missed setup by
   357.7 ps at WC and 165.8 ps at BC, on the combinational path from the
-  interrupt unit's MSI-X request to its ready that make synth also finds
-  (first attempt). The other layout
+  interrupt unit's MSI-X request to its ready (first attempt). That path
+  is gone from this tree's RTL, which has not been laid out. The other layout
   figures under Place and route are of earlier RTL and constraints, and
   make gate's netlists are older still.
 - A BAR beat taken before an FLR but held in the register unit past the
