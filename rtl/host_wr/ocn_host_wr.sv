@@ -397,13 +397,10 @@ module ocn_host_wr
     end
   end
 
-  // The MSI-X turn is reserved for the next cycle only when that cycle is
-  // sure to have a slot, W order room and AW room, so o_msix_aw_ready comes
-  // from a flop. The room is that of the next state, with this cycle's pick
-  // and frees, because data takes any room as soon as it frees up. A request
-  // taken ends the turn, and the next one is reserved a cycle later, so MSI-X
-  // takes at most every other AW cycle. No turn is reserved over a data
-  // write whose run of waiting is complete.
+  // The MSI-X turn is reserved a cycle ahead on the room of the next state,
+  // so o_msix_aw_ready is a flop. The room counts this cycle's pick and frees,
+  // because data takes room as soon as it frees up. No turn follows a taken
+  // request or goes over a data write whose turn has come.
   assign slot_room_nxt = free_nxt != '0;
   assign cap_room_nxt = client_count_r[CL_MSIX] != CAP_W'(CLIENT_CAP[CL_MSIX]) || b_load[CL_MSIX];
   assign w_queue_room_nxt = {1'b0, w_queue_count} + (W_QUEUE_W + 1)'(w_queue_push) <
