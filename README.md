@@ -419,8 +419,8 @@ now depends on completion room alone, and the tag pool passes on this tree.
 ocn_host_wr's in2out path ran from every client request and the function
 resets through the write arbitration to the MSI-X AW ready. That ready is
 now a flop set for a turn reserved a cycle ahead, the client W readies come
-from the W order head held in flops, and ocn_host_wr passes on this tree. ocn_fetch_arb and ocn_dma were not run with the
-present constraints.
+from the W order head held in flops, and ocn_host_wr passes on this tree.
+ocn_fetch_arb and ocn_dma were not run with the present constraints.
 
 The figures below were taken with the earlier constraints. Every unit
 synthesized alone then met 533 MHz at the slow corner (worst slack of any
@@ -592,8 +592,9 @@ the repair steps of clock tree synthesis and global routing insert up to
 
 The rows of commit 6c99c43 were run with the present constraints, on this
 tree's RTL except ocn_host_wr, whose MSI-X AW ready and client W readies
-have been registered since. The others were run with the earlier constraints named under
-Synthesis (30% budgets and no output load) on earlier RTL.
+have been registered since. The others were run with the earlier
+constraints named under Synthesis (30% budgets and no output load) on
+earlier RTL.
 
 | make pnr TOP= | Commit | Cells after synthesis | Signal nets, unrouted | Router DRC | WC setup, hold | BC setup, hold | Result |
 |---|---|---|---|---|---|---|---|
@@ -847,9 +848,9 @@ or measured, or a weakness found by a test or by reading the RTL.
   pass. ocn_host_wr routed with no DRC violation but missed setup by
   357.7 ps at WC and 165.8 ps at BC, on the combinational path from the
   interrupt unit's MSI-X request to its ready (first attempt). That path
-  is gone from this tree's RTL, which has not been laid out. The other layout
-  figures under Place and route are of earlier RTL and constraints, and
-  make gate's netlists are older still.
+  is gone from this tree's RTL, which has not been laid out. The other
+  layout figures under Place and route are of earlier RTL and constraints,
+  and make gate's netlists are older still.
 - A BAR beat taken before an FLR but held in the register unit past the
   whole FLR drain, because the host holds B or R ready low that long, is
   applied after the FLR ends. Each beat records only whether its function
