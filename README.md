@@ -413,9 +413,10 @@ allocation ready (see below). Slack is resized, in ps, per path group.
 | ocn_tag_pool | 116,260 | +633.3 | +234.6 | +242.7 | -260.3 | 1 |
 | ocn_tag_pool, this tree | 116,433 | +633.3 | +367.1 | +242.7 | no paths | 0 |
 
-Three units fail on commit 0d3b025 (see Known issues). The tag pool's
-in2out path ran from the kind of an allocation request to its ready, which
-now depends on completion room alone, and the tag pool passes on this tree.
+Two units fail on this tree, ocn_intr and ocn_cpl (see Known issues). The
+tag pool's in2out path ran from the kind of an allocation request to its
+ready, which now depends on completion room alone, and the tag pool passes
+on this tree.
 ocn_host_wr's in2out path ran from every client request and the function
 resets through the write arbitration to the MSI-X AW ready. That ready is
 now a flop set for a turn reserved a cycle ahead, the client W readies come
