@@ -254,7 +254,7 @@ data byte and interrupt of them is checked against the reference model.
 | Light function doorbell to dispatch, 99.9th percentile, another function saturating writes with interrupts on every CQ | at most the latency of the command's own SQE read plus 600 cycles | 829 cycles, 361 over its SQE read | make test (top_light_latency_writes) |
 | the same, completion message to the CQE's AW | at most 1,133 cycles | 15 cycles | make test (top_light_latency_writes) |
 | the same, the CQE's B to the MSI-X write's AW | at most 1,133 cycles | 222 cycles | make test (top_light_latency_writes) |
-| Light function doorbell to dispatch during an FLR of another function, worst of 17 samples | at most 1,133 cycles | 699 cycles | make test (top_flr) |
+| Light function doorbell to dispatch during an FLR of another function, worst of 16 samples | at most 1,133 cycles | 753 cycles | make test (top_flr) |
 | Host data bytes per function, eight functions at equal DMA weight, four with 4 KB and four with 128 KB reads, 200,000 cycles | 12.5% plus or minus 1.5% each | 12.3% to 12.7% | make test (top_fairness) |
 | Weighted round robin classes over 20,000 SQEs, weights 4, 2 and 1, share over weight share | 0.98 to 1.02 | high 1.001, medium 1.000, low 0.998 | make test (top_wrr) |
 | Line and branch coverage of rtl/, over every test that passed | at least 90% of each | 97.8% of lines (1,291 of 1,320), 98.4% of branches (2,085 of 2,118) | make coverage |
