@@ -17,14 +17,14 @@ set io_delay_out_max [expr {$clk_period - $io_delay_in_max}]
 # path between them still add up to the period.
 set insertion_delay [expr {0.1 * $clk_period}]
 
-# For hold, data launched in a neighbouring unit is taken to change no
-# earlier than 5% of the period after the clock edge, which covers a small
-# tree and a flop's clock-to-output time at the fast corner. The input and
-# output minimum delays are set so that both sides see that same instant,
-# so hold also adds up across a boundary.
-set hold_reference [expr {0.05 * $clk_period}]
-set io_delay_in_min [expr {$hold_reference - $insertion_delay}]
-set io_delay_out_min [expr {$insertion_delay - $hold_reference}]
+# For hold, an input is taken to change no earlier than the insertion
+# estimate after the edge, as data from a neighbouring flop on the same tree
+# at the slow corner does, and an output must not change earlier than 5% of
+# the period, which a small tree and a flop's clock-to-output time give at
+# the fast corner. A fixed latency cannot follow the tree from corner to
+# corner, so hold is not summed across a boundary the way setup is.
+set io_delay_in_min 0
+set io_delay_out_min [expr {$insertion_delay - 0.05 * $clk_period}]
 
 # Each output drives four inputs of the receiving unit, at the 0.51 fF of a
 # BUFx2 or DFFHQNx1 input at the slow corner.
