@@ -549,11 +549,13 @@ Stage  Work
 
 The link and words RAMs span 8 and 64 macros and are read in stage 1 from
 register copies of the tag, so the chain queue output only feeds the issue
-multiplexer. A link is written one cycle after its decision from the first
-forwarding register, and the two forwarded writes still cover every link
-read. A flush reads the live flag of its CQ through a copy of the CQ index.
-A create has its slot decoded in groups of 32 in stage 1, ahead of the
-write of the live flag in stage 2.
+multiplexer. The oldest entry of the chain queue is held in a head register,
+loaded straight from stage 2 when the queue is empty, so the pick and the CQ
+context lookup index start at flops without slowing a chain. A link is
+written one cycle after its decision from the first forwarding register, and
+the two forwarded writes still cover every link read. A flush reads the live
+flag of its CQ through a copy of the CQ index. A create has its slot decoded
+in groups of 32 in stage 1, ahead of the write of the live flag in stage 2.
 
 Parked completions replay through a chain queue of 16 entries, at one
 completion every 3 cycles for each CQ. A global count of active chains

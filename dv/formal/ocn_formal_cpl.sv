@@ -568,6 +568,9 @@ module ocn_formal_cpl
         op_chain_watch = 1'b1;
       end
     end
+    if (u_dut.pop_valid && u_dut.pop.cq == watch_r) begin
+      op_chain_watch = 1'b1;
+    end
   end
 
   if (AT_QUEUE) begin : g_owners
@@ -575,6 +578,7 @@ module ocn_formal_cpl
       if (i_rst_n) begin
         assert (u_dut.u_chain.count_r <= 5'd16);
         assert (4'(u_dut.u_chain.wr_ptr_r - u_dut.u_chain.rd_ptr_r) == u_dut.u_chain.count_r[3:0]);
+        assert (u_dut.u_chain.count_r == '0 || u_dut.pop_valid);
         assert (!u_dut.u_cpl_in.skid_valid_r || u_dut.u_cpl_in.out_valid_r);
         assert (!u_dut.u_qb_in.skid_valid_r || u_dut.u_qb_in.out_valid_r);
         // nothing of the watched CQ before it is created

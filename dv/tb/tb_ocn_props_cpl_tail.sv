@@ -50,7 +50,9 @@ module tb_ocn_props_cpl_tail
     input logic      [$clog2(CHAIN_DEPTH+1)-1:0] chain_count,
     input logic      [  $clog2(CHAIN_DEPTH)-1:0] chain_wr_ptr,
     input logic      [  $clog2(CHAIN_DEPTH)-1:0] chain_rd_ptr,
-    input chain_op_t                             chain_mem   [CHAIN_DEPTH],
+    input chain_op_t                             chain_mem       [CHAIN_DEPTH],
+    input logic                                  chain_head_valid,
+    input chain_op_t                             chain_head,
     input logic      [            NUM_QSLOT-1:0] cq_live_r,
     input logic      [                      1:0] intr_count
 );
@@ -132,6 +134,7 @@ module tb_ocn_props_cpl_tail
         op_chain[chain_mem[PTR_W'(chain_rd_ptr+PTR_W'(i))].cq] = 1'b1;
       end
     end
+    if (chain_head_valid) op_chain[chain_head.cq] = 1'b1;
     if (cpl_out_valid) op_input[cpl_out.ctx.cqidx] = 1'b1;
     if (cpl_skid_valid) op_input[cpl_skid.ctx.cqidx] = 1'b1;
     if (db_out_valid) op_input[db_out.qidx] = 1'b1;
@@ -240,6 +243,8 @@ bind ocn_cpl tb_ocn_props_cpl_tail #(
     .chain_wr_ptr    (u_chain.wr_ptr_r),
     .chain_rd_ptr    (u_chain.rd_ptr_r),
     .chain_mem       (u_chain.mem_r),
+    .chain_head_valid(pop_valid),
+    .chain_head      (pop),
     .cq_live_r       (cq_live_r),
     .intr_count      (u_out.u_intr.count_r)
 );

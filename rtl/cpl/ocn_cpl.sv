@@ -199,6 +199,11 @@ module ocn_cpl
   tag_t                                  link_wr_addr_r;
   logic                                  chain_in_ready;
   chain_op_t                             chain_in;
+  logic                                  chain_head_load;
+  logic                                  chain_q_push;
+  logic                                  chain_q_pop;
+  logic                                  chain_q_valid;
+  chain_op_t                             chain_q_out;
 
   // stage 3
   logic                                  s3_cqe_r;
@@ -711,8 +716,16 @@ module ocn_cpl
   end
 
   // chains: the next pop of each active chain waits here, one per chain
-  assign chain_in.cq  = s2_r.cq;
+  assign chain_in.cq = s2_r.cq;
   assign chain_in.tag = chain_tag;
+
+  // The oldest pop sits in a head register in front of the queue, so the
+  // issue pick and the context lookup index start at flops. A pop decided
+  // while the queue is empty goes straight to the head, which keeps a chain
+  // at one pass every three cycles.
+  assign chain_head_load = !pop_valid || pick_pop;
+  assign chain_q_pop = chain_head_load && chain_q_valid;
+  assign chain_q_push = chain_next && !(chain_head_load && !chain_q_valid);
 
   ocn_fifo #(
       .WIDTH($bits(chain_op_t)),
@@ -720,14 +733,28 @@ module ocn_cpl
   ) u_chain (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_in_valid (chain_next),
+      .i_in_valid (chain_q_push),
       .o_in_ready (chain_in_ready),
       .i_in_data  (chain_in),
-      .o_out_valid(pop_valid),
-      .i_out_ready(pick_pop),
-      .o_out_data (pop),
+      .o_out_valid(chain_q_valid),
+      .i_out_ready(chain_q_pop),
+      .o_out_data (chain_q_out),
       .o_count    ()
   );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pop_valid <= 1'b0;
+    end else if (chain_head_load) begin
+      pop_valid <= chain_q_valid || chain_next;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (chain_head_load) begin
+      pop <= chain_q_valid ? chain_q_out : chain_in;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -871,8 +898,10 @@ module ocn_cpl
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_evt_r |-> evt_in_ready)
   else $error("ocn_cpl: event queue overflow");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) chain_next |-> chain_in_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chain_q_push |-> chain_in_ready)
   else $error("ocn_cpl: chain queue overflow");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chain_q_valid |-> pop_valid)
+  else $error("ocn_cpl: chain queue entry behind an empty head");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(chains_r) <= MAX_CHAINS)
   else $error("ocn_cpl: too many chains");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
