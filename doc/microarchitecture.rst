@@ -335,16 +335,18 @@ The event hub of ``ocn_fw_if`` takes one event per cycle, round robin over
 its five sources and the local control requests, and never waits on the
 firmware event port. Stage 0 applies the arm state. An event of an armed
 type disarms it and is made pending for its function and type in stage 1,
-with its info in a RAM of ``FUNCS`` x 8 words. There are at most ``FUNCS``
-x 7 pending events. They leave through a 2-entry output queue, round robin
-over the functions with an event pending and then over the types of the
-picked function. The entry written in stage 1 is left out of that cycle's
-pick, so no info read meets its write. A rearm sent before firmware has
-taken the event of its type arms the type while the event is still pending.
-The next event of that type is then merged into the pending one. An error
-type is dropped, a kept type replaces the pending info, and the type is
-disarmed in both cases. A local request enters the hub only while the local
-response queue has room for it.
+with its info in a RAM of ``FUNCS`` x 8 words. The info is written in stage
+2 from registers, because the lane masks of the RAM macros are nets of 32
+pins. There are at most ``FUNCS`` x 7 pending events. They leave through a
+2-entry output queue, round robin over the functions with an event pending
+and then over the types of the picked function. The entry in stage 1 is left
+out of the pick, because its info is not written yet, and a read that meets
+the stage 2 write of its entry takes the info from that write. A rearm sent
+before firmware has taken the event of its type arms the type while the
+event is still pending. The next event of that type is then merged into the
+pending one. An error type is dropped, a kept type replaces the pending
+info, and the type is disarmed in both cases. A local request enters the hub
+only while the local response queue has room for it.
 
 Fetch arbiter and SQE fetch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -241,6 +241,10 @@ module ocn_fw_if
   logic      [                       31:0]                    s1_info;
   logic                                                       s1_merge;
   logic                                                       s1_info_wr;
+  logic                                                       s2_info_wr_r;
+  logic      [                 FIDX_W-1:0]                    s2_fidx_r;
+  evt_type_e                                                  s2_type_r;
+  logic      [                       31:0]                    s2_info_r;
   logic      [                  FUNCS-1:0][        TYPES-1:0] pend_r;
   logic      [                  FUNCS-1:0][        TYPES-1:0] pend_open;
   logic      [                  FUNCS-1:0]                    func_req;
@@ -253,6 +257,12 @@ module ocn_fw_if
   logic      [                 FIDX_W-1:0]                    out_fidx_r;
   logic      [                 TYPE_W-1:0]                    out_type_r;
   logic      [                       31:0]                    out_info;
+  logic                                                       last_wr_r;
+  logic      [                 FIDX_W-1:0]                    last_fidx_r;
+  evt_type_e                                                  last_type_r;
+  logic      [                       31:0]                    last_info_r;
+  logic                                                       out_forward;
+  logic      [                       31:0]                    out_word;
   logic                                                       evt_out_ready;
   logic      [$clog2(EVT_OUT_DEPTH+1)-1:0]                    evt_out_count;
   logic                                                       lrsp_in_ready;
@@ -628,21 +638,40 @@ module ocn_fw_if
     end
   end
 
+  // hub stage 2: write the info
+  // The write is registered because the macros' lane masks are wide nets
+  // that get no buffers before placement.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_info_wr_r <= 1'b0;
+    end else begin
+      s2_info_wr_r <= s1_info_wr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_info_wr) begin
+      s2_fidx_r <= s1_fidx_r;
+      s2_type_r <= s1_type_r;
+      s2_info_r <= s1_info;
+    end
+  end
+
   ocn_ram_1r1w #(
       .WIDTH(32),
       .DEPTH(INFO_DEPTH)
   ) u_pend_info (
       .i_clk    (i_clk),
-      .i_wr_en  (s1_info_wr),
-      .i_wr_addr(INFO_ADDR_W'({s1_fidx_r, s1_type_r})),
-      .i_wr_data(s1_info),
+      .i_wr_en  (s2_info_wr_r),
+      .i_wr_addr(INFO_ADDR_W'({s2_fidx_r, s2_type_r})),
+      .i_wr_data(s2_info_r),
       .i_rd_en  (out_take),
       .i_rd_addr(INFO_ADDR_W'({func_pick_index, type_pick_index})),
       .o_rd_data(out_info)
   );
 
   // Pending events go out round robin over functions, then over types. The
-  // entry written in this cycle is left out, so no read meets its write.
+  // entry in stage 1 is left out, because its info is not written yet.
   always_comb begin
     pend_open = pend_r;
     if (s1_send_r) begin
@@ -695,6 +724,27 @@ module ocn_fw_if
     end
   end
 
+  // A read that meets the stage 2 write of its entry returns the old word, so
+  // that write is kept for a cycle and forwarded into the output.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_wr_r <= 1'b0;
+    end else begin
+      last_wr_r <= s2_info_wr_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s2_info_wr_r) begin
+      last_fidx_r <= s2_fidx_r;
+      last_type_r <= s2_type_r;
+      last_info_r <= s2_info_r;
+    end
+  end
+
+  assign out_forward = last_wr_r && out_fidx_r == last_fidx_r && out_type_r == TYPE_W'(last_type_r);
+  assign out_word = out_forward ? last_info_r : out_info;
+
   ocn_fifo #(
       .WIDTH($bits(evt_t)),
       .DEPTH(EVT_OUT_DEPTH)
@@ -703,7 +753,7 @@ module ocn_fw_if
       .i_rst_n    (i_rst_n),
       .i_in_valid (out_s1_r),
       .o_in_ready (evt_out_ready),
-      .i_in_data  ({out_type_r, func_t'(out_fidx_r), out_info}),
+      .i_in_data  ({out_type_r, func_t'(out_fidx_r), out_word}),
       .o_out_valid(o_fw_evt_valid),
       .i_out_ready(i_fw_evt_ready),
       .o_out_data (o_fw_evt),
