@@ -411,11 +411,15 @@ allocation ready (see below). Slack is resized, in ps, per path group.
 | ocn_sgl | 40,262 | +1,034.6 | +764.2 | +212.8 | no paths | 0 |
 | ocn_tag_pool | 116,260 | +633.3 | +234.6 | +242.7 | -260.3 | 1 |
 | ocn_tag_pool, this tree | 116,433 | +633.3 | +367.1 | +242.7 | no paths | 0 |
+| ocn_cpl, this tree | 56,695 | +442.2 | +173.4 | +109.3 | no paths | 0 |
 
-Three units fail (see Known issues). The tag pool's in2out path ran from
+On commit 0d3b025 three units fail. The tag pool's in2out path ran from
 the kind of an allocation request to its ready, which now depends on
-completion room alone, and the tag pool passes on this tree. ocn_fetch_arb and ocn_dma were not run with the
-present constraints.
+completion room alone, and the tag pool passes on this tree. ocn_cpl failed
+on its CQ context lookup index, which went from the chain queue count
+through the issue pick to the port. The oldest chain pop is now held in a
+head register, and the index arrives at +126.5 ps. ocn_fetch_arb and ocn_dma
+were not run with the present constraints.
 
 The figures below were taken with the earlier constraints. Every unit
 synthesized alone then met 533 MHz at the slow corner (worst slack of any
@@ -830,15 +834,14 @@ now builds once with coverage, and make coverage only merges.
 Each line is a failing test, a feature not yet built, a target not yet met
 or measured, or a weakness found by a test or by reading the RTL.
 
-- Under the present port budgets make synth TOP=<unit> fails on three units
+- Under the present port budgets make synth TOP=<unit> fails on two units
   (see Synthesis, Unit runs). ocn_host_wr misses by 632.3 ps on the path
   from i_func_rst through the write arbitration to o_msix_aw_ready, which
   the interrupt unit's request needs in the same cycle because an MSI-X
   request is taken only into the AW register, and by 145.4 ps on a
   register-to-output path. ocn_intr misses by 17.2 ps (in2reg, from the
   function resource ranges into the per-function CQE counts, 123
-  endpoints) and ocn_cpl by 16.2 ps (reg2out). ocn_fetch_arb and ocn_dma
-  were not run with these budgets.
+  endpoints). ocn_fetch_arb and ocn_dma were not run with these budgets.
 - Of the units whose RTL changed, which is every unit because the library
   queues changed, ocn_rst_db_track, ocn_be_if, ocn_rst_err and ocn_host_wr
   have been laid out again, with the present constraints. The first three
