@@ -236,6 +236,8 @@ module ocn_fw_if
   evt_type_e                                                  s1_type_r;
   logic      [                       31:0]                    s1_info_r;
   logic      [                 FIDX_W-1:0]                    s1_fidx_r;
+  logic      [                  FUNCS-1:0]                    s1_send_func_r;
+  logic      [                  TYPES-1:0]                    s1_type_hot_r;
   logic                                                       s1_rsp_r;
   ctl_rsp_t                                                   s1_rsp_fields_r;
   logic      [                       31:0]                    s1_info;
@@ -596,10 +598,12 @@ module ocn_fw_if
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_send_r <= 1'b0;
-      s1_rsp_r  <= 1'b0;
+      s1_send_func_r <= '0;
+      s1_rsp_r <= 1'b0;
     end else begin
       s1_send_r <= op_send || op_resend;
-      s1_rsp_r  <= evt_take && op_local;
+      s1_send_func_r <= (op_send || op_resend) ? FUNCS'(1) << op_fidx : '0;
+      s1_rsp_r <= evt_take && op_local;
     end
   end
 
@@ -609,6 +613,7 @@ module ocn_fw_if
       s1_type_r <= op_type;
       s1_info_r <= op_local ? '0 : op_evt.info;
       s1_fidx_r <= op_fidx;
+      s1_type_hot_r <= TYPES'(1) << op_type;
       s1_rsp_fields_r.op <= op_code;
       s1_rsp_fields_r.func <= op_func;
       s1_rsp_fields_r.index <= op_index;
@@ -671,11 +676,12 @@ module ocn_fw_if
   );
 
   // Pending events go out round robin over functions, then over types. The
-  // entry in stage 1 is left out, because its info is not written yet.
+  // entry in stage 1 is left out, because its info is not written yet. Its
+  // function and type come decoded from stage 0 to keep the decode off the
+  // pick.
   always_comb begin
-    pend_open = pend_r;
-    if (s1_send_r) begin
-      pend_open[s1_fidx_r][s1_type_r] = 1'b0;
+    for (int f = 0; f < FUNCS; f++) begin
+      pend_open[f] = pend_r[f] & ~({TYPES{s1_send_func_r[f]}} & s1_type_hot_r);
     end
   end
 
@@ -821,6 +827,10 @@ module ocn_fw_if
   else $error("ocn_fw_if: pending function without a pending type");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_send_r |-> s1_type_r != EVT_TYPE_NONE)
   else $error("ocn_fw_if: pending event with an unknown type");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_send_func_r == (s1_send_r ? FUNCS'(1) << s1_fidx_r : '0) &&
+      (!s1_send_r || s1_type_hot_r == TYPES'(1) << s1_type_r))
+  else $error("ocn_fw_if: decoded stage 1 entry out of step");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       evt_take && !op_local |-> op_evt.etype != EVT_TYPE_NONE && 32'(op_evt.func) < FUNCS)
   else $error("ocn_fw_if: event with an unknown type or function");

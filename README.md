@@ -412,14 +412,16 @@ allocation ready (see below). Slack is resized, in ps, per path group.
 | ocn_tag_pool | 116,260 | +633.3 | +234.6 | +242.7 | -260.3 | 1 |
 | ocn_tag_pool, this tree | 116,433 | +633.3 | +367.1 | +242.7 | no paths | 0 |
 | ocn_cpl, this tree | 56,695 | +442.2 | +173.4 | +109.3 | no paths | 0 |
+| ocn_fw_if, this tree | 60,251 | +164.8 | +682.6 | +298.8 | no paths | 0 |
 
 On commit 0d3b025 three units fail. The tag pool's in2out path ran from
 the kind of an allocation request to its ready, which now depends on
 completion room alone, and the tag pool passes on this tree. ocn_cpl failed
 on its CQ context lookup index, which went from the chain queue count
 through the issue pick to the port. The oldest chain pop is now held in a
-head register, and the index arrives at +126.5 ps. ocn_fetch_arb and ocn_dma
-were not run with the present constraints.
+head register, and the index arrives at +126.5 ps. ocn_fw_if now writes its
+pending event info from registers (see Known issues). ocn_fetch_arb and
+ocn_dma were not run with the present constraints.
 
 The figures below were taken with the earlier constraints. Every unit
 synthesized alone then met 533 MHz at the slow corner (worst slack of any
@@ -968,11 +970,12 @@ or measured, or a weakness found by a test or by reading the RTL.
   at the slow corner with +28.2 ps (reg2reg) and no failing endpoint, but
   before placement the flow builds no buffer tree, so the figures are
   without wire load and without buffering of nets into macro pins. The
-  margin fell from +81.9 ps on the tree before. The worst path now runs in
-  ocn_fw_if from its stage-1 function register into the write mask of the
-  register-file macros that hold the pending events' info, and its last
-  gate drives 32 mask pins (160 fF, 1,060 ps). The write mask of that RAM
-  must be registered, or the net split, before the unit is laid out.
+  margin fell from +81.9 ps on the tree before. Its worst path ran in
+  ocn_fw_if from the stage-1 function register into the write mask of the
+  register-file macros that hold the pending events' info, whose last gate
+  drives 32 mask pins (160 fF, 1,060 ps). That write now leaves from
+  registers, and the path has +567.2 ps in make synth TOP=ocn_fw_if (+38.7
+  ps before), but the full-size run has not been repeated.
 - The reduced build has not been synthesized whole since its data mover
   depths were sized to the slot counts. Its 18 units synthesized one by one
   (make synth TOP=<unit> OCN_LIST=rtl/ocn_small.f, for make gate) add up to
