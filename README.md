@@ -420,16 +420,21 @@ allocation ready (see below). Slack is resized, in ps, per path group.
 | ocn_fetch_arb, this tree | 229,782 | +266.4 | +288.5 | +336.4 | no paths | 0 |
 | ocn_dma, this tree | 444,885 | +130.9 | +372.4 | +281.6 | no paths | 0 |
 | ocn_intr, this tree | 82,080 | +312.2 | +101.1 | +410.1 | no paths | 0 |
+| ocn_cpl, this tree | 56,695 | +442.2 | +173.4 | +109.3 | no paths | 0 |
+| ocn_fw_if, this tree | 60,251 | +164.8 | +682.6 | +298.8 | no paths | 0 |
 
-Every unit passes on this tree except ocn_cpl (see Known issues). The tag
-pool's in2out path ran from the kind of an allocation request to its ready,
-which now depends on completion room alone. ocn_host_wr's in2out path ran
-from every client request and the function resets through the write
-arbitration to the MSI-X AW ready. That ready is now a flop set for a turn
-reserved a cycle ahead, and the client W readies come from the W order head
-held in flops. ocn_intr reads the vector ranges through a registered copy
-and sends its MSI-X W beat from a register. ocn_fetch_arb and ocn_dma pass
-with the same slack as synthesized and resized.
+Every unit passes on this tree. The tag pool's in2out path ran from the
+kind of an allocation request to its ready, which now depends on
+completion room alone. ocn_host_wr's in2out path ran from every client
+request and the function resets through the write arbitration to the MSI-X
+AW ready. That ready is now a flop set for a turn reserved a cycle ahead,
+and the client W readies come from the W order head held in flops. ocn_intr
+reads the vector ranges through a registered copy and sends its MSI-X W
+beat from a register. ocn_cpl failed on its CQ context lookup index, which
+went from the chain queue count through the issue pick to the port. The
+oldest chain pop is now held in a head register. ocn_fw_if now writes its
+pending event info from registers. ocn_fetch_arb and ocn_dma pass with the
+same slack as synthesized and resized.
 
 The figures below were taken with the earlier constraints. Every unit
 synthesized alone then met 533 MHz at the slow corner (worst slack of any
@@ -846,8 +851,6 @@ now builds once with coverage, and make coverage only merges.
 Each line is a failing test, a feature not yet built, a target not yet met
 or measured, or a weakness found by a test or by reading the RTL.
 
-- Under the present port budgets make synth TOP=<unit> fails on two units
-  (see Synthesis, Unit runs). ocn_cpl misses by 16.2 ps (reg2out).
 - Of the units whose RTL changed, which is every unit because the library
   queues changed, ocn_rst_db_track, ocn_be_if, ocn_rst_err and ocn_host_wr
   have been laid out again, with the present constraints. The first three
@@ -971,11 +974,12 @@ or measured, or a weakness found by a test or by reading the RTL.
   at the slow corner with +28.2 ps (reg2reg) and no failing endpoint, but
   before placement the flow builds no buffer tree, so the figures are
   without wire load and without buffering of nets into macro pins. The
-  margin fell from +81.9 ps on the tree before. The worst path now runs in
-  ocn_fw_if from its stage-1 function register into the write mask of the
-  register-file macros that hold the pending events' info, and its last
-  gate drives 32 mask pins (160 fF, 1,060 ps). The write mask of that RAM
-  must be registered, or the net split, before the unit is laid out.
+  margin fell from +81.9 ps on the tree before. Its worst path ran in
+  ocn_fw_if from the stage-1 function register into the write mask of the
+  register-file macros that hold the pending events' info, whose last gate
+  drives 32 mask pins (160 fF, 1,060 ps). That write now leaves from
+  registers, and the path has +567.2 ps in make synth TOP=ocn_fw_if (+38.7
+  ps before), but the full-size run has not been repeated.
 - The reduced build has not been synthesized whole since its data mover
   depths were sized to the slot counts. Its 18 units synthesized one by one
   (make synth TOP=<unit> OCN_LIST=rtl/ocn_small.f, for make gate) add up to
