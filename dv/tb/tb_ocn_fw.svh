@@ -13,6 +13,9 @@ class tb_fw;
   ctl_req_t internal_q[$];
   ctl_rsp_t rsp_log[$];
   longint last_ctl_cycle;
+  // every response with its handshake cycle, kept for the test
+  ctl_rsp_t rsp_history[$];
+  longint rsp_history_cycle[$];
 
   // transfer and completion messages
   xfer_msg_t xfer_q[$];
@@ -80,6 +83,8 @@ class tb_fw;
     ctl_q.delete();
     internal_q.delete();
     rsp_log.delete();
+    rsp_history.delete();
+    rsp_history_cycle.delete();
     xfer_q.delete();
     done_log.delete();
     adm_q.delete();
@@ -412,6 +417,8 @@ class tb_fw;
       ctl_rsp_t r = vif.ctl_rsp;
       bit internal = 1'b0;
       ocn_model_ctl_rsp(cycle, r);
+      rsp_history.push_back(r);
+      rsp_history_cycle.push_back(cycle);
       foreach (internal_q[i])
       if (internal_q[i].op == r.op && internal_q[i].func == r.func && internal_q[i].index == r.index) begin
         internal_q.delete(i);

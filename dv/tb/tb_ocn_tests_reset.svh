@@ -233,6 +233,34 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     end
   endtask
 
+  // CSTS of the function read with an AR offered in every cycle until done is set
+  task automatic csts_each_cycle(int func, ref bit done, ref tb_bar_op reads[$], ref bit others);
+    int unsigned addr = (func << 16) | 32'h18;
+    int saved_reads = env.bar.max_reads;
+    int saved_gap = env.bar.gap_max;
+    int saved_hold = env.bar.hold_pct;
+    int next = 0;
+    env.bar.stress = 1'b1;
+    env.bar.max_reads = 64;
+    env.bar.gap_max = 0;
+    env.bar.hold_pct = 0;
+    while (!done && !failed()) begin
+      while (next < reads.size() && reads[next].ar_sent) next++;
+      while (reads.size() - next < 2) begin
+        tb_bar_op op = env.bar.read(func, 32'h18, 3);
+        op.check = 1'b0;
+        reads.push_back(op);
+      end
+      foreach (env.bar.q[i]) if (env.bar.q[i].write || env.bar.q[i].addr != addr) others = 1'b1;
+      @(posedge env.sys.clk);
+    end
+    foreach (reads[i]) env.wait_op(reads[i]);
+    env.bar.set_stress(1'b0);
+    env.bar.max_reads = saved_reads;
+    env.bar.gap_max   = saved_gap;
+    env.bar.hold_pct  = saved_hold;
+  endtask
+
   // AERs held until the flush marker of their function, other admin commands to the usual handler
   task automatic fw_manual(ref bit done);
     int   seen = 0;
@@ -633,9 +661,14 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
   task automatic t_drain_rules();
     ctl_rc_e rc;
     bit del_done = 1'b0;
-    longint del_cycle;
     longint done_cycle;
     tb_bar_op db;
+    tb_bar_op reads[$];
+    bit reads_stop = 1'b0;
+    bit others = 1'b0;
+    longint rdy_set = -1;
+    longint rdy_clear = -1;
+    longint del_rsp = -1;
     env.fw.stall_pct = 0;
     split_funcs(2);
     up(0);
@@ -688,8 +721,7 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     fork
       begin
         env.fw.ctl(CTL_SQ_DELETE, 1, 2, 0, 0, rc);
-        del_cycle = env.cycle;
-        del_done  = 1'b1;
+        del_done = 1'b1;
       end
     join_none
     env.cycles(500);
@@ -698,11 +730,41 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     env.cycles(300);
     env.write32(1, 32'h14, CC_DISABLE);
     forget(1);
-    wait_evt_valid(1, EVT_RESET_DONE, done_cycle);
-    wait_cycles_until(del_done, 20000, "SQ delete response");
+    fork
+      csts_each_cycle(1, reads_stop, reads, others);
+      begin
+        wait_evt_valid(1, EVT_RESET_DONE, done_cycle);
+        wait_cycles_until(del_done, 20000, "SQ delete response");
+        env.cycles(16);
+        reads_stop = 1'b1;
+      end
+    join
     check(rc == CR_OK, $sformatf("the delete in progress answered %s", rc.name()));
-    check(del_cycle > done_cycle, $sformatf(
-          "the delete answered at cycle %0d, before the reset ended at %0d", del_cycle, done_cycle
+
+    // the reset's end as CSTS shows it
+    foreach (reads[i]) begin
+      if (reads[i].rdata[32]) rdy_set = reads[i].ar_cycle;
+      else if (rdy_clear < 0) rdy_clear = reads[i].ar_cycle;
+    end
+    for (int i = env.fw.rsp_history.size() - 1; i >= 0 && del_rsp < 0; i--)
+      if (env.fw.rsp_history[i].op == CTL_SQ_DELETE && int'(env.fw.rsp_history[i].func) == 1)
+        del_rsp = env.fw.rsp_history_cycle[i];
+    $display(
+        "tb: CSTS.RDY first read clear at cycle %0d, EVT_RESET_DONE offered at %0d, SQ delete answered at %0d",
+        rdy_clear, done_cycle, del_rsp);
+    check(!others && rdy_clear > 0 && rdy_set == rdy_clear - 1, $sformatf(
+          "CSTS of function 1 not read alone in every cycle across the reset's end (RDY last read set at %0d, first clear at %0d)",
+          rdy_set,
+          rdy_clear
+          ));
+    // A CTL_FLR accepted at the first clear read would start two cycles
+    // later, in the last cycle of the reset, so the delete may answer only
+    // in the cycle after that.
+    check(del_rsp > rdy_clear + 2, $sformatf(
+          "the delete answered at cycle %0d, not after the reset's last cycle %0d (CSTS.RDY first read clear at %0d)",
+          del_rsp,
+          rdy_clear + 2,
+          rdy_clear
           ));
     env.be.hold[1] = 1'b0;
     check(events_of(1, EVT_SQ_DB_INVALID) == 0,

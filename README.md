@@ -895,10 +895,10 @@ or measured, or a weakness found by a test or by reading the RTL.
   EVT_RESET_DONE was offered, where the test wants a later cycle) and
   top_random_full_3 (its watchdog, after all traffic had ended) failed. All
   pass on this tree. The first two are checks of the tests' own stimulus.
-  top_drain_rules compares the delete response with the cycle the event
-  is offered, which the event hub can delay after the reset's end, so the
-  check may be stricter than the rule, but this was not confirmed. The
-  cause of the top_random_full_3 watchdog was not found.
+  The top_drain_rules check of that tree was stricter than the
+  specification, which orders the delete response after the reset's end
+  and not after the cycle EVT_RESET_DONE is offered. The cause of the
+  top_random_full_3 watchdog was not found.
 - The fetch arbiter's service property is stated in SQEs and grants: while
   a function waits with credits, the others are granted at most the sum of
   their fetch weight plus 7 SQEs, and as many grants. It was a bound in
