@@ -164,7 +164,9 @@ The bounds below are checked by the tests that reach them rather than by a
 cover point. The model takes the start of a controller reset or FLR as 8
 cycles after its handshake (the CC write, or the ``CTL_FLR`` request), the
 latest start the interface specification allows, so only AR and AW
-handshakes after that cycle count against the limits.
+handshakes after that cycle count against the limits. A command of the
+function may still leave ahead of its flush marker after that cycle when the
+last R beat of its SQE read came by it.
 
 .. list-table::
    :header-rows: 1

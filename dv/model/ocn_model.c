@@ -372,6 +372,8 @@ typedef struct {
   int next_disp, next_cq;
   int in_disp;
   int fetch_seen;
+  /* cycle of the last R beat of the SQE's read, or -1 */
+  long long sqe_arrival;
 } cmd_t;
 
 typedef struct {
@@ -443,6 +445,16 @@ static ctlx_t *ctlxs;
 static int nctlxs, capctlxs;
 static burst_t host_bursts[NBURST];
 static burst_t buf_bursts[NBURST];
+
+/* SQE reads from their AR handshake to their last R beat */
+#define NSQE_READS 128
+static struct {
+  int used, q, func;
+  uint64_t addr, first;
+  unsigned count;
+  long long seq;
+} sqe_reads[NSQE_READS];
+static long long sqe_read_seq;
 
 static void *grow(void *p, int *cap, int need, size_t size) {
   if (need <= *cap) return p;
@@ -528,6 +540,7 @@ static void state_reset(void) {
   ncmds = ndones = nevxs = nctlxs = 0;
   memset(host_bursts, 0, sizeof host_bursts);
   memset(buf_bursts, 0, sizeof buf_bursts);
+  memset(sqe_reads, 0, sizeof sqe_reads);
 }
 
 void ocn_model_sizes(int num_func, int num_ioq, int num_vec, int num_ns, int num_tag, int fetch_slots,
@@ -963,6 +976,7 @@ static int new_cmd(void) {
   cmds[ncmds].next_cq = -1;
   cmds[ncmds].last_b_cycle = -1;
   cmds[ncmds].abort_ctl = -1;
+  cmds[ncmds].sqe_arrival = -1;
   return ncmds++;
 }
 
@@ -1274,7 +1288,34 @@ static void sqe_read(long long cycle, int q, uint64_t addr, int beats) {
     for (id = cqs[s->cq].first_cmd; id >= 0; id = cmds[id].next_cq)
       if (cmds[id].sq == q && cmds[id].upos >= s->fetched && cmds[id].upos < s->fetched + count)
         cmds[id].fetch_seen = 1;
+  for (id = 0; id < NSQE_READS; id++)
+    if (!sqe_reads[id].used) {
+      sqe_reads[id].used = 1;
+      sqe_reads[id].q = q;
+      sqe_reads[id].func = s->func;
+      sqe_reads[id].addr = addr;
+      sqe_reads[id].first = s->fetched;
+      sqe_reads[id].count = count;
+      sqe_reads[id].seq = sqe_read_seq++;
+      break;
+    }
   s->fetched += count;
+}
+
+/* the entries of an SQE read arrive with its last R beat */
+void ocn_model_host_rlast(long long cycle, long long addr, int func) {
+  int i, pick = -1, id;
+  for (i = 0; i < NSQE_READS; i++)
+    if (sqe_reads[i].used && sqe_reads[i].func == func && sqe_reads[i].addr == (uint64_t)addr &&
+        (pick < 0 || sqe_reads[i].seq < sqe_reads[pick].seq))
+      pick = i;
+  if (pick < 0) return;
+  sqe_reads[pick].used = 0;
+  if (!sqs[sqe_reads[pick].q].exists || sqs[sqe_reads[pick].q].cq < 0) return;
+  for (id = cqs[sqs[sqe_reads[pick].q].cq].first_cmd; id >= 0; id = cmds[id].next_cq)
+    if (cmds[id].sq == sqe_reads[pick].q && cmds[id].upos >= sqe_reads[pick].first &&
+        cmds[id].upos < sqe_reads[pick].first + sqe_reads[pick].count)
+      cmds[id].sqe_arrival = cycle;
 }
 
 /* at most this many host reads of a function, of any client, queued at the
@@ -2021,11 +2062,16 @@ static int check_dispatch(long long cycle, const char *queue, int f, int q, unsi
 }
 
 /* A command of a function whose reset or FLR handshake has been seen may still
-   leave up to the latest start of the drain, ahead of its flush marker. */
-static int dispatch_in_reset_ok(long long cycle, int f, int flush_owed) {
+   leave ahead of its flush marker when its SQE arrived by the latest start of
+   the drain. Without the SQE's arrival the dispatch cycle stands in for it. */
+static int dispatch_in_reset_ok(int f, int flush_owed, long long arrival) {
   fn_t *fn = &fns[f];
   if (!(fn->crst || fn->flr)) return flush_owed <= 0;
-  return flush_owed > 0 && cycle <= fn->drain_start + DRAIN_START_CYCLES;
+  return flush_owed > 0 && arrival <= fn->drain_start + DRAIN_START_CYCLES;
+}
+
+static long long sqe_arrival(long long cycle, int id) {
+  return cmds[id].sqe_arrival >= 0 ? cmds[id].sqe_arrival : cycle;
 }
 
 /* commands dispatched and not yet released hold tags within the function's limits */
@@ -2059,11 +2105,12 @@ void ocn_model_adm_cmd(long long cycle, const uint32_t *msg) {
      may still leave */
   if (!fns[f].rdy && !fns[f].rdy_pending && !fns[f].crst && !fns[f].flr)
     fail(cycle, "admin command for func %d, which is not enabled", f);
-  if (!dispatch_in_reset_ok(cycle, f, fns[f].flush_adm))
-    fail(cycle, "admin command for func %d after its reset started at %lld", f, fns[f].drain_start);
   sqe_bytes(msg, sqe);
   id = check_dispatch(cycle, "admin", f, NIOQ + f, tag, sqe);
   if (id < 0) return;
+  if (!dispatch_in_reset_ok(f, fns[f].flush_adm, sqe_arrival(cycle, id)))
+    fail(cycle, "admin command for func %d cid %u, whose SQE arrived at %lld, after its reset started at %lld", f,
+         cmds[id].cid, sqe_arrival(cycle, id), fns[f].drain_start);
   cmds[id].source = OCN_SRC_FW;
   check_tag_limits(cycle, f, 1);
   note(cycle, "admin command func %d cid %u opcode 0x%02x tag %u", f, cmds[id].cid, sqe[0], tag);
@@ -2087,8 +2134,6 @@ void ocn_model_be_cmd(long long cycle, const uint32_t *msg) {
       fns[f].flush_be--;
     return;
   }
-  if (!dispatch_in_reset_ok(cycle, f, fns[f].flush_be))
-    fail(cycle, "I/O command for func %d after its reset started at %lld", f, fns[f].drain_start);
   sqe_bytes(msg, sqe);
   q = sqid ? local_qidx(f, sqid) : -1;
   if (q < 0) {
@@ -2097,6 +2142,9 @@ void ocn_model_be_cmd(long long cycle, const uint32_t *msg) {
   }
   id = check_dispatch(cycle, "I/O", f, q, tag, sqe);
   if (id < 0) return;
+  if (!dispatch_in_reset_ok(f, fns[f].flush_be, sqe_arrival(cycle, id)))
+    fail(cycle, "I/O command for func %d cid %u, whose SQE arrived at %lld, after its reset started at %lld", f,
+         cmds[id].cid, sqe_arrival(cycle, id), fns[f].drain_start);
   c = &cmds[id];
   c->source = OCN_SRC_BE;
   check_tag_limits(cycle, f, 0);

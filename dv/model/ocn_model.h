@@ -63,8 +63,9 @@ void ocn_model_buf_wbeat(long long cycle, int seq, long long aw_cycle, long long
                          const uint32_t *data, const uint32_t *strb, int last);
 void ocn_model_buf_b(long long cycle, int seq, int resp);
 
-/* host read bursts, one call per AR handshake */
+/* host read bursts, one call per AR handshake and one per last R beat */
 void ocn_model_host_ar(long long cycle, long long addr, int beats, int func);
+void ocn_model_host_rlast(long long cycle, long long addr, int func);
 
 /* queries for tests */
 int ocn_model_csts(int func);

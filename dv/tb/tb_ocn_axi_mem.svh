@@ -267,6 +267,7 @@ class tb_axi_mem;
       read_beats++;
       if (rd_beat == rd_cur.beats) begin
         rd_active = 1'b0;
+        if (host) ocn_model_host_rlast(cycle, longint'(rd_cur.addr), rd_cur.func);
         if (rd_cur.addr >= list_lo && rd_cur.addr < list_hi) begin
           list_out[rd_cur.func]--;
           list_total--;

@@ -142,6 +142,11 @@ package tb_ocn_pkg;
     input int beats,
     input int func
   );
+  import "DPI-C" function void ocn_model_host_rlast(
+    input longint cycle,
+    input longint addr,
+    input int func
+  );
   import "DPI-C" function int ocn_model_csts(input int func);
   import "DPI-C" function int ocn_model_msix_sent(
     input int func,
