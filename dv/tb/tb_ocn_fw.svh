@@ -225,7 +225,16 @@ class tb_fw;
   function void flush(int func);
     tag_t tags[$];
     func_t funcs[$];
+    adm_cmd_t waiting[$];
     release_admin(func);
+
+    // requests still queued here came before the marker too
+    foreach (adm_q[i])
+    if (int'(adm_q[i].func) == func && adm_q[i].sqe[7:0] == 8'h0C)
+      xfer_q.push_back(make_cpl(adm_q[i].tag, 32'd0, 32'd0, STATUS_OK));
+    else waiting.push_back(adm_q[i]);
+    adm_q = waiting;
+
     foreach (aer_tags[i])
     if (int'(aer_funcs[i]) == func) xfer_q.push_back(make_cpl(aer_tags[i], 32'd0, 32'd0, STATUS_OK));
     else begin
