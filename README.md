@@ -164,9 +164,16 @@ top_random_full now makes the first command with a PRP list, and every
 tenth after it, enter its list in the last 8 entries of a list page and
 chain over at least two list pages, so its own check that one command in
 twenty does so holds on every seed. That changed the draws of every seed.
-make test-seeds has not been run on this tree. Seeds 4 to 18, 25 and 26
-of top_random_full were run one by one with COVERAGE=0, seeds 4 to 13 on
-commit 0d3b025 (this tree less the tag pool's allocation ready and the
+On commit 6825562, which is this tree without its last testbench and
+model changes, make test-seeds with COVERAGE=0 passed 48 of 50 seeds. Seed
+36 reached its watchdog because the firmware model held an asynchronous
+event request of a function in controller reset that was still queued when
+the flush marker came. Seed 37 failed on the reference model's limit of 8
+cycles from the CC write to the last command of the function, where the
+specification drops only SQEs that arrive after the reset starts. With
+the fixes in this tree, all 50 seeds pass with COVERAGE=0. Before that,
+seeds 4 to 18, 25 and 26 of top_random_full were run one by one with
+COVERAGE=0, seeds 4 to 13 on commit 0d3b025 (this tree less the tag pool's allocation ready and the
 model's order of CQE responses) and the others on this tree's RTL, and all
 passed. On the tree before this one (commit 77bda86), make test-seeds
 passed 49 of 50 seeds, among them seeds 4, 9, 10, 17, 21, 23, 26, 33, 36
