@@ -13,6 +13,9 @@ class tb_fw;
   ctl_req_t internal_q[$];
   ctl_rsp_t rsp_log[$];
   longint last_ctl_cycle;
+  // every response with its handshake cycle, kept for the test
+  ctl_rsp_t rsp_history[$];
+  longint rsp_history_cycle[$];
 
   // transfer and completion messages
   xfer_msg_t xfer_q[$];
@@ -80,6 +83,8 @@ class tb_fw;
     ctl_q.delete();
     internal_q.delete();
     rsp_log.delete();
+    rsp_history.delete();
+    rsp_history_cycle.delete();
     xfer_q.delete();
     done_log.delete();
     adm_q.delete();
@@ -220,7 +225,16 @@ class tb_fw;
   function void flush(int func);
     tag_t tags[$];
     func_t funcs[$];
+    adm_cmd_t waiting[$];
     release_admin(func);
+
+    // requests still queued here came before the marker too
+    foreach (adm_q[i])
+    if (int'(adm_q[i].func) == func && adm_q[i].sqe[7:0] == 8'h0C)
+      xfer_q.push_back(make_cpl(adm_q[i].tag, 32'd0, 32'd0, STATUS_OK));
+    else waiting.push_back(adm_q[i]);
+    adm_q = waiting;
+
     foreach (aer_tags[i])
     if (int'(aer_funcs[i]) == func) xfer_q.push_back(make_cpl(aer_tags[i], 32'd0, 32'd0, STATUS_OK));
     else begin
@@ -412,6 +426,8 @@ class tb_fw;
       ctl_rsp_t r = vif.ctl_rsp;
       bit internal = 1'b0;
       ocn_model_ctl_rsp(cycle, r);
+      rsp_history.push_back(r);
+      rsp_history_cycle.push_back(cycle);
       foreach (internal_q[i])
       if (internal_q[i].op == r.op && internal_q[i].func == r.func && internal_q[i].index == r.index) begin
         internal_q.delete(i);
