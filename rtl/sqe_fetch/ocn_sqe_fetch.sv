@@ -87,7 +87,7 @@ module ocn_sqe_fetch
   localparam int ENTRY_W = $bits(fetch_entry_t);
 
   // ops in flight behind the issue stage, each of which may push every queue
-  localparam int IN_FLIGHT = 3;
+  localparam int IN_FLIGHT = 4;
 
   typedef logic [FIDX_W-1:0] fidx_t;
 
@@ -146,6 +146,12 @@ module ocn_sqe_fetch
   logic                           issue_go;
   logic                           issue_clash;
   logic                           db_go;
+
+  // stage 0: lookups
+  logic                           s0_valid_r;
+  fetch_op_t                      s0_r;
+  logic                           ctx_rd_valid_r;
+  qidx_t                          ctx_rd_qidx_r;
 
   // pointer rams
   logic                           tail_set;
@@ -417,7 +423,7 @@ module ocn_sqe_fetch
   end
 
   // a queue reset pushes no queue, so it waits only for the slot ahead
-  assign issue_clash = s1_valid_r && s1_r.qidx == issue.qidx;
+  assign issue_clash = s0_valid_r && s0_r.qidx == issue.qidx;
   assign issue_go = issue_valid && (issue_room || issue.op == FOP_RESET) && !issue_clash;
 
   assign qb_ready = qb_valid && (!qb_op || (issue_go && issue.op == FOP_RESET));
@@ -429,8 +435,28 @@ module ocn_sqe_fetch
   assign db_go = db_valid && notify_in_ready && !(qb_valid && qb_op);
   assign db_ready = db_go;
 
-  assign o_sq_ctx_rd_valid = issue_go && issue.op != FOP_RESET;
-  assign o_sq_ctx_rd_qidx = issue.qidx;
+  // Stage 0 makes the context lookup and the pointer reads from the issue
+  // register, so the lookup port is driven from flops. The lookup address has
+  // its own register to keep the load of the pointer RAM decode off the port.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s0_valid_r <= 1'b0;
+      ctx_rd_valid_r <= 1'b0;
+    end else begin
+      s0_valid_r <= issue_go;
+      ctx_rd_valid_r <= issue_go && issue.op != FOP_RESET;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue_go) begin
+      s0_r <= issue;
+    end
+    ctx_rd_qidx_r <= issue.qidx;
+  end
+
+  assign o_sq_ctx_rd_valid = ctx_rd_valid_r;
+  assign o_sq_ctx_rd_qidx = ctx_rd_qidx_r;
 
   ocn_fifo #(
       .WIDTH($bits(qidx_t)),
@@ -483,8 +509,8 @@ module ocn_sqe_fetch
       .i_wr_en  (tail_wr_en_r),
       .i_wr_addr(tail_wr_addr_r),
       .i_wr_data(tail_wr_data_r),
-      .i_rd_en  (issue_go),
-      .i_rd_addr(issue.qidx),
+      .i_rd_en  (s0_valid_r),
+      .i_rd_addr(s0_r.qidx),
       .o_rd_data(tail_rd_data)
   );
 
@@ -497,8 +523,8 @@ module ocn_sqe_fetch
       .i_wr_en  (fptr_wr_en),
       .i_wr_addr(s3_r.qidx),
       .i_wr_data(fptr_wr_data),
-      .i_rd_en  (issue_go),
-      .i_rd_addr(issue.qidx),
+      .i_rd_en  (s0_valid_r),
+      .i_rd_addr(s0_r.qidx),
       .o_rd_data(fptr_rd_data)
   );
 
@@ -519,19 +545,19 @@ module ocn_sqe_fetch
     fptr_last_data_r <= fptr_wr_data;
   end
 
-  // stage 1: the ram read missed the write made in the issue cycle, and the
-  // op two ahead has not written its fetch pointer yet
+  // stage 1: the ram read missed the write made in the stage 0 cycle, and
+  // the op two ahead has not written its fetch pointer yet
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
     end else begin
-      s1_valid_r <= issue_go;
+      s1_valid_r <= s0_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (issue_go) begin
-      s1_r <= issue;
+    if (s0_valid_r) begin
+      s1_r <= s0_r;
     end
   end
 
@@ -752,7 +778,9 @@ module ocn_sqe_fetch
   );
 
   // Every read sent keeps its entry until its end, so the queue never fills.
-  ocn_fifo #(
+  // The RAM queue registers its head, which keeps the drop flag off a deep
+  // read mux on its way to the read data ready.
+  ocn_fifo_ram #(
       .WIDTH(1),
       .DEPTH(ENTRY_DEPTH)
   ) u_sent (
