@@ -600,12 +600,12 @@ listed under Limits.
        for its request and behind every SQE read, and every SQE in queue
        order with the CQ of its SQ
      - 1, 4, 8
-     - bounded, depth 12, and a cover run of 11 steps
-     - 128 s, 92 s, at a machine load of about 20
+     - bounded, depth 13, and a cover run of 12 steps
+     - 26 s, 22 s, at a machine load of about 6
      - ``ocn_sqe_fetch`` reads to the wrap point whatever the tail
-       (``assign to_tail = to_wrap;``): FAIL at step 8. A fault that gives
+       (``assign to_tail = to_wrap;``): FAIL at step 9. A fault that gives
        every SQE its own slot as its CQ (``s3_cqidx_r <= s2_r.qidx;``)
-       passes to depth 12, because no SQE leaves the engine within 12
+       passes to depth 13, because no SQE leaves the engine within 13
        cycles of reset.
 
 Deliberate test bugs

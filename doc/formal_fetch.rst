@@ -194,7 +194,7 @@ interest.
        marker follows every SQE read for the SQ, after the grant done that
        the idle report waits for. Every SQE carries the CQ bound to its SQ.
      - ``sqe_fetch_grant``
-     - bounded, depth 12
+     - bounded, depth 13
    * - The parser takes exactly one tag for each SQE and makes exactly one
        allocation for it, with the SQE's SQ, CQ, CID and function in the
        completion context. A dispatched SQE also gives one command to the

@@ -444,12 +444,18 @@ that found its list changed) are registered in the credit unit and counted
 one cycle after the list unit reports them, so the counts of tags, fetch
 slots and queue space stay high for that cycle.
 
-The SQE fetch engine writes the tail RAM one cycle after the doorbell or
-queue reset is accepted, because the lane mask of the register file macro
-is too heavy a load to follow the issue decision in the same cycle. Stage 1
-forwards both the write in that register and the write before it, so a
-grant issued in the cycle a doorbell is accepted still reads the new tail.
-The notify of the doorbell is queued in the cycle it is accepted, so the
+The SQE fetch engine registers each operation it issues in stage 0, which
+drives the SQ context lookup and reads the tail and fetch pointer RAMs, so
+the lookup port is driven from flops. An operation waits at issue while
+stage 0 holds one for the same SQ.
+
+The tail RAM is written one cycle after the doorbell or queue reset is
+accepted, because the lane mask of the register file macro is too heavy a
+load to follow the issue decision in the same cycle. Stage 1 forwards both
+the write in that register and the write before it. A grant issued in the
+cycle before a doorbell is accepted, or in any later cycle, therefore reads
+the new tail, and one issued two cycles before reads the old tail. The
+notify of the doorbell is queued in the cycle it is accepted, so the
 delayed write adds no cycle to the doorbell path.
 
 A fetch read leaves the host port's fetch queue either as an AR or, when its

@@ -1,7 +1,7 @@
 [options]
 mode bmc
 aigsmt none
-depth 12
+depth 13
 
 [engines]
 abc bmc3

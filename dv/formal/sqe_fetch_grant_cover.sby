@@ -1,6 +1,6 @@
 [options]
 mode cover
-depth 11
+depth 12
 
 [engines]
 smtbmc yices

@@ -903,16 +903,24 @@ module tb_sqe_fetch;
     give(7, 8, x, 5, 0);
     settle();
 
-    // grant a cycle before the doorbell sees the old tail, a cycle after sees the new
+    // Stage 0 reads the tail a cycle after the issue, so a grant two cycles
+    // before the doorbell sees the old tail, and one a cycle before or after
+    // sees the new.
     x = cycle + 3;
     give(7, 8, x, 0, 0);
-    post(7, 4, x + 1);
+    post(7, 4, x + 2);
     settle();
     give(7, 8, 0, 4, 0);
     settle();
     x = cycle + 3;
     post(7, 6, x);
     give(7, 8, x + 1, 4, 1);
+    settle();
+    give(7, 8, 0, 2, 0);
+    settle();
+    x = cycle + 3;
+    give(7, 8, x, 3, 0);
+    post(7, 3, x + 1);
     settle();
 
     // doorbell on one SQ, grant on another and read data of a third together

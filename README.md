@@ -219,7 +219,7 @@ urgent grant of that function is in service (fetch_arb_urgent_bmc, two
 functions with two grants out each, 30), the fetch engine reads only
 granted SQEs of an SQ
 and sends its delete marker only for its request with no grant out
-(sqe_fetch_grant, 12), and the data mover ends a host-bound transfer only
+(sqe_fetch_grant, 13), and the data mover ends a host-bound transfer only
 after the write responses of all its bursts and a buffer-bound transfer
 only after the buffer's write responses, and carries an error response to
 its status (12 each). Bounded service is proved for the fetch arbiter at
@@ -1008,7 +1008,7 @@ or measured, or a weakness found by a test or by reading the RTL.
   CQ head rule, and depth 14 did not finish.
 - The first invariant is composed in doc/formal_fetch.rst with one step
   that rests on no proof: that every allocation is eventually answered and
-  released (liveness). The fetch engine step is proved only to 12 cycles
+  released (liveness). The fetch engine step is proved only to 13 cycles
   (sqe_fetch_grant_bmc), which covers reads for grants and the delete
   marker but reaches no SQE leaving the engine, so the SQE's order and its
   CQ rest on tb_ocn_props_fetch_grant in simulation. A fault planted in the
