@@ -456,7 +456,7 @@ module ocn_sqe_fetch
   end
 
   assign o_sq_ctx_rd_valid = ctx_rd_valid_r;
-  assign o_sq_ctx_rd_qidx = ctx_rd_qidx_r;
+  assign o_sq_ctx_rd_qidx  = ctx_rd_qidx_r;
 
   ocn_fifo #(
       .WIDTH($bits(qidx_t)),
