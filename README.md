@@ -243,20 +243,20 @@ data byte and interrupt of them is checked against the reference model.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Unloaded doorbell-to-dispatch latency, host latency 533 cycles | at most 581 cycles | 568 cycles | make test (top_latency) |
-| Host data bytes of a PRP function against a one-byte-SGL function at equal weight, 30,000 cycles | the share in doc/interface.rst (Transfers) | 445,536 against 1,680 bytes (99.6%) | make test (top_sgl_fairness) |
-| Host data bytes of a PRP function at four times the quantum of a 128-byte-SGL function, 30,000 cycles | at least the bound that the charge in doc/interface.rst (Transfers) gives for the SGL function's bytes, 573,952 in this run | 725,728 against 98,816 bytes | make test (top_sgl_fairness) |
+| Unloaded doorbell-to-dispatch latency, host latency 533 cycles | at most 581 cycles | 569 cycles | make test (top_latency) |
+| Host data bytes of a PRP function against a one-byte-SGL function at equal weight, 30,000 cycles | the share in doc/interface.rst (Transfers) | 458,208 against 1,648 bytes (99.6%) | make test (top_sgl_fairness) |
+| Host data bytes of a PRP function at four times the quantum of a 128-byte-SGL function, 30,000 cycles | at least the bound that the charge in doc/interface.rst (Transfers) gives for the SGL function's bytes, 635,392 in this run | 712,480 against 106,496 bytes | make test (top_sgl_fairness) |
 | 4 KB random reads, one function, 64 SQs at depth 32: host W channel busy | at least 90% | 100.0% | make test (top_throughput) |
 | the same: cycles per completed command | at most 142 | 130.3 | make test (top_throughput) |
-| Light function doorbell to dispatch, 99.9th percentile, another function saturating reads with interrupts on every CQ | at most the latency of the command's own SQE read plus 600 cycles | 701 cycles, 244 over its SQE read | make test (top_light_latency_reads) |
-| the same, completion message to the CQE's AW | at most 1,133 cycles | 68 cycles | make test (top_light_latency_reads) |
-| the same, the CQE's B to the MSI-X write's AW | at most 1,133 cycles | 296 cycles | make test (top_light_latency_reads) |
-| Light function doorbell to dispatch, 99.9th percentile, another function saturating writes with interrupts on every CQ | at most the latency of the command's own SQE read plus 600 cycles | 845 cycles, 247 over its SQE read | make test (top_light_latency_writes) |
+| Light function doorbell to dispatch, 99.9th percentile, another function saturating reads with interrupts on every CQ | at most the latency of the command's own SQE read plus 600 cycles | 702 cycles, 244 over its SQE read | make test (top_light_latency_reads) |
+| the same, completion message to the CQE's AW | at most 1,133 cycles | 84 cycles | make test (top_light_latency_reads) |
+| the same, the CQE's B to the MSI-X write's AW | at most 1,133 cycles | 298 cycles | make test (top_light_latency_reads) |
+| Light function doorbell to dispatch, 99.9th percentile, another function saturating writes with interrupts on every CQ | at most the latency of the command's own SQE read plus 600 cycles | 830 cycles, 238 over its SQE read | make test (top_light_latency_writes) |
 | the same, completion message to the CQE's AW | at most 1,133 cycles | 15 cycles | make test (top_light_latency_writes) |
-| the same, the CQE's B to the MSI-X write's AW | at most 1,133 cycles | 206 cycles | make test (top_light_latency_writes) |
-| Light function doorbell to dispatch during an FLR of another function, worst of 17 samples | at most 1,133 cycles | 699 cycles | make test (top_flr) |
+| the same, the CQE's B to the MSI-X write's AW | at most 1,133 cycles | 252 cycles | make test (top_light_latency_writes) |
+| Light function doorbell to dispatch during an FLR of another function, worst of 16 samples | at most 1,133 cycles | 755 cycles | make test (top_flr) |
 | Host data bytes per function, eight functions at equal DMA weight, four with 4 KB and four with 128 KB reads, 200,000 cycles | 12.5% plus or minus 1.5% each | 12.3% to 12.7% | make test (top_fairness) |
-| Weighted round robin classes over 20,000 SQEs, weights 4, 2 and 1, share over weight share | 0.98 to 1.02 | high 1.001, medium 1.000, low 0.998 | make test (top_wrr) |
+| Weighted round robin classes over 20,000 SQEs, weights 4, 2 and 1, share over weight share | 0.98 to 1.02 | high 1.000, medium 1.000, low 1.001 | make test (top_wrr) |
 | Line and branch coverage of rtl/, over every test that passed | at least 90% of each | 97.8% of lines (1,291 of 1,320), 98.4% of branches (2,085 of 2,118) | make coverage |
 | Cover points of doc/test_plan.rst hit, same run | all 114 | 114 | make coverage |
 
@@ -272,8 +272,9 @@ top_throughput ends with a controller reset after its window, so the
 commands still in flight end with the drain, and every CQE and byte written
 before it is still compared with the model. top_wrr takes more than the two
 minutes of CPU time aimed at for a top-level test (see Known issues). The
-specified windows are kept. The figures and the coverage are from the .ci/run
-of this tree described under Build and test.
+specified windows are kept. The figures are from runs of this tree. The
+coverage figures are from the .ci/run described under Build and test, which
+was made before the fetch engine's context lookup was registered.
 
 ## Synthesis
 
@@ -411,11 +412,15 @@ allocation ready (see below). Slack is resized, in ps, per path group.
 | ocn_sgl | 40,262 | +1,034.6 | +764.2 | +212.8 | no paths | 0 |
 | ocn_tag_pool | 116,260 | +633.3 | +234.6 | +242.7 | -260.3 | 1 |
 | ocn_tag_pool, this tree | 116,433 | +633.3 | +367.1 | +242.7 | no paths | 0 |
+| ocn_sqe_fetch, this tree | 30,549 | +858.6 | +454.4 | +254.8 | no paths | 0 |
 
 Three units fail (see Known issues). The tag pool's in2out path ran from
 the kind of an allocation request to its ready, which now depends on
 completion room alone, and the tag pool passes on this tree. ocn_fetch_arb and ocn_dma were not run with the
-present constraints.
+present constraints. The fetch engine drives its context lookup from a
+register on this tree. At the reduced sizes (rtl/ocn_small.f) it then has
+18,942 cells, +856.7 ps reg2reg, +436.7 ps in2reg, +288.2 ps reg2out and no
+failing endpoint.
 
 The figures below were taken with the earlier constraints. Every unit
 synthesized alone then met 533 MHz at the slow corner (worst slack of any
