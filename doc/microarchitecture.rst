@@ -460,10 +460,11 @@ delayed write adds no cycle to the doorbell path.
 
 A fetch read leaves the host port's fetch queue either as an AR or, when its
 function is in reset, dropped, and ``fetch_sent`` reports each one in order.
-The fetch engine keeps these reports in a queue beside its read entries. For
-a dropped read it passes on the SQEs with zero data and no error, without
-waiting for read data, so the parser drops them and their tag credits and
-fetch slot come back as for any other read. Only reads already in the AR
+The fetch engine keeps these reports beside its read entries in a queue
+with a registered head, because the drop flag at the head decides the read
+data ready. For a dropped read it passes on the SQEs with zero data and no
+error, without waiting for read data, so the parser drops them and their tag
+credits and fetch slot come back as for any other read. Only reads already in the AR
 register go out after a reset starts.
 
 The fetch engine keeps no consumed-head RAM. The head sent on
