@@ -227,7 +227,7 @@ urgent grant of that function is in service (fetch_arb_urgent_bmc, two
 functions with two grants out each, 30), the fetch engine reads only
 granted SQEs of an SQ
 and sends its delete marker only for its request with no grant out
-(sqe_fetch_grant, 12), and the data mover ends a host-bound transfer only
+(sqe_fetch_grant, 13), and the data mover ends a host-bound transfer only
 after the write responses of all its bursts and a buffer-bound transfer
 only after the buffer's write responses, and carries an error response to
 its status (12 each). Bounded service is proved for the fetch arbiter at
@@ -251,9 +251,9 @@ data byte and interrupt of them is checked against the reference model.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Unloaded doorbell-to-dispatch latency, host latency 533 cycles | at most 581 cycles | 568 cycles | make test (top_latency) |
-| Host data bytes of a PRP function against a one-byte-SGL function at equal weight, 30,000 cycles | the share in doc/interface.rst (Transfers) | 445,536 against 1,680 bytes (99.6%) | make test (top_sgl_fairness) |
-| Host data bytes of a PRP function at four times the quantum of a 128-byte-SGL function, 30,000 cycles | at least the bound that the charge in doc/interface.rst (Transfers) gives for the SGL function's bytes, 573,952 in this run | 725,728 against 98,816 bytes | make test (top_sgl_fairness) |
+| Unloaded doorbell-to-dispatch latency, host latency 533 cycles | at most 581 cycles | 569 cycles | make test (top_latency) |
+| Host data bytes of a PRP function against a one-byte-SGL function at equal weight, 30,000 cycles | the share in doc/interface.rst (Transfers) | 458,208 against 1,648 bytes (99.6%) | make test (top_sgl_fairness) |
+| Host data bytes of a PRP function at four times the quantum of a 128-byte-SGL function, 30,000 cycles | at least the bound that the charge in doc/interface.rst (Transfers) gives for the SGL function's bytes, 635,392 in this run | 712,480 against 106,496 bytes | make test (top_sgl_fairness) |
 | 4 KB random reads, one function, 64 SQs at depth 32: host W channel busy | at least 90% | 100.0% | make test (top_throughput) |
 | the same: cycles per completed command | at most 142 | 129.9 | make test (top_throughput) |
 | Light function doorbell to dispatch, 99.9th percentile, another function saturating reads with interrupts on every CQ | at most the latency of the command's own SQE read plus 600 cycles | 700 cycles, 269 over its SQE read | make test (top_light_latency_reads) |
@@ -267,7 +267,7 @@ data byte and interrupt of them is checked against the reference model.
 | the same, the CQE's B to the MSI-X write's AW | at most 1,133 cycles | 216 cycles | make test (top_light_latency_read_data) |
 | Light function doorbell to dispatch during an FLR of another function, worst of 16 samples | at most 1,133 cycles | 753 cycles | make test (top_flr) |
 | Host data bytes per function, eight functions at equal DMA weight, four with 4 KB and four with 128 KB reads, 200,000 cycles | 12.5% plus or minus 1.5% each | 12.3% to 12.7% | make test (top_fairness) |
-| Weighted round robin classes over 20,000 SQEs, weights 4, 2 and 1, share over weight share | 0.98 to 1.02 | high 1.001, medium 1.000, low 0.998 | make test (top_wrr) |
+| Weighted round robin classes over 20,000 SQEs, weights 4, 2 and 1, share over weight share | 0.98 to 1.02 | high 1.000, medium 1.000, low 1.001 | make test (top_wrr) |
 | Line and branch coverage of rtl/, over every test that passed | at least 90% of each | 97.8% of lines (1,291 of 1,320), 98.4% of branches (2,085 of 2,118) | make coverage |
 | Cover points of doc/test_plan.rst hit, same run | all 114 | 114 | make coverage |
 
@@ -284,8 +284,9 @@ top_throughput ends with a controller reset after its window, so the
 commands still in flight end with the drain, and every CQE and byte written
 before it is still compared with the model. top_wrr takes more than the two
 minutes of CPU time aimed at for a top-level test (see Known issues). The
-specified windows are kept. The figures and the coverage are from the .ci/run
-of this tree described under Build and test.
+specified windows are kept. The figures are from runs of this tree. The
+coverage figures are from the .ci/run described under Build and test, which
+was made before the fetch engine's context lookup was registered.
 
 ## Synthesis
 
@@ -429,6 +430,7 @@ allocation ready (see below). Slack is resized, in ps, per path group.
 | ocn_intr, this tree | 82,080 | +312.2 | +101.1 | +410.1 | no paths | 0 |
 | ocn_cpl, this tree | 56,695 | +442.2 | +173.4 | +109.3 | no paths | 0 |
 | ocn_fw_if, this tree | 60,251 | +164.8 | +682.6 | +298.8 | no paths | 0 |
+| ocn_sqe_fetch, this tree | 30,549 | +858.6 | +454.4 | +254.8 | no paths | 0 |
 
 Every unit passes on this tree. The tag pool's in2out path ran from the
 kind of an allocation request to its ready, which now depends on
@@ -1025,7 +1027,7 @@ or measured, or a weakness found by a test or by reading the RTL.
   CQ head rule, and depth 14 did not finish.
 - The first invariant is composed in doc/formal_fetch.rst with one step
   that rests on no proof: that every allocation is eventually answered and
-  released (liveness). The fetch engine step is proved only to 12 cycles
+  released (liveness). The fetch engine step is proved only to 13 cycles
   (sqe_fetch_grant_bmc), which covers reads for grants and the delete
   marker but reaches no SQE leaving the engine, so the SQE's order and its
   CQ rest on tb_ocn_props_fetch_grant in simulation. A fault planted in the
