@@ -1073,90 +1073,20 @@ queues at the default sizes were cut to their loops. The buffer port's ring
 and write IDs stay at 64. The host write port's client caps follow its
 slot count, as its rows give.
 
-``make synth TOP=ocn_dma OCN_LIST=rtl/ocn_small.f`` gave the figures below
-before and after the queues were sized, with the same flow, config and SDC.
-Arrays of up to 4,096 bits stay in flops, so most of the cells saved are
-flops and read multiplexers.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Reduced data mover
-     - Before
-     - After
-   * - cells
-     - 328,656
-     - 292,852
-   * - area
-     - 47,926.0 um2
-     - 41,008.4 um2
-   * - macros
-     - 12
-     - 4
-   * - worst setup slack, reg2reg, in2reg, reg2out
-     - +130.1, +515.1, +922.8 ps
-     - +186.2, +753.3, +934.4 ps
-   * - failing endpoints
-     - 0
-     - 0
-
-The run after the change was made with transfers back from translation
-linked at the head of their list, a change that was then taken back (see
-Data mover), so the scheduler of this tree differs from the one measured
-by the list update alone. The segment queues are now small enough to stay
-in flops: each SGL queue (32 entries) takes 19,030 cells and each PRP queue
-(12 entries) 8,716, where each took 1,571 cells and 2 macros at 64 entries.
-The other queues shrank as expected (the PI tables from 9,054 to 475 cells
-each, the schedulers from about 31,900 to about 15,400, the H2B pipe from
-129,997 to 100,253 and the B2H pipe from 93,603 to 87,160).
+At the reduced sizes arrays of up to 4,096 bits stay in flops. The segment
+queues are small enough to stay in flops there, each SGL queue (32 entries)
+taking about 19,000 cells and each PRP queue (12 entries) about 8,700.
 
 Timing of the data path units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The units of the data path were synthesized one at a time with
-``make synth TOP=<module>``, which runs the flow, config and SDC of the full
-build on one module at its default (full) sizes and times it at the slow
-corner. The figures below were taken when every unit port got an input or
-output delay of 30% of the period and no output load. The SDC now gives 35%
-to inputs and 65% to outputs with a load (README, Synthesis), so they are not
-figures of the current constraints. Slack is given in ps after the
-electrical repair, with no placement.
-
-=================  =======  =========  =======  =======  =======  ======
-Module             Cells    Area um2   reg2reg  in2reg   reg2out  in2out
-=================  =======  =========  =======  =======  =======  ======
-``ocn_dma_sched``  70,405   29,430.5   626.4    344.0    574.4    562.8
-``ocn_dma_b2h``    75,341   20,931.3   365.2    849.7    915.9    547.6
-``ocn_dma_h2b``    110,837  25,666.1   287.5    751.4    921.4    557.7
-``ocn_sgl``        36,636   11,030.5   811.5    551.3    860.4    none
-``ocn_host_rd``    51,170   24,292.5   815.4    400.0    948.6    none
-``ocn_host_wr``    22,746   2,983.2    952.5    569.1    779.8    none
-``ocn_buf_axi``    13,629   3,324.2    955.2    737.2    966.7    none
-``ocn_prp``        56,447   9,310.9    740.4    833.4    914.8    none
-``ocn_pi``         26,162   14,428.7   688.6    1,020.4  1,127.0  none
-=================  =======  =========  =======  =======  =======  ======
-
-Each pipe (``ocn_dma_h2b``, ``ocn_dma_b2h``) holds its front, normalizer,
-one ``ocn_pi`` with its CRC stages and its align shifter. The scheduler holds
-the cut settling, and ``ocn_sgl`` the walker's burst limit stage. The whole
-``ocn_dma`` did not finish technology mapping in the time available, so its
-own dispatch logic (context lookup, block index, segment queues and SGL
-length sums) and ``ocn_dma_done`` have not been timed alone. In the
-full-size run made before the wrapper change, the lookup request, decided
-by the pick and the queue room check and sent straight to the tag pool,
-failed by 3,631.5 ps on its fanout into the context RAM banks. It now
-leaves from a register.
-
-The flow does not buffer a net that drives macro pins before placement, and
-the tag-indexed RAMs of 4,096 entries are built from up to 64 register-file
-macros. The RAM wrappers therefore give every bank its own row addresses
-and write mask, gated by its select, and every group of 8 banks its own
-write data. Before that change ``ocn_dma_sched`` had 1,269 failing
-endpoints, with a worst slack of -1,099.7 ps (reg2reg) and -852.6 ps
-(in2reg), all on the read address and write mask nets of its descriptor,
-link and error RAMs, which loaded up to 96 macro pins each. With the
-addresses and masks split, its descriptor write data (32 macro pins a net)
-still failed by 36.8 ps, which the data groups removed. ``ocn_sgl`` met
-timing before the change as well (707.9 ps reg2reg, 627.7 ps in2reg), and
-``ocn_host_rd`` met it by 30.2 ps reg2reg (388.5 ps in2reg).
+The data mover, the host ports and the buffer port meet 533 MHz at the slow
+corner in ``make synth TOP=<module>`` under the port budgets of the SDC
+(README, Synthesis). The flow does not buffer a net that drives macro pins
+before placement, and the tag-indexed RAMs of 4,096 entries are built from
+up to 64 register-file macros. The RAM wrappers therefore give every bank
+its own row addresses and write mask, gated by its select, and every group
+of 8 banks its own write data. The context lookup of ``ocn_dma`` leaves
+from a register, because decided by the pick and the queue room check it
+would fan out into every context RAM bank of the tag pool in the same
+cycle.

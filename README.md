@@ -252,23 +252,23 @@ data byte and interrupt of them is checked against the reference model.
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Unloaded doorbell-to-dispatch latency, host latency 533 cycles | at most 581 cycles | 569 cycles | make test (top_latency) |
-| Host data bytes of a PRP function against a one-byte-SGL function at equal weight, 30,000 cycles | the share in doc/interface.rst (Transfers) | 458,208 against 1,648 bytes (99.6%) | make test (top_sgl_fairness) |
-| Host data bytes of a PRP function at four times the quantum of a 128-byte-SGL function, 30,000 cycles | at least the bound that the charge in doc/interface.rst (Transfers) gives for the SGL function's bytes, 635,392 in this run | 712,480 against 106,496 bytes | make test (top_sgl_fairness) |
+| Host data bytes of a PRP function against a one-byte-SGL function at equal weight, 30,000 cycles | the share in doc/interface.rst (Transfers) | 450,560 against 1,664 bytes (99.6%) | make test (top_sgl_fairness) |
+| Host data bytes of a PRP function at four times the quantum of a 128-byte-SGL function, 30,000 cycles | at least the bound that the charge in doc/interface.rst (Transfers) gives for the SGL function's bytes, 546,304 in this run | 734,400 against 95,360 bytes | make test (top_sgl_fairness) |
 | 4 KB random reads, one function, 64 SQs at depth 32: host W channel busy | at least 90% | 100.0% | make test (top_throughput) |
 | the same: cycles per completed command | at most 142 | 129.9 | make test (top_throughput) |
-| Light function doorbell to dispatch, 99.9th percentile, another function saturating reads with interrupts on every CQ | at most the latency of the command's own SQE read plus 600 cycles | 700 cycles, 269 over its SQE read | make test (top_light_latency_reads) |
+| Light function doorbell to dispatch, 99.9th percentile, another function saturating reads with interrupts on every CQ | at most the latency of the command's own SQE read plus 600 cycles | 702 cycles, 291 over its SQE read | make test (top_light_latency_reads) |
 | the same, completion message to the CQE's AW | at most 1,133 cycles | 106 cycles | make test (top_light_latency_reads) |
-| the same, the CQE's B to the MSI-X write's AW | at most 1,133 cycles | 262 cycles | make test (top_light_latency_reads) |
-| Light function doorbell to dispatch, 99.9th percentile, another function saturating writes with interrupts on every CQ | at most the latency of the command's own SQE read plus 600 cycles | 829 cycles, 361 over its SQE read | make test (top_light_latency_writes) |
-| the same, completion message to the CQE's AW | at most 1,133 cycles | 15 cycles | make test (top_light_latency_writes) |
-| the same, the CQE's B to the MSI-X write's AW | at most 1,133 cycles | 222 cycles | make test (top_light_latency_writes) |
-| Light function doorbell to dispatch, 99.9th percentile, the light function issuing one 4 KB read at a time while another function saturates reads with interrupts on every CQ | at most the latency of the command's own SQE read plus 600 cycles | 701 cycles, 256 over its SQE read | make test (top_light_latency_read_data) |
-| the same, completion message to the CQE's AW | at most 1,133 cycles | 66 cycles | make test (top_light_latency_read_data) |
-| the same, the CQE's B to the MSI-X write's AW | at most 1,133 cycles | 216 cycles | make test (top_light_latency_read_data) |
-| Light function doorbell to dispatch during an FLR of another function, worst of 16 samples | at most 1,133 cycles | 753 cycles | make test (top_flr) |
-| Host data bytes per function, eight functions at equal DMA weight, four with 4 KB and four with 128 KB reads, 200,000 cycles | 12.5% plus or minus 1.5% each | 12.3% to 12.7% | make test (top_fairness) |
+| the same, the CQE's B to the MSI-X write's AW | at most 1,133 cycles | 285 cycles | make test (top_light_latency_reads) |
+| Light function doorbell to dispatch, 99.9th percentile, another function saturating writes with interrupts on every CQ | at most the latency of the command's own SQE read plus 600 cycles | 857 cycles, 284 over its SQE read | make test (top_light_latency_writes) |
+| the same, completion message to the CQE's AW | at most 1,133 cycles | 17 cycles | make test (top_light_latency_writes) |
+| the same, the CQE's B to the MSI-X write's AW | at most 1,133 cycles | 242 cycles | make test (top_light_latency_writes) |
+| Light function doorbell to dispatch, 99.9th percentile, the light function issuing one 4 KB read at a time while another function saturates reads with interrupts on every CQ | at most the latency of the command's own SQE read plus 600 cycles | 698 cycles, 274 over its SQE read | make test (top_light_latency_read_data) |
+| the same, completion message to the CQE's AW | at most 1,133 cycles | 72 cycles | make test (top_light_latency_read_data) |
+| the same, the CQE's B to the MSI-X write's AW | at most 1,133 cycles | 264 cycles | make test (top_light_latency_read_data) |
+| Light function doorbell to dispatch during an FLR of another function, worst of 16 samples | at most 1,133 cycles | 780 cycles | make test (top_flr) |
+| Host data bytes per function, eight functions at equal DMA weight, four with 4 KB and four with 128 KB reads, 200,000 cycles | 12.5% plus or minus 1.5% each | 12.2% to 12.7% | make test (top_fairness) |
 | Weighted round robin classes over 20,000 SQEs, weights 4, 2 and 1, share over weight share | 0.98 to 1.02 | high 1.000, medium 1.000, low 1.001 | make test (top_wrr) |
-| Line and branch coverage of rtl/, over every test that passed | at least 90% of each | 97.8% of lines (1,291 of 1,320), 98.4% of branches (2,085 of 2,118) | make coverage |
+| Line and branch coverage of rtl/, over every test that passed | at least 90% of each | 97.8% of lines (1,313 of 1,342), 98.5% of branches (2,119 of 2,152) | make coverage |
 | Cover points of doc/test_plan.rst hit, same run | all 114 | 114 | make coverage |
 
 The throughput window is 40,000 cycles after 10,000 of warm-up. The
@@ -284,280 +284,153 @@ top_throughput ends with a controller reset after its window, so the
 commands still in flight end with the drain, and every CQE and byte written
 before it is still compared with the model. top_wrr takes more than the two
 minutes of CPU time aimed at for a top-level test (see Known issues). The
-specified windows are kept. The figures are from runs of this tree. The
-coverage figures are from the .ci/run described under Build and test, which
-was made before the fetch engine's context lookup was registered.
+specified windows are kept. The figures and the coverage are from the
+.ci/run of this tree described under Build and test.
 
 ## Synthesis
 
 make synth runs the synthesis step of the stock OpenROAD flow for ASAP7 on
 the full-size default build (syn/config.mk, Yosys with the slang front end),
-then OpenSTA at the slow corner with syn/constraint.sdc. The SDC gives one
-533 MHz clock (1,876 ps) and, on every port, a maximum input delay of 35% of
-the period (656.6 ps) and a maximum output delay of the other 65%
-(1,219.4 ps). The minimum delays are 10% for inputs and 0 for outputs, and
-every output drives a load of 2.04 fF, four ASAP7 input pins of 0.51 fF
-(BUFx2 or DFFHQNx1 at the slow corner). Because the two maximum delays add
-up to the period, a path from a register of one unit to a register of
-another meets the clock when both units meet their own budgets, and a path
-from an input straight to an output (in2out) has no time at all. make synth
-prints the cell count, the area, the macro count, the worst setup slack of
-each path group (reg2reg, in2reg, reg2out, in2out) and the failing endpoints
-by unit and source unit. It also prints one line per unit with its cells,
-area and macros, where a unit is an instance in the top module of the
-elaborated design and the cells of the top module itself get a line of
-their own. It fails when a figure or a unit's line is missing, when the
-worst setup slack of any group after repair is negative, and when any
-endpoint fails. The flow runs in `$(BUILD)/synth`, and the path details are
-written to `$(BUILD)/synth/timing.rpt`.
-
-The paths from the reset input to register data pins are left untimed,
-because its buffer tree is only built at placement. Its paths to outputs
-stay timed and are reported as in2out. Place and route is not part of make
-synth. `make synth TOP=<module>` runs the same flow, config and SDC on one
-unit, whose ports then get the same budgets. The design is mapped
+then OpenSTA at the slow corner with syn/constraint.sdc. The design is mapped
 hierarchically, each unit above the flow's keep size on its own and with the
 flow's area script, because flat mapping with the speed script did not
-finish in several hours. The slack is printed as synthesized and again after
-the flow's electrical repair (repair_design). Without placement that repair
-only resizes gates and builds no buffer tree, so a net of hundreds of loads
-must be split in the RTL.
+finish in several hours. `make synth TOP=<module>` runs the same flow, config
+and SDC on one unit.
 
-The runs below were made with earlier constraints, which gave every port a
-maximum input and output delay of 30% of the period, put no load on the
-outputs and left every path from the reset untimed. Their in2reg and
-reg2out slack is therefore higher than the present constraints give, and
-their in2out figures leave out the reset.
+The SDC gives one 533 MHz clock (1,876 ps) and times every port against a
+virtual clock, io_clk, whose source latency of 10% of the period (187.6 ps)
+stands for the clock tree's insertion delay at the flops of a neighbouring
+unit. clk has the same latency as its ideal latency, so before clock tree
+synthesis the two cancel. On every port the maximum input delay is 35% of
+the period (656.6 ps) and the maximum output delay the other 65%
+(1,219.4 ps), and every output drives 2.04 fF, four ASAP7 input pins of
+0.51 fF (BUFx2 or DFFHQNx1 at the slow corner). Because the two maximum
+delays add up to the period, a path from a register of one unit to a
+register of another meets the clock when both units meet their own budgets,
+and a path from an input straight to an output (in2out) has no time at all.
+This also holds in a layout, where clk is propagated: a unit whose tree is
+deeper than the estimate loses the difference on its register-to-output
+paths and gains it on its input-to-register paths. For hold, an input is
+taken to change no earlier than the insertion estimate after the edge, as
+data from a flop on the same tree does at the slow corner, and an output
+must not change within 5% of the period (93.8 ps) of the edge, which a small
+tree and a flop's clock-to-output time give at the fast corner. A fixed
+latency cannot follow the tree from one corner to the other, so hold is
+checked within each unit and is not summed across a boundary.
 
-### Full-size runs
+The paths from the reset input to register data pins are left untimed in
+make synth (OCN_RESET_UNTIMED), because the reset gets its buffer tree only
+at placement. Its paths to outputs stay timed and are reported as in2out.
+make synth prints the cell count, the area, the macro count, the worst setup
+slack of each path group (reg2reg, in2reg, reg2out, in2out) and the failing
+endpoints by unit and source unit, and one line per unit with its cells,
+area and macros, where a unit is an instance in the top module of the
+elaborated design. The slack is printed as synthesized and again after the
+flow's electrical repair (repair_design), which without placement only
+resizes gates and builds no buffer tree, so a net of hundreds of loads must
+be split in the RTL. make synth fails when a figure or a unit's line is
+missing, when the worst setup slack of any group after repair is negative,
+and when any endpoint fails. The flow runs in `$(BUILD)/synth`, and the path
+details are written to `$(BUILD)/synth/timing.rpt`.
 
-The latest full-size make synth was run on commit 0d3b025, the RTL of this
-tree except the tag pool's allocation ready (one expression), with the
-present constraints. It took 61 minutes beside other runs, 41 of them in
-Yosys, with a peak of 5.3 GB, and meets 533 MHz at the slow corner before
-placement. The earlier columns were taken with the earlier constraints
-(30% port budgets, no output load, the reset untimed), and the unit table
-is of commit 0d3b025.
+### Full-size run
 
-| make synth, full-size default build | Commit 0d3b025 | Commit f9f0981 | Commit f444732 | Commit 4178226 | Commit 5b72e5e |
-|---|---|---|---|---|---|
-| cells | 1,497,007 | 1,402,321 | 1,422,544 | 1,419,772 | 1,413,687 |
-| area | 433,726.0 um2 | 421,408.7 um2 | 424,738.9 um2 | 424,292.5 um2 | 423,621.6 um2 |
-| macros | 881 | 879 | 879 | 879 | 879 |
-| worst setup slack, reg2reg, as synthesized and resized | +28.2 ps, +28.2 ps | +81.9 ps, +81.9 ps | +81.9 ps, +81.9 ps | +81.9 ps, +81.9 ps | -146.7 ps, -146.7 ps |
-| worst setup slack, in2reg, as synthesized and resized | +376.3 ps, +555.7 ps | +562.0 ps, +663.3 ps | +562.0 ps, +663.3 ps | +562.0 ps, +663.3 ps | +562.0 ps, +663.3 ps |
-| worst setup slack, reg2out, as synthesized and resized | +173.8 ps, +173.8 ps | +842.5 ps, +842.5 ps | +837.9 ps, +837.9 ps | +837.9 ps, +837.9 ps | +837.9 ps, +837.9 ps |
-| in2out | no paths | no paths | no paths | no paths | no paths |
-| failing endpoints after resizing | 0 | 0 | 0 | 0 | 586, all in ocn_fetch_arb from ocn_fetch_arb |
+make synth of commit 2052af7, this tree less its later README and document edits, took 37
+minutes beside layouts and a .ci/run, 29 of them in Yosys, with a peak of
+5.3 GB. It meets 533 MHz at the slow corner before placement.
+
+| make synth, full-size default build | Figure |
+|---|---|
+| cells | 1,497,528 |
+| area | 434,527.8 um2 |
+| macros | 881 |
+| worst setup slack, reg2reg, as synthesized and resized | +66.6 ps, +66.6 ps |
+| worst setup slack, in2reg, as synthesized and resized | +376.3 ps, +555.7 ps |
+| worst setup slack, reg2out, as synthesized and resized | +173.8 ps, +173.8 ps |
+| in2out | no paths |
+| failing endpoints after resizing | 0 |
 
 | Unit | Instance | Cells | Area (um2) | Macros |
 |---|---|---|---|---|
-| ocn_dma | u_dma | 447,085 | 123,499.1 | 236 |
-| ocn_fetch_arb | u_fetch_arb | 232,243 | 31,613.1 | 12 |
-| ocn_tag_pool | u_tag_pool | 117,774 | 100,915.7 | 315 |
-| ocn_regs | u_regs | 83,429 | 11,314.0 | 2 |
-| ocn_intr | u_intr | 79,499 | 16,601.2 | 24 |
-| ocn_qctx | u_qctx | 73,120 | 27,771.7 | 68 |
-| ocn_prp | u_prp | 72,442 | 11,084.1 | 7 |
-| ocn_host_rd | u_host_rd | 63,915 | 25,677.7 | 64 |
-| ocn_fw_if | u_fw_if | 59,404 | 10,995.0 | 11 |
-| ocn_cpl | u_cpl | 56,430 | 31,050.0 | 87 |
-| ocn_cmd_parse | u_cmd_parse | 48,258 | 9,409.4 | 9 |
-| ocn_sgl | g_sgl.u_sgl | 40,003 | 11,409.1 | 23 |
-| ocn_rst_err | u_rst_err | 40,035 | 4,753.3 | 0 |
-| ocn_sqe_fetch | u_sqe_fetch | 29,853 | 6,252.0 | 8 |
-| ocn_host_wr | u_host_wr | 24,205 | 3,175.1 | 0 |
-| ocn_buf_axi | u_buf_axi | 13,646 | 3,384.7 | 5 |
+| ocn_dma | u_dma | 446,818 | 123,585.3 | 236 |
+| ocn_fetch_arb | u_fetch_arb | 228,643 | 31,341.7 | 12 |
+| ocn_tag_pool | u_tag_pool | 117,563 | 100,936.3 | 315 |
+| ocn_regs | u_regs | 83,550 | 11,313.5 | 2 |
+| ocn_intr | u_intr | 82,577 | 17,310.7 | 24 |
+| ocn_qctx | u_qctx | 72,990 | 27,778.1 | 68 |
+| ocn_prp | u_prp | 72,837 | 11,113.5 | 7 |
+| ocn_host_rd | u_host_rd | 63,908 | 25,681.5 | 64 |
+| ocn_fw_if | u_fw_if | 59,627 | 11,046.9 | 11 |
+| ocn_cpl | u_cpl | 56,587 | 31,108.4 | 87 |
+| ocn_cmd_parse | u_cmd_parse | 48,030 | 9,422.9 | 9 |
+| ocn_sgl | g_sgl.u_sgl | 40,135 | 11,423.9 | 23 |
+| ocn_rst_err | u_rst_err | 39,790 | 4,737.9 | 0 |
+| ocn_sqe_fetch | u_sqe_fetch | 30,617 | 6,337.0 | 8 |
+| ocn_host_wr | u_host_wr | 24,408 | 3,175.3 | 0 |
+| ocn_buf_axi | u_buf_axi | 13,603 | 3,379.0 | 5 |
 | ocn_be_if | u_be_if | 7,683 | 3,883.6 | 10 |
-| ocn_rst_db_track | u_db_track | 5,461 | 717.4 | 0 |
+| ocn_rst_db_track | u_db_track | 5,640 | 732.6 | 0 |
 | ocn_top's own cells | | 2,522 | 219.8 | 0 |
 
-Between commits f9f0981 and 0d3b025 the tag pool grew by about 29,000
-cells, the register unit by about 26,000, the interrupt unit by about
-20,000 and the firmware port by about 7,000. The tag pool now keeps the
-source of every tag in 4,096 flops, below the macro size, for the
-transfer-end lookup. The register unit and the firmware port hold events
-pending per function and type, and the register unit records the reset
-and FLR state of each BAR beat at its handshake. The interrupt unit keeps
-a count of owed writes per vector and picks owing vectors in turn. The
-share of each addition in the growth was not measured.
-
-The data mover grew from 421,536 cells at commit f444732, which predates
-the change that derives its queue depths from the slot counts and chunk
-ids. The fetch arbiter fell from 275,736, because its ready lists moved to
-RAM.
-
-The run on commit 5b72e5e failed only in the arbiter.
-Every failing endpoint lay on one path of the arbiter: from the list unit's
-SQ metadata RAM, through the credit return that its write stage decides,
-into the per-function I/O and fetch slot counts of ocn_fetch_arb_credit
-(549 endpoints in io_used_r, 35 in slots_r and 2 in the back-end queue
-count). The credit return is now registered in the credit unit, so a return
-is counted one cycle later, which can only delay a grant. The list unit's
-next and previous link RAM writes are registered too, because their address
-is a list end chosen late in the write stage and drives the row and lane
-mask pins of every macro bank. Their data is forwarded to the write stage
-from both the pending and the last write. With both changes every
-measured target is still met, with the figures given under Measured results.
+The worst reg2reg path runs from a register file macro of the CQ metadata
+RAM of ocn_qctx, through the update of the CQ's bound-SQ count, into the
+write mask of the same RAM, whose last gate drives 23 mask pins (115 fF,
+750 ps). Because the flow builds no
+buffer tree before placement, that net must be split or buffered before
+ocn_qctx is laid out. The write of the pending event info in ocn_fw_if, which
+drove 32 macro mask pins from one gate, now leaves from registers.
 
 ### Unit runs
 
-make synth TOP=<unit> was run on 15 units with the present constraints, on
-commit 0d3b025, whose RTL differs from this tree's only in the tag pool's
-allocation ready (see below). Slack is resized, in ps, per path group.
+make synth TOP=<unit> was run on every unit except ocn_rst_db_track, whose
+full-size netlist is about 5,500 cells. The units whose RTL has not changed
+since commit 0d3b025 were run on that commit, and the others on this tree's
+RTL. These runs used the SDC before the io_clk latency was added, which
+does not change synthesis figures, because the two latencies cancel with
+ideal clocks (make synth TOP=ocn_be_if gives the same slack with both, to
+0.1 ps). Slack is resized, in ps, per path group.
 
-| Unit | Cells | reg2reg | in2reg | reg2out | in2out | Failing endpoints |
-|---|---|---|---|---|---|---|
-| ocn_be_if | 9,313 | +1,173.8 | +615.9 | +451.2 | no paths | 0 |
-| ocn_buf_axi | 13,891 | +920.8 | +631.1 | +330.9 | no paths | 0 |
-| ocn_host_wr | 23,236 | +674.1 | +187.2 | -145.4 | -632.3 | 2 |
-| ocn_host_wr, this tree | 23,226 | +748.6 | +289.5 | +389.9 | no paths | 0 |
-| ocn_qctx | 74,326 | +58.0 | +52.2 | +59.7 | no paths | 0 |
-| ocn_rst_err | 39,941 | +823.9 | +468.3 | +391.0 | no paths | 0 |
-| ocn_cpl | 56,760 | +426.4 | +169.8 | -16.2 | no paths | 7 |
-| ocn_sqe_fetch | 30,455 | +835.6 | +573.0 | +155.2 | no paths | 0 |
-| ocn_cmd_parse | 48,343 | +915.4 | +727.8 | +206.4 | no paths | 0 |
-| ocn_intr | 80,956 | +150.4 | -17.2 | -15.9 | no paths | 123 |
-| ocn_fw_if | 58,804 | +38.7 | +682.6 | +244.0 | no paths | 0 |
-| ocn_regs | 82,393 | +848.5 | +539.8 | +141.2 | no paths | 0 |
-| ocn_prp | 72,466 | +170.0 | +533.3 | +285.5 | no paths | 0 |
-| ocn_host_rd | 60,269 | +364.1 | +268.0 | +271.1 | no paths | 0 |
-| ocn_sgl | 40,262 | +1,034.6 | +764.2 | +212.8 | no paths | 0 |
-| ocn_tag_pool | 116,260 | +633.3 | +234.6 | +242.7 | -260.3 | 1 |
-| ocn_tag_pool, this tree | 116,433 | +633.3 | +367.1 | +242.7 | no paths | 0 |
-| ocn_fetch_arb, this tree | 229,782 | +266.4 | +288.5 | +336.4 | no paths | 0 |
-| ocn_dma, this tree | 444,885 | +130.9 | +372.4 | +281.6 | no paths | 0 |
-| ocn_intr, this tree | 82,080 | +312.2 | +101.1 | +410.1 | no paths | 0 |
-| ocn_cpl, this tree | 56,695 | +442.2 | +173.4 | +109.3 | no paths | 0 |
-| ocn_fw_if, this tree | 60,251 | +164.8 | +682.6 | +298.8 | no paths | 0 |
-| ocn_sqe_fetch, this tree | 30,549 | +858.6 | +454.4 | +254.8 | no paths | 0 |
+| Unit | RTL of | Cells | reg2reg | in2reg | reg2out | in2out | Failing endpoints |
+|---|---|---|---|---|---|---|---|
+| ocn_dma | this tree | 444,885 | +130.9 | +372.4 | +281.6 | no paths | 0 |
+| ocn_fetch_arb | this tree | 229,782 | +266.4 | +288.5 | +336.4 | no paths | 0 |
+| ocn_tag_pool | this tree | 116,433 | +633.3 | +367.1 | +242.7 | no paths | 0 |
+| ocn_regs | 0d3b025 | 82,393 | +848.5 | +539.8 | +141.2 | no paths | 0 |
+| ocn_intr | this tree | 82,080 | +312.2 | +101.1 | +410.1 | no paths | 0 |
+| ocn_qctx | 0d3b025 | 74,326 | +58.0 | +52.2 | +59.7 | no paths | 0 |
+| ocn_prp | 0d3b025 | 72,466 | +170.0 | +533.3 | +285.5 | no paths | 0 |
+| ocn_host_rd | 0d3b025 | 60,269 | +364.1 | +268.0 | +271.1 | no paths | 0 |
+| ocn_fw_if | this tree | 60,251 | +164.8 | +682.6 | +298.8 | no paths | 0 |
+| ocn_cpl | this tree | 56,695 | +442.2 | +173.4 | +109.3 | no paths | 0 |
+| ocn_cmd_parse | 0d3b025 | 48,343 | +915.4 | +727.8 | +206.4 | no paths | 0 |
+| ocn_sgl | 0d3b025 | 40,262 | +1,034.6 | +764.2 | +212.8 | no paths | 0 |
+| ocn_rst_err | 0d3b025 | 39,941 | +823.9 | +468.3 | +391.0 | no paths | 0 |
+| ocn_sqe_fetch | this tree | 30,549 | +858.6 | +454.4 | +254.8 | no paths | 0 |
+| ocn_host_wr | this tree | 23,226 | +748.6 | +289.5 | +389.9 | no paths | 0 |
+| ocn_buf_axi | 0d3b025 | 13,891 | +920.8 | +631.1 | +330.9 | no paths | 0 |
+| ocn_be_if | 0d3b025 | 9,313 | +1,173.8 | +615.9 | +451.2 | no paths | 0 |
 
-Every unit passes on this tree. The tag pool's in2out path ran from the
-kind of an allocation request to its ready, which now depends on
-completion room alone. ocn_host_wr's in2out path ran from every client
-request and the function resets through the write arbitration to the MSI-X
-AW ready. That ready is now a flop set for a turn reserved a cycle ahead,
-and the client W readies come from the W order head held in flops. ocn_intr
-reads the vector ranges through a registered copy and sends its MSI-X W
-beat from a register. ocn_cpl failed on its CQ context lookup index, which
-went from the chain queue count through the issue pick to the port. The
-oldest chain pop is now held in a head register. ocn_fw_if now writes its
-pending event info from registers. ocn_fetch_arb and ocn_dma pass with the
-same slack as synthesized and resized.
-
-The figures below were taken with the earlier constraints. Every unit
-synthesized alone then met 533 MHz at the slow corner (worst slack of any
-group, resized). Each figure was taken when that unit's fixes were
-made. Those taken before the switch to hierarchical mapping with the area
-script used flat mapping and the speed script. The full-size run above
-contains every unit at a later state and failed only in ocn_fetch_arb.
-
-| Unit | Worst slack | Unit | Worst slack |
-|---|---|---|---|
-| ocn_tag_pool | +132.3 ps | ocn_dma_sched | +344.0 ps |
-| ocn_qctx | +104.8 ps | ocn_dma_h2b | +287.5 ps |
-| ocn_cpl | +56.6 ps | ocn_dma_b2h | +365.2 ps |
-| ocn_intr | +404.0 ps | ocn_pi | +688.6 ps |
-| ocn_sqe_fetch | +479.4 ps | ocn_prp | +740.4 ps |
-| ocn_cmd_parse | +100.3 ps | ocn_sgl | +551.3 ps |
-| ocn_be_if | +847.8 ps | ocn_host_rd | +400.0 ps |
-| ocn_fw_if | +755.9 ps | ocn_host_wr | +569.1 ps |
-| ocn_regs | +615.8 ps | ocn_buf_axi | +737.2 ps |
-| ocn_rst_err | +376.4 ps | ocn_fetch_arb | +156.1 ps |
-| ocn_dma | +217.7 ps | | |
-
-The two latest unit runs were made after the arbiter fix:
-
-| make synth TOP=ocn_fetch_arb | Figure | make synth TOP=ocn_dma | Figure |
-|---|---|---|---|
-| cells | 275,037 | cells | 419,775 |
-| area | 36,908.4 um2 | area | 120,843.4 um2 |
-| macros | 8 | macros | 240 |
-| reg2reg | +218.0 ps | reg2reg | +217.7 ps |
-| in2reg | +156.1 ps | in2reg | +534.2 ps |
-| reg2out | +1,006.3 ps | reg2out | +950.3 ps |
-| failing endpoints | 0 | failing endpoints | 0 |
-
-The slack of both runs is the same as synthesized and resized. The ocn_dma
-figure covers its top (dispatch and ocn_dma_done) together with its
-submodules. Before these runs ocn_fetch_arb failed by 185.4 ps (in2reg) and
-108.3 ps (reg2reg) into the same counts, and ocn_dma had no figure because
-flat mapping did not finish.
-
-The fetch arbiter's per-SQ ready state and list ends now sit in RAM behind
-the three-stage pipeline of ocn_fetch_arb_list. make synth
-TOP=ocn_fetch_arb on the tree with the list unit in RAM:
-
-| Part of ocn_fetch_arb | Cells | Area (um2) | Macros |
-|---|---|---|---|
-| u_sel | 130,526 | 15,330.7 | 0 |
-| u_credit | 44,570 | 5,295.1 | 0 |
-| u_cfg | 29,739 | 4,355.1 | 0 |
-| u_list | 23,060 | 6,174.6 | 12 |
-| the queues at its ports and its own glue | 1,328 | 187.0 | 0 |
-| total | 229,223 | 31,342.5 | 12 |
-
-Its worst setup slack is +249.8 ps reg2reg and +409.2 ps in2reg as
-synthesized. Before, with the list in flops, the arbiter was 275,037 cells
-and its list unit 107,947. A run of the earlier tree for a table by part was
-stopped by the shared machine's memory, so that total is the only figure
-before. The list unit itself went from 107,947 to 23,060 cells. With the selector
-before its rework (deficits kept across idle, the age matrix and the refill
-conditions) the same list unit gave 192,022 cells for the whole arbiter.
+The selector is the largest part of ocn_fetch_arb (u_sel, 131,381 cells),
+ahead of its credit unit (44,314), its configuration (29,665) and its list
+unit (23,055, with all 12 macros). The data mover's largest parts are its
+H2B pipe (112,008), its B2H pipe (83,582) and its two schedulers (79,581
+and 78,533).
 
 ### Reduced build
 
-`make synth OCN_LIST=rtl/ocn_small.f` on the tree at the start of this
-work (commit 4178226, before the changes above) gave 774,741 cells, 130,887.7
-um2 and 91 macros, with a worst setup slack of +70.3 ps reg2reg, +552.4 ps
-in2reg and +881.6 ps reg2out after resizing, and no failing endpoint.
-
-| Unit | Cells | Area (um2) | Macros |
-|---|---|---|---|
-| u_dma | 330,714 | 48,227.7 | 12 |
-| u_tag_pool | 71,860 | 12,003.5 | 6 |
-| u_prp | 64,863 | 10,068.2 | 7 |
-| u_cmd_parse | 42,797 | 6,385.5 | 0 |
-| u_fw_if | 35,673 | 7,360.0 | 9 |
-| g_sgl.u_sgl | 32,664 | 10,573.4 | 23 |
-| u_cpl | 27,537 | 4,358.3 | 2 |
-| u_host_rd | 25,870 | 7,966.2 | 16 |
-| u_qctx | 25,049 | 3,446.9 | 0 |
-| u_regs | 23,419 | 3,187.4 | 0 |
-| u_intr | 21,800 | 3,043.9 | 0 |
-| u_sqe_fetch | 18,637 | 3,205.8 | 2 |
-| u_fetch_arb | 15,393 | 1,931.9 | 0 |
-| u_buf_axi | 13,928 | 3,391.5 | 5 |
-| u_host_wr | 10,958 | 1,530.1 | 0 |
-| u_be_if | 8,428 | 3,620.4 | 9 |
-| ocn_top's own cells | 2,897 | 259.0 | 0 |
-| u_rst_err | 2,140 | 286.4 | 0 |
-| u_db_track | 114 | 41.6 | 0 |
-
-The data mover was 43% of the reduced build. doc/microarchitecture.rst
-(Queue depths of the data path) gives every queue of the data mover, the
-host ports and the buffer port its depth and the loop it covers. The depths
-that follow the slot counts or the chunk ids in use are now derived from
-them, and the SGL segment queues and the H2B write tracking were cut to
-their loops. The buffer port's ring stays at 64 beats, because its unit
-test asks for one beat per cycle behind a 20-cycle buffer, which 32 beats
-did not give.
-
-| make synth TOP=ocn_dma OCN_LIST=rtl/ocn_small.f | Before (commit f444732) | After |
-|---|---|---|
-| cells | 328,656 | 292,852 |
-| area | 47,926.0 um2 | 41,008.4 um2 |
-| macros | 12 | 4 |
-| worst setup slack, reg2reg, in2reg, reg2out | +130.1 ps, +515.1 ps, +922.8 ps | +186.2 ps, +753.3 ps, +934.4 ps |
-| failing endpoints | 0 | 0 |
-
-The after run was made on the data mover change with one further change to
-the scheduler's list order, which was then taken out (see Known issues), so
-the cells of the final tree differ from it in the scheduler's list update
-only. The smaller segment queues fell under the 4,096-bit limit of the RAM
-wrappers and are now flops, about 19,000 cells for each SGL queue and
-8,700 for each PRP queue, where each was about 1,600 cells and two macros
-before. The whole reduced build has not been synthesized again.
+The whole reduced build was last synthesized at commit 4178226, where `make
+synth OCN_LIST=rtl/ocn_small.f` gave 774,741 cells, 130,887.7 um2 and 91
+macros with no failing endpoint. The data mover was 43% of it, because the
+256-bit data path and the fixed-depth FIFOs and reorder buffers do not
+shrink with the sizes. doc/microarchitecture.rst (Queue depths of the data
+path) gives every queue of the data mover, the host ports and the buffer
+port its depth and the loop it covers, and the depths that follow the slot
+counts or the chunk ids are derived from them. `make synth TOP=ocn_dma
+OCN_LIST=rtl/ocn_small.f` gave 292,852 cells and 4 macros with +186.2 ps of
+reg2reg slack on a tree whose scheduler differed from this one in its list
+update only. The SGL and PRP segment queues fall below the 4,096-bit limit
+of the RAM wrappers at these sizes and are flops, about 19,000 cells for
+each SGL queue and 8,700 for each PRP queue.
 
 ### RAM macros
 
@@ -581,29 +454,19 @@ the macro, bank, slice and packing chosen for each.
 
 make pnr runs the stock OpenROAD flow for ASAP7 from synthesis to its final
 report, with the config and SDC of make synth (syn/config.mk and
-syn/constraint.sdc), on the reduced build unless OCN_LIST names another. The
-SDC gives one 533 MHz clock and, on every port, a maximum input delay of 35%
-of the period (656.6 ps), a maximum output delay of 65% (1,219.4 ps), a
-minimum of 10% for inputs and 0 for outputs, and a load of 2.04 fF on every
-output. The two maximum delays add up to the period, so the unit layouts
-together time every path between units. The insertion delay is not taken off
-this sum, because the launching and the capturing flop of such a path both
-see it. The minimum input delay stands for a launching flop on the
-same clock tree. With 0 instead, the first layout of ocn_host_wr stopped in
-clock tree synthesis after 2,580 hold buffers with -177.4 ps of hold slack
-left at its input flops, about the tree's insertion delay. The reset is
-timed here, because placement builds its buffer tree, while make synth sets
-OCN_RESET_UNTIMED and leaves its paths to registers out. Timing is checked
-at the WC and BC corners, and the RAM wrappers map their larger arrays to
-the platform's macros (OCN_RAM_MACROS). At the end of the final report
-syn/pnr_report.tcl writes the signal nets without a wire and the worst setup
-and hold slack of each corner. scripts/pnr.sh then prints these figures and
-the router's DRC count from the detailed-route log and 5_route_drc.rpt, and
-fails when a report or one of its lines is missing, when a net is unrouted,
-on any DRC violation, or on negative slack.
+syn/constraint.sdc, see Synthesis), on the reduced build unless OCN_LIST
+names another. The reset is timed here, because placement builds its
+buffer tree. Timing is checked at the WC and BC corners, and the RAM
+wrappers map their larger arrays to the platform's macros (OCN_RAM_MACROS).
+At the end of the final report syn/pnr_report.tcl writes the signal nets
+without a wire and the worst setup and hold slack of each corner.
+scripts/pnr.sh then prints these figures and the router's DRC count from the
+detailed-route log and 5_route_drc.rpt, and fails when a report or one of
+its lines is missing, when a net is unrouted, on any DRC violation, or on
+negative slack.
 
-The whole reduced build does not fit a layout on this machine. `make synth
-OCN_LIST=rtl/ocn_small.f` gives it 774,741 cells (see Synthesis), where
+The whole reduced build does not fit a layout on this machine. At commit
+4178226 `make synth OCN_LIST=rtl/ocn_small.f` gave it 774,741 cells, where
 about 60,000 cells already take 18 GB of the 24 GB, because the 256-bit data
 path and the fixed-depth FIFOs and reorder buffers do not shrink with the
 sizes. The layout is therefore run unit by unit at the reduced sizes (`make
@@ -611,39 +474,40 @@ pnr TOP=<module>`), from the same config and SDC. Hold repair at the data
 pins of the RAM macros, whose hold time is 50 ps, needs more buffers than
 the flow's default cap of 20% of the instances, so syn/pnr_repair.tcl lets
 the repair steps of clock tree synthesis and global routing insert up to
-60%.
+60%. No layout here uses an ECO or a metal change, so the tree keeps no
+such scripts.
 
-The rows of commit 6c99c43 were run with the present constraints, on this
-tree's RTL except ocn_host_wr, whose MSI-X AW ready and client W readies
-have been registered since. The others were run with the earlier
-constraints named under Synthesis (30% budgets and no output load) on
-earlier RTL.
+Every unit that had been laid out before was laid out again on commit
+980201b (ocn_rst_db_track, ocn_rst_err, ocn_be_if, ocn_buf_axi and
+ocn_host_wr) or 2052af7 (ocn_sqe_fetch), both with this tree's RTL and SDC
+for these units, and each passed at its run below.
 
-| make pnr TOP= | Commit | Cells after synthesis | Signal nets, unrouted | Router DRC | WC setup, hold | BC setup, hold | Result |
+| make pnr TOP= | Cells after synthesis | Signal nets, unrouted | Router DRC | WC setup, hold | BC setup, hold | Detailed route, peak memory | Result |
 |---|---|---|---|---|---|---|---|
-| ocn_rst_db_track | 6c99c43 | 932 | 946, 0 | 0 | +374.4 ps, +104.3 ps | +525.7 ps, +50.8 ps | pass |
-| ocn_be_if | 6c99c43 | 9,034 | 16,630, 0 | 0 | +112.7 ps, +68.4 ps | +379.3 ps, +35.8 ps | pass |
-| ocn_rst_err | 6c99c43 | 2,103 | 2,310, 0 | 0 | +223.2 ps, +82.9 ps | +450.7 ps, +49.8 ps | pass |
-| ocn_host_wr | 6c99c43 | 9,636 | 11,802, 0 | 0 | -357.7 ps, +52.7 ps | -165.8 ps, +41.9 ps | fail (setup) |
-| ocn_host_wr | before 4178226 | 11,062 | 13,135, 0 | 0 | +298.7 ps, +47.7 ps | +509.5 ps, +40.1 ps | pass |
-| ocn_rst_db_track | 4178226 | 899 | 915, 0 | 0 | +901.9 ps, +104.0 ps | +1,127.7 ps, +51.5 ps | pass |
-| ocn_rst_err | f444732 | 2,117 | 2,341, 0 | 0 | +372.5 ps, +78.1 ps | +578.7 ps, +49.8 ps | pass |
-| ocn_be_if | f444732 | 9,029 | 14,760, 0 | 0 | +432.6 ps, +46.3 ps | +600.2 ps, +22.8 ps | pass |
-| ocn_buf_axi | f444732 | 13,928 | 20,857, 0 | 0 | +311.5 ps, +67.9 ps | +580.7 ps, +11.0 ps | pass |
-| ocn_sqe_fetch | 33dd2bd | 18,657 | 21,075, 0 | 0 | +322.7 ps, +45.4 ps | +548.5 ps, -5.1 ps | fail (BC hold) |
+| ocn_rst_db_track | 932 | 946, 0 | 0 | +564.3 ps, +104.1 ps | +714.3 ps, +18.9 ps | 2.5 min, 1.3 GB | pass |
+| ocn_rst_err | 2,103 | 2,310, 0 | 0 | +408.4 ps, +83.6 ps | +636.2 ps, +29.7 ps | 6.1 min, 1.7 GB | pass |
+| ocn_be_if | 9,034 | 16,678, 0 | 0 | +305.2 ps, +66.5 ps | +552.1 ps, +25.2 ps | 36 min, 6.3 GB | pass |
+| ocn_host_wr | 9,844 | 11,962, 0 | 0 | +219.8 ps, +42.4 ps | +547.1 ps, +43.5 ps | 25 min, 4.2 GB | pass |
+| ocn_buf_axi | 13,891 | 20,812, 0 | 0 | +65.9 ps, +76.2 ps | +400.2 ps, +5.5 ps | 42 min, 7.4 GB | pass |
+| ocn_sqe_fetch | 18,942 | 21,354, 0 | 0 | +69.7 ps, +52.4 ps | +439.5 ps, +1.1 ps | 26 min, 7.4 GB | pass |
 
-The first attempt on ocn_host_wr, with a minimum input delay of 0, stopped
-in clock tree synthesis as described above. The second passed with 43 hold
-buffers, after its detailed routing was resumed from its global route. The
-first attempt on ocn_be_if ran with the flow's default buffer cap, before
-syn/pnr_repair.tcl, and stopped in clock tree synthesis with -19.4 ps of
-hold left at macro data pins after 2,465 hold buffers. The second, with
-syn/pnr_repair.tcl, passed after its detailed routing was resumed from its
-global route. ocn_buf_axi passed at the first attempt, with detailed
-routing taking 1 hour 41 minutes and 9.1 GB at its peak. Of three attempts
-at ocn_sqe_fetch, two were stopped in detailed routing (by the end of a
-session and by the machine running out of memory), and the third, resumed
-from the global route, missed hold at the BC corner by 5.1 ps.
+Hold repair inserted 4,503 buffers in ocn_be_if and 5,111 in ocn_buf_axi,
+most of them on the paths from input ports to register file data pins. The
+present SDC was reached in two steps while these layouts ran. A layout of
+ocn_buf_axi with the SDC before the io_clk latency was stopped in global
+routing, where repair left -52 ps on its read data outputs, because their
+flops carried the whole 330 ps insertion delay of its tree. With both
+minimum delays at 5% of the period, clock tree synthesis of ocn_be_if
+stopped at the buffer cap with -179.4 ps of hold left at register file
+data pins written straight from input ports. The earlier layouts of
+ocn_host_wr (commit 6c99c43, -357.7 ps of WC setup on the MSI-X ready path
+that is now registered) and ocn_sqe_fetch (commit 33dd2bd, -5.1 ps of BC
+hold) failed.
+
+ocn_fetch_arb, ocn_intr, ocn_regs, ocn_qctx, ocn_host_rd, ocn_cpl, ocn_sgl,
+ocn_fw_if, ocn_cmd_parse, ocn_prp and ocn_tag_pool have not been laid out,
+and ocn_dma, at about 293,000 cells at these sizes, would need its
+submodules laid out one by one.
 
 make gate runs the netlists of the units of the reduced build, each
 synthesized on its own with `make synth TOP=<unit>
@@ -660,42 +524,10 @@ must be known for 64 cycles after the reset. A control output is any output
 that is not the payload of a valid, that is an output whose name, after its
 i_ or o_ prefix, begins with the name of a valid port (o_fetch_fatal_qid
 beside o_fetch_fatal_valid, or o_db_ctx_rd_data answering
-i_db_ctx_rd_valid). The check fails on copies of the ocn_rst_db_track and
-ocn_rst_err netlists whose reset pins are tied high.
-
-| make gate UNITS= | Cells | Result |
-|---|---|---|
-| ocn_rst_db_track | 899 | pass |
-| ocn_rst_err | 2,117 | pass |
-| ocn_be_if | 9,029 | pass |
-| ocn_host_wr | 9,528 | pass |
-| ocn_buf_axi | 13,928 | pass |
-| ocn_fetch_arb | 17,579 | pass |
-| ocn_sqe_fetch | 18,657 | pass |
-| ocn_intr | 21,844 | pass |
-| ocn_regs | 23,961 | pass |
-| ocn_qctx | 24,981 | pass |
-| ocn_host_rd | 26,092 | pass |
-| ocn_cpl | 29,715 | pass |
-| ocn_sgl | 32,483 | pass |
-| ocn_fw_if | 36,152 | pass |
-| ocn_cmd_parse | 43,218 | pass |
-| ocn_prp | 64,718 | pass |
-| ocn_tag_pool | 71,876 | pass |
-| ocn_dma | 292,311 | not run to the end |
-
-The netlists were synthesized from the tree before the list unit of
-ocn_fetch_arb moved to RAM and before the host write port dropped the
-writes of a function in reset, so the ocn_fetch_arb and ocn_host_wr rows are
-of the earlier RTL. The first check of ocn_cmd_parse failed, because its
-control, flush marker and free tag readies were high in reset and its queue
-broadcast ready was tied high, as in its RTL. These readies are now gated by
-the reset, and the netlist with that change passes. The SQE ready, which
-the check cannot see high because its register is cleared by the third
-reset cycle, was gated after that run, when an assertion in top_hw_reset
-found it high in the first cycle of a hardware reset. The Icarus compile of the ocn_dma netlist
-was stopped after 18 minutes at 3.0 GB, with 3.6 minutes of processor time
-on the loaded machine, and its submodules were not run on their own.
+i_db_ctx_rd_valid). The check fails on copies of the netlists of
+ocn_rst_db_track, ocn_rst_err, ocn_be_if, ocn_buf_axi, ocn_host_wr and
+ocn_sqe_fetch (the last before its context lookup was registered) whose
+reset pins are tied high.
 
 The top-level check builds the testbench of the reduced build in Verilator
 with the netlists of GATE_NETLISTS in place of their RTL and runs one test
@@ -704,20 +536,25 @@ logic of ocn_top stays RTL. The testbench's assertions and cover points that
 are bound inside the units, or that read signals inside them, are left out,
 because the netlists do not have those signals. The C++ is compiled at -O0.
 
-| make gate GATE_NETLISTS= | Netlist cells | GATE_TEST | Result |
-|---|---|---|---|
-| ocn_rst_db_track ocn_rst_err ocn_be_if ocn_host_wr ocn_buf_axi ocn_fetch_arb | 53,080 | top_enable | pass |
-| ocn_rst_db_track | 899 | top_enable | pass |
-| ocn_cmd_parse (readies gated in reset) | 43,218 | top_enable | pass |
-| the six above and ocn_sqe_fetch ocn_intr ocn_fw_if ocn_regs ocn_qctx | 178,675 | top_enable | not run to the end |
+The six units laid out above were checked on commit 2052af7 with `make gate
+UNITS="ocn_rst_db_track ocn_rst_err ocn_be_if ocn_buf_axi ocn_host_wr
+ocn_sqe_fetch"` and GATE_NETLISTS set to the same six.
 
-The run on six netlists is the default of make gate. Its C++ was compiled
-at -O1, before the script changed to -O0, and the build took 20 minutes
-with a peak of 1.3 GB. The build on eleven netlists took 18 minutes of
-processor time in Verilator and 3.9 GB, and its C++ compile was stopped
-unfinished. All 18 netlists (738,605 cells) were not put into one build,
-because at that rate they would need about 15 GB, more than the shared
-machine had free. No traffic test has run on netlists.
+| Netlist | Cells | Ports | Control outputs checked | Reset check |
+|---|---|---|---|---|
+| ocn_rst_db_track | 932 | 8 | 2 | pass |
+| ocn_rst_err | 2,103 | 50 | 12 | pass |
+| ocn_be_if | 9,034 | 21 | 7 | pass |
+| ocn_host_wr | 9,844 | 49 | 13 | pass |
+| ocn_buf_axi | 13,891 | 46 | 10 | pass |
+| ocn_sqe_fetch | 18,942 | 47 | 14 | pass |
+
+small/top_enable with the six netlists (54,746 cells) passes against the
+reference model. The netlist checks of the other units were run on earlier
+RTL and have not been repeated on this tree. No traffic test has run on
+netlists, and make gate's reset check has not run to the end on the
+ocn_dma netlist (its Icarus compile was stopped at 3.0 GB after 18 minutes
+on an earlier tree).
 
 ## Build and test
 
@@ -774,37 +611,34 @@ time) stays as a backstop. It was 600 s until top_cq_wrap reached it in a
 two-core run.
 
 .ci/run prints the wall and CPU time of each target. The figures below are
-from one .ci/run of commit 6c99c43, this tree less its later README and
-document edits, on a fresh clone with an empty HOME, on the eight-core
-machine with JOBS at its default of 8, while a full-size make synth and
-unit synthesis runs (at low priority) and two top_random_full seeds ran
-beside it.
+from one .ci/run of commit 2052af7, this tree less its later README and document edits,
+on a fresh clone with an empty HOME, on the eight-core machine with JOBS=4,
+while three unit layouts and a full-size make synth ran beside it at low
+priority.
 
 | Target | Wall time | CPU time (user and system) |
 |---|---|---|
-| make lint | 14 s | 25 s |
-| make test (166 passed, none listed as known issues) | 597 s | 4,382 s |
-| make elab | 41 s | 83 s |
+| make lint | 22 s | 38 s |
+| make test (167 passed, none listed as known issues) | 1,249 s | 5,378 s |
+| make elab | 37 s | 76 s |
 | make coverage | 12 s | 11 s |
-| make formal (33 proofs) | 193 s | 553 s |
-| make mutants-ci (48 killed, 2 proved equivalent, 2 waived) | 400 s | 1,691 s |
-| whole .ci/run, closing with 258 passed, 0 failed | 21.0 min | 112.5 min |
+| make formal (33 proofs) | 197 s | 481 s |
+| make mutants-ci (48 killed, 2 proved equivalent, 2 waived) | 421 s | 1,629 s |
+| whole .ci/run, closing with 259 passed, 0 failed | 32.3 min | 126.9 min |
 
-The two-core time of .ci/run has not been measured since the cuts. One
-.ci/run of an earlier tree pinned to two cores with JOBS=2, while the other
-six cores ran builds at a load of 30 to 50, took 6,344 s. Building the unit
-testbenches that run for under ten seconds at -O0 was measured on two cores
-of the shared machine at a load of 21 to 34, against the CI run before it:
+A .ci/run of commit 6c99c43, the tree before the port timing changes and
+top_light_latency_read_data, on a fresh clone with an empty HOME, pinned to
+two cores with JOBS=2 while layouts ran on the other cores, closed with 258
+passed, 0 failed in 53.6 minutes of wall time (make test 2,040 s, make
+mutants-ci 797 s, make formal 295 s) and 104.4 minutes of CPU time.
+Building the unit testbenches that run for under ten seconds at -O0 was
+measured on two cores of the shared machine at a load of 21 to 34, against
+the CI run before it:
 
 | Change | Measured on | CPU before | CPU after |
 |---|---|---|---|
 | Unit testbenches other than dma, fetch_arb, pi and sgl built at -O0 | build and run of those 20 | 1,071 s | 624 s |
 | The same rule in mutant copies | m005, m011, m013, m017, m027, m035 | 347 s | 178 s |
-
-A .ci/run of the same commit on a fresh clone with an empty HOME, pinned to
-two cores with JOBS=2 while layouts ran on the other cores, closed with 258
-passed, 0 failed in 53.6 minutes of wall time (make test 2,040 s, make
-mutants-ci 797 s, make formal 295 s) and 104.4 minutes of CPU time.
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
 abc and yices, and rumur from Debian for make model. make synth, make pnr and
@@ -860,15 +694,18 @@ now builds once with coverage, and make coverage only merges.
 Each line is a failing test, a feature not yet built, a target not yet met
 or measured, or a weakness found by a test or by reading the RTL.
 
-- Of the units whose RTL changed, which is every unit because the library
-  queues changed, ocn_rst_db_track, ocn_be_if, ocn_rst_err and ocn_host_wr
-  have been laid out again, with the present constraints. The first three
-  pass. ocn_host_wr routed with no DRC violation but missed setup by
-  357.7 ps at WC and 165.8 ps at BC, on the combinational path from the
-  interrupt unit's MSI-X request to its ready (first attempt). That path
-  is gone from this tree's RTL, which has not been laid out. The other
-  layout figures under Place and route are of earlier RTL and constraints,
-  and make gate's netlists are older still.
+- Layouts pass on six units at reduced sizes (ocn_rst_db_track, ocn_rst_err,
+  ocn_be_if, ocn_host_wr, ocn_buf_axi and ocn_sqe_fetch, see Place and
+  route). ocn_fetch_arb, ocn_intr, ocn_regs, ocn_qctx, ocn_host_rd,
+  ocn_cpl, ocn_sgl, ocn_fw_if, ocn_cmd_parse, ocn_prp and ocn_tag_pool have
+  not been laid out, and ocn_dma, at about 293,000 cells at these sizes,
+  would need its submodules laid out one by one. ocn_buf_axi meets setup at
+  WC by +65.9 ps and ocn_sqe_fetch by +69.7 ps, and ocn_sqe_fetch meets
+  hold at BC by +1.1 ps.
+- Port hold is not summed across a unit boundary the way setup is, because
+  the virtual clock's fixed latency cannot follow the clock tree from the
+  slow to the fast corner (see Synthesis). Hold between units would be
+  checked only by a layout of the units together.
 - A BAR beat taken before an FLR but held in the register unit past the
   whole FLR drain, because the host holds B or R ready low that long, is
   applied after the FLR ends. Each beat records only whether its function
@@ -931,8 +768,8 @@ or measured, or a weakness found by a test or by reading the RTL.
   broadcast is offered, because the list unit takes pops and broadcasts
   ahead of a grant done, and a run of broadcasts between pops held a done
   back 22 cycles. The specification bounds no such wait.
-- The selector of ocn_fetch_arb is now its largest part (130,526 of
-  229,223 cells in make synth TOP=ocn_fetch_arb), for the per-function
+- The selector of ocn_fetch_arb is its largest part (131,381 of 229,782
+  cells in make synth TOP=ocn_fetch_arb), for the per-function
   deficits, the age matrix of the least-recently-granted pick and the
   refill conditions over 64 functions. It was not reduced.
 - The tag pool tells a tag allocated since reset from one that is not by an
@@ -961,40 +798,23 @@ or measured, or a weakness found by a test or by reading the RTL.
   check, and the list and fetch read slot counts must sit on boundaries of
   their own size, because the reorder RAM takes its bank address from the
   low bits of the host read ID. ocn_top checks both at elaboration.
-- Place and route has passed on five units at reduced sizes, ocn_host_wr,
-  ocn_rst_db_track, ocn_rst_err, ocn_be_if and ocn_buf_axi (see Place and
-  route). Two attempts at ocn_sqe_fetch were stopped in detailed routing,
-  the first by the end of a session and the second by the machine running
-  out of memory beside other runs (6.7 GB at its peak). The third, resumed
-  from its global route, routed every net with no DRC violation and met
-  setup at both corners and hold at WC, but failed hold at BC by 5.1 ps.
-  ocn_fetch_arb, ocn_intr, ocn_regs,
-  ocn_qctx, ocn_host_rd, ocn_cpl, ocn_sgl, ocn_fw_if, ocn_cmd_parse,
-  ocn_prp and ocn_tag_pool have not been laid out, and ocn_dma, at 292,311
-  cells, would need its submodules laid out one by one.
-- make gate's reset check has not run to the end on the ocn_dma netlist
-  (its Icarus compile was stopped at 3.0 GB after 18 minutes on the loaded
-  machine), and the netlists of ocn_fetch_arb and ocn_host_wr it ran are of
-  the RTL before their last changes. The top-level netlist test has run
-  top_enable with six unit netlists at once (53,080 cells). All 18 would
-  need about 15 GB in Verilator, and no traffic test has run on netlists.
-- The full-size make synth of this tree's RTL (commit 0d3b025, before the
-  one-expression change to the tag pool's allocation ready) meets 533 MHz
-  at the slow corner with +28.2 ps (reg2reg) and no failing endpoint, but
-  before placement the flow builds no buffer tree, so the figures are
-  without wire load and without buffering of nets into macro pins. The
-  margin fell from +81.9 ps on the tree before. Its worst path ran in
-  ocn_fw_if from the stage-1 function register into the write mask of the
-  register-file macros that hold the pending events' info, whose last gate
-  drives 32 mask pins (160 fF, 1,060 ps). That write now leaves from
-  registers, and the path has +567.2 ps in make synth TOP=ocn_fw_if (+38.7
-  ps before), but the full-size run has not been repeated.
+- make gate has been run on this tree's RTL only for the six units that
+  are laid out, and its top-level check only with their netlists (54,746
+  cells) and top_enable. Its reset check has not run to the end on the
+  ocn_dma netlist (its Icarus compile was stopped at 3.0 GB after 18
+  minutes on an earlier tree). All 18 netlists would need about 15 GB in
+  Verilator, and no traffic test has run on netlists.
+- The full-size make synth meets 533 MHz at the slow corner with +66.6 ps
+  (reg2reg) and no failing endpoint, but before placement the flow builds
+  no buffer tree, so the figures are without wire load and without
+  buffering of nets into macro pins. Its worst path ends at the write mask
+  of the CQ metadata RAM of ocn_qctx, whose last gate drives 23 mask pins
+  (115 fF, 750 ps), and must be split or registered before that unit is
+  laid out.
 - The reduced build has not been synthesized whole since its data mover
-  depths were sized to the slot counts. Its 18 units synthesized one by one
-  (make synth TOP=<unit> OCN_LIST=rtl/ocn_small.f, for make gate) add up to
-  738,605 cells, of which ocn_dma is 292,311, against 774,741 for the whole
-  build before. About 49,000 cells of the data mover would go if its
-  segment queues were kept as RAM macros, which they fell below the size of.
+  depths were sized to the slot counts. About 49,000 cells of the data
+  mover would go at these sizes if its segment queues were kept as RAM
+  macros, which they fell below the size of.
 - The data mover's byte deficit round robin puts a transfer back at the
   tail of its function's list after each chunk, so a function's transfers
   finish together and its turns then go to the other function.
