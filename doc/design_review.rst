@@ -532,3 +532,20 @@ exist yet.
      - Units hold their readies low from a registered flag that falls at
        the edge that samples the reset.
      - top_reset_between_edges
+   * - 49
+     - Every unit port gets an input and an output delay of 30% of the
+       period and no load, so a path from a flop of one unit through its
+       output into a flop of another can take 140% of the period while
+       both unit layouts pass. The false path from i_rst_n also hides its
+       paths to outputs, and make synth passes on negative slack.
+     - major
+     - Input and output delays of 35% and 65% against a virtual clock
+       carrying the insertion estimate, 2.04 fF on every output, the reset
+       untimed only to register data pins, and make synth failing on
+       negative slack. The unit paths that then failed are registered: the
+       host write port's MSI-X ready and W readies, the interrupt unit's
+       vector ranges and W beat, the completion engine's context lookup and
+       the fetch engine's context lookup.
+     - make synth TOP=<unit> on every unit, make synth, make pnr of
+       ocn_rst_db_track, ocn_rst_err, ocn_be_if, ocn_host_wr, ocn_buf_axi
+       and ocn_sqe_fetch

@@ -335,9 +335,9 @@ details are written to `$(BUILD)/synth/timing.rpt`.
 
 ### Full-size run
 
-make synth of commit 2052af7, this tree less its later README and document edits, took 37
-minutes beside layouts and a .ci/run, 29 of them in Yosys, with a peak of
-5.3 GB. It meets 533 MHz at the slow corner before placement.
+make synth of commit 2052af7, this tree less its later README and document
+edits, took 37 minutes beside layouts and a .ci/run, 29 of them in Yosys,
+with a peak of 5.3 GB. It meets 533 MHz at the slow corner before placement.
 
 | make synth, full-size default build | Figure |
 |---|---|
@@ -611,8 +611,8 @@ time) stays as a backstop. It was 600 s until top_cq_wrap reached it in a
 two-core run.
 
 .ci/run prints the wall and CPU time of each target. The figures below are
-from one .ci/run of commit 2052af7, this tree less its later README and document edits,
-on a fresh clone with an empty HOME, on the eight-core machine with JOBS=4,
+from one .ci/run of commit 2052af7, this tree less its later README and
+document edits, on a fresh clone with an empty HOME, on the eight-core machine with JOBS=4,
 while three unit layouts and a full-size make synth ran beside it at low
 priority.
 
