@@ -612,9 +612,9 @@ two-core run.
 
 .ci/run prints the wall and CPU time of each target. The figures below are
 from one .ci/run of commit 2052af7, this tree less its later README and
-document edits, on a fresh clone with an empty HOME, on the eight-core machine with JOBS=4,
-while three unit layouts and a full-size make synth ran beside it at low
-priority.
+document edits, on a fresh clone with an empty HOME, on the eight-core
+machine with JOBS=4, while three unit layouts and a full-size make synth ran
+beside it at low priority.
 
 | Target | Wall time | CPU time (user and system) |
 |---|---|---|
