@@ -165,33 +165,10 @@ top_random_full now makes the first command with a PRP list, and every
 tenth after it, enter its list in the last 8 entries of a list page and
 chain over at least two list pages, so its own check that one command in
 twenty does so holds on every seed. That changed the draws of every seed.
-On commit 6825562, which is this tree without its last testbench and
-model changes, make test-seeds with COVERAGE=0 passed 48 of 50 seeds. Seed
-36 reached its watchdog because the firmware model held an asynchronous
-event request of a function in controller reset that was still queued when
-the flush marker came. Seed 37 failed on the reference model's limit of 8
-cycles from the CC write to the last command of the function, where the
-specification drops only SQEs that arrive after the reset starts. With
-the fixes in this tree, all 50 seeds pass with COVERAGE=0. Before that,
-seeds 4 to 18, 25 and 26 of top_random_full were run one by one with
-COVERAGE=0, seeds 4 to 13 on commit 0d3b025 (this tree less the tag pool's allocation ready and the
-model's order of CQE responses) and the others on this tree's RTL, and all
-passed. On the tree before this one (commit 77bda86), make test-seeds
-passed 49 of 50 seeds, among them seeds 4, 9, 10, 17, 21, 23, 26, 33, 36
-and 39, which failed on earlier trees, and seed 25 failed (see Known
-issues).
-
-Before this tree, with the new draw but before the host write port dropped
-writes of a function in reset and before the reference model followed the
-rules below (seeds 1 to 36), seeds 4 and 17 failed on an MSI-X write later
-than the aggregation-time bound while writes were held off at the host
-port, seed 36, as seed 9 did before, on a data write of a function issued
-after its FLR had started, where the model allowed 8 and the specification
-stated no number, seed 10 on the watchdog and seed 26 on a fetch arbiter
-bind check. The interface specification now states when writes count as
-held off, which lifts the bound, and that at most the 2 writes in the host
-write port's AW register follow a reset start, and the RTL and the model
-follow both.
+make test-seeds with COVERAGE=0 passed 47 of 50 seeds on commit 40c5973,
+this tree less its later README edits. Seeds 9, 27 and 36 fail (see Known
+issues). On commit 6825562, the tree before the port timing changes, with
+this tree's testbench and model, all 50 passed.
 
 Tests that fail are listed in dv/known_issues.txt and under Known issues
 below. Every unit also has its own testbench in dv/unit. Among them, qctx
@@ -694,6 +671,15 @@ now builds once with coverage, and make coverage only merges.
 Each line is a failing test, a feature not yet built, a target not yet met
 or measured, or a weakness found by a test or by reading the RTL.
 
+- Seeds 9, 27 and 36 of top_random_full fail on this tree and pass on the
+  tree before the port timing changes. Seed 9 ends with the reference
+  model still counting the aggregation timer of vector 1011 as running
+  after its latest expiry at cycle 29,179. Seed 27 fails the data mover's
+  bind check that a transfer of tag 171 was taken while its function was
+  in reset or the tag still live, after a controller reset of function 11.
+  Seed 36 gets a CQE of function 17 with Command Abort Requested where the
+  model expects Command Aborted due to SQ Deletion. Their causes have not
+  been found yet.
 - Layouts pass on six units at reduced sizes (ocn_rst_db_track, ocn_rst_err,
   ocn_be_if, ocn_host_wr, ocn_buf_axi and ocn_sqe_fetch, see Place and
   route). ocn_fetch_arb, ocn_intr, ocn_regs, ocn_qctx, ocn_host_rd,
