@@ -603,11 +603,11 @@ beside it at low priority.
 | make mutants-ci (48 killed, 2 proved equivalent, 2 waived) | 421 s | 1,629 s |
 | whole .ci/run, closing with 259 passed, 0 failed | 32.3 min | 126.9 min |
 
-A .ci/run of commit 6c99c43, the tree before the port timing changes and
-top_light_latency_read_data, on a fresh clone with an empty HOME, pinned to
-two cores with JOBS=2 while layouts ran on the other cores, closed with 258
-passed, 0 failed in 53.6 minutes of wall time (make test 2,040 s, make
-mutants-ci 797 s, make formal 295 s) and 104.4 minutes of CPU time.
+A .ci/run of commit 2052af7 on a fresh clone with an empty HOME, pinned to
+two cores with JOBS=2 while layouts and other builds ran on the machine and
+shared those cores at low priority, closed with 259 passed, 0 failed in
+65.2 minutes of wall time (make test 2,637 s, make mutants-ci 893 s, make
+formal 307 s) and 124.5 minutes of CPU time.
 Building the unit testbenches that run for under ten seconds at -O0 was
 measured on two cores of the shared machine at a load of 21 to 34, against
 the CI run before it:
@@ -809,8 +809,8 @@ or measured, or a weakness found by a test or by reading the RTL.
   of its list gave 0.3285 to 0.3355 over seeds 1 to 3 but made
   top_random_full_3 fail on a transfer done status (0x4006 against 0x4004
   for tag 166), whose cause was not found, so it is not merged.
-- .ci/run takes 53.6 minutes pinned to two cores, inside the 120-minute
-  limit but above the half hour aimed at. make test takes 34 minutes of it.
+- .ci/run takes 65.2 minutes pinned to two cores, inside the 120-minute
+  limit but above the half hour aimed at. make test takes 44 minutes of it.
   A change that samples only the indexed entries in four property modules,
   instead of their whole arrays, cut top_cq_wrap from over 647 s to 411 s
   of processor time and top_random_full_1 from 183 s to 160 s on an
