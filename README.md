@@ -457,7 +457,9 @@ such scripts.
 Every unit that had been laid out before was laid out again on commit
 980201b (ocn_rst_db_track, ocn_rst_err, ocn_be_if, ocn_buf_axi and
 ocn_host_wr) or 2052af7 (ocn_sqe_fetch), both with this tree's RTL and SDC
-for these units, and each passed at its run below.
+for these units, and each passed at its run below. ocn_fetch_arb and
+ocn_intr were laid out for the first time, on commit 2052af7, and passed at
+their first attempt.
 
 | make pnr TOP= | Cells after synthesis | Signal nets, unrouted | Router DRC | WC setup, hold | BC setup, hold | Detailed route, peak memory | Result |
 |---|---|---|---|---|---|---|---|
@@ -467,6 +469,8 @@ for these units, and each passed at its run below.
 | ocn_host_wr | 9,844 | 11,962, 0 | 0 | +219.8 ps, +42.4 ps | +547.1 ps, +43.5 ps | 25 min, 4.2 GB | pass |
 | ocn_buf_axi | 13,891 | 20,812, 0 | 0 | +65.9 ps, +76.2 ps | +400.2 ps, +5.5 ps | 42 min, 7.4 GB | pass |
 | ocn_sqe_fetch | 18,942 | 21,354, 0 | 0 | +69.7 ps, +52.4 ps | +439.5 ps, +1.1 ps | 26 min, 7.4 GB | pass |
+| ocn_fetch_arb | 18,342 | 18,062, 0 | 0 | +267.1 ps, +56.7 ps | +552.5 ps, +38.1 ps | 25 min, 6.2 GB | pass |
+| ocn_intr | 26,178 | 26,204, 0 | 0 | +286.0 ps, +70.6 ps | +564.2 ps, +32.3 ps | 49 min, 9.5 GB | pass |
 
 Hold repair inserted 4,503 buffers in ocn_be_if and 5,111 in ocn_buf_axi,
 most of them on the paths from input ports to register file data pins. The
@@ -481,8 +485,8 @@ ocn_host_wr (commit 6c99c43, -357.7 ps of WC setup on the MSI-X ready path
 that is now registered) and ocn_sqe_fetch (commit 33dd2bd, -5.1 ps of BC
 hold) failed.
 
-ocn_fetch_arb, ocn_intr, ocn_regs, ocn_qctx, ocn_host_rd, ocn_cpl, ocn_sgl,
-ocn_fw_if, ocn_cmd_parse, ocn_prp and ocn_tag_pool have not been laid out,
+ocn_regs, ocn_qctx, ocn_host_rd, ocn_cpl, ocn_sgl, ocn_fw_if,
+ocn_cmd_parse, ocn_prp and ocn_tag_pool have not been laid out,
 and ocn_dma, at about 293,000 cells at these sizes, would need its
 submodules laid out one by one.
 
@@ -680,11 +684,11 @@ or measured, or a weakness found by a test or by reading the RTL.
   Seed 36 gets a CQE of function 17 with Command Abort Requested where the
   model expects Command Aborted due to SQ Deletion. Their causes have not
   been found yet.
-- Layouts pass on six units at reduced sizes (ocn_rst_db_track, ocn_rst_err,
-  ocn_be_if, ocn_host_wr, ocn_buf_axi and ocn_sqe_fetch, see Place and
-  route). ocn_fetch_arb, ocn_intr, ocn_regs, ocn_qctx, ocn_host_rd,
-  ocn_cpl, ocn_sgl, ocn_fw_if, ocn_cmd_parse, ocn_prp and ocn_tag_pool have
-  not been laid out, and ocn_dma, at about 293,000 cells at these sizes,
+- Layouts pass on eight units at reduced sizes (ocn_rst_db_track,
+  ocn_rst_err, ocn_be_if, ocn_host_wr, ocn_buf_axi, ocn_sqe_fetch,
+  ocn_fetch_arb and ocn_intr, see Place and route). ocn_regs, ocn_qctx,
+  ocn_host_rd, ocn_cpl, ocn_sgl, ocn_fw_if, ocn_cmd_parse, ocn_prp and
+  ocn_tag_pool have not been laid out, and ocn_dma, at about 293,000 cells at these sizes,
   would need its submodules laid out one by one. ocn_buf_axi meets setup at
   WC by +65.9 ps and ocn_sqe_fetch by +69.7 ps, and ocn_sqe_fetch meets
   hold at BC by +1.1 ps.
@@ -785,7 +789,7 @@ or measured, or a weakness found by a test or by reading the RTL.
   their own size, because the reorder RAM takes its bank address from the
   low bits of the host read ID. ocn_top checks both at elaboration.
 - make gate has been run on this tree's RTL only for the six units that
-  are laid out, and its top-level check only with their netlists (54,746
+  were laid out before, and its top-level check only with their netlists (54,746
   cells) and top_enable. Its reset check has not run to the end on the
   ocn_dma netlist (its Icarus compile was stopped at 3.0 GB after 18
   minutes on an earlier tree). All 18 netlists would need about 15 GB in
