@@ -517,9 +517,8 @@ logic of ocn_top stays RTL. The testbench's assertions and cover points that
 are bound inside the units, or that read signals inside them, are left out,
 because the netlists do not have those signals. The C++ is compiled at -O0.
 
-The six units laid out above were checked on commit 2052af7 with `make gate
-UNITS="ocn_rst_db_track ocn_rst_err ocn_be_if ocn_buf_axi ocn_host_wr
-ocn_sqe_fetch"` and GATE_NETLISTS set to the same six.
+The eight units laid out above were checked on commit 2052af7 with `make
+gate UNITS=<units>` and GATE_NETLISTS set to the same eight.
 
 | Netlist | Cells | Ports | Control outputs checked | Reset check |
 |---|---|---|---|---|
@@ -529,8 +528,10 @@ ocn_sqe_fetch"` and GATE_NETLISTS set to the same six.
 | ocn_host_wr | 9,844 | 49 | 13 | pass |
 | ocn_buf_axi | 13,891 | 46 | 10 | pass |
 | ocn_sqe_fetch | 18,942 | 47 | 14 | pass |
+| ocn_fetch_arb | 18,342 | 34 | 9 | pass |
+| ocn_intr | 26,178 | 39 | 11 | pass |
 
-small/top_enable with the six netlists (54,746 cells) passes against the
+small/top_enable with the eight netlists (99,266 cells) passes against the
 reference model. The netlist checks of the other units were run on earlier
 RTL and have not been repeated on this tree. No traffic test has run on
 netlists, and make gate's reset check has not run to the end on the
@@ -788,8 +789,8 @@ or measured, or a weakness found by a test or by reading the RTL.
   check, and the list and fetch read slot counts must sit on boundaries of
   their own size, because the reorder RAM takes its bank address from the
   low bits of the host read ID. ocn_top checks both at elaboration.
-- make gate has been run on this tree's RTL only for the six units that
-  were laid out before, and its top-level check only with their netlists (54,746
+- make gate has been run on this tree's RTL only for the eight units that
+  are laid out, and its top-level check only with their netlists (99,266
   cells) and top_enable. Its reset check has not run to the end on the
   ocn_dma netlist (its Icarus compile was stopped at 3.0 GB after 18
   minutes on an earlier tree). All 18 netlists would need about 15 GB in
