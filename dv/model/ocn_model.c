@@ -2725,6 +2725,7 @@ static void cqe_write(long long cycle, burst_t *bu, int q, uint64_t addr, const 
     fail(cycle, "CQE to func %d cq %u for sqid %u cid %u matches no completed command", cq->func, cq->qid, sqid, cid);
   } else {
     unsigned want;
+    int abort_ok;
     c = &cmds[best];
     bu->cmd = best;
     c->cqe_seen = 1;
@@ -2736,7 +2737,10 @@ static void cqe_write(long long cycle, burst_t *bu, int q, uint64_t addr, const 
       want = c->hw_status >= 0 ? (unsigned)c->hw_status : (unsigned)c->alt_status;
       if (dw0 != 0 || dw1 != 0) fail(cycle, "CQE cid %u dw0 0x%x dw1 0x%x, expected 0 for a hardware status", cid, dw0, dw1);
     }
-    if (status != want && !(c->alt_status >= 0 && status == (unsigned)c->alt_status))
+    /* A delete sets the alternative to SQ deletion, but a command whose abort
+       is pending or answered CR_ABORTED may have passed the checks before it. */
+    abort_ok = (c->abortable || c->must_abort) && status == mk_status(0, SC_ABORT_REQ);
+    if (status != want && !(c->alt_status >= 0 && status == (unsigned)c->alt_status) && !abort_ok)
       fail(cycle, "CQE func %d sqid %u cid %u status 0x%04x, expected 0x%04x", cq->func, sqid, cid, status, want);
     if (c->abort_ctl >= 0) abort_settled(best, status == mk_status(0, SC_ABORT_REQ));
     if (c->must_abort && status != mk_status(0, SC_ABORT_REQ))
