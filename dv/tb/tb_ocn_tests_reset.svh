@@ -15,7 +15,7 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     case (name)
       "top_reset_alone", "top_reset_parked", "top_reset_admin_held", "top_shutdown", "top_flr", "top_flr_coalescing",
           "top_flr_in_crst", "top_drain_rules", "top_drain_inflight", "top_sq_delete", "top_cq_delete", "top_abort",
-          "top_abort_tags_exhausted", "top_abort_aer", "top_abort_busy", "top_fetch_error",
+          "top_abort_tags_exhausted", "top_abort_aer", "top_abort_busy", "top_abort_sq_delete", "top_fetch_error",
           "top_cqe_error", "top_xfer_errors", "top_msix_error", "top_admin_xfer_len",
           "top_coalescing", "top_coalescing_sweep", "top_coalescing_mask", "top_db_events":
       return 1'b1;
@@ -40,6 +40,7 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
       "top_abort_tags_exhausted": t_abort_tags_exhausted();
       "top_abort_aer": t_abort_aer();
       "top_abort_busy": t_abort_busy();
+      "top_abort_sq_delete": t_abort_sq_delete();
       "top_fetch_error": t_fetch_error();
       "top_cqe_error": t_cqe_error();
       "top_xfer_errors": t_xfer_errors();
@@ -1146,6 +1147,69 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     check(done_count == 16, $sformatf("%0d of 16 aborts answered", done_count));
     for (int i = 0; i < 16; i++)
       check(rcs[i] == CR_ABORTED, $sformatf("abort %0d answered %s", i, rcs[i].name()));
+    finish();
+  endtask
+
+  // an aborted command's CQE parked on a full CQ when its SQ is deleted
+  task automatic t_abort_sq_delete();
+    ctl_rc_e abort_rc;
+    ctl_rc_e del_rc;
+    bit aborted = 1'b0;
+    bit deleted = 1'b0;
+    tb_cq cq2;
+    tb_cqe e;
+    int target;
+    up(0);
+    create_cq(0, 2, 4, 1);
+    create_sq(0, 2, 16, 2);
+
+    // the host stops draining CQ 2, and three CQEs fill it
+    cq2 = cq_of(0, 2);
+    cq2.poll_period = 100_000_000;
+    for (int i = 0; i < 3; i++) void'(io(0, 2, i % 2 == 1, 8));
+    for (int n = 0; n < 100000 && ocn_model_cq_peak(0, 2) < 3 && !failed(); n++)
+      @(posedge env.sys.clk);
+    check(ocn_model_cq_peak(0, 2) == 3, "CQ 2 never filled");
+    env.cycles(1000);
+
+    // the target stays in the SQ without I/O tags until its abort is installed
+    ctl_ok(CTL_TAG_PART, 0, 0, 64'd0);
+    target = io(0, 2, 1'b0, 8);
+    env.cycles(2000);
+    fork
+      begin
+        abort_req(0, 2, target, abort_rc);
+        aborted = 1'b1;
+      end
+    join_none
+    env.cycles(300);
+    ctl_ok(CTL_TAG_PART, 0, 0, 64'd0 | 64'd4000 << 16);
+    wait_cycles_until(aborted, 100000, "abort response");
+    check(abort_rc == CR_ABORTED, $sformatf(
+          "abort of a command in the SQ answered %s", abort_rc.name()));
+
+    // the delete waits for the parked CQE
+    env.cycles(200);
+    fork
+      begin
+        env.fw.ctl(CTL_SQ_DELETE, 0, 2, 0, 0, del_rc);
+        deleted = 1'b1;
+      end
+    join_none
+    env.cycles(2000);
+    check(!deleted, "SQ delete answered while a CQE of the SQ was parked");
+
+    // the host drains CQ 2 again
+    cq2.poll_period = 1;
+    cq2.next_poll   = 0;
+    env.sw.next_any = 0;
+    wait_cqe(0, 2, 2, target, e);
+    if (e != null)
+      check(e.status == mk_status(SCT_GENERIC, SC_ABORT_REQUESTED), $sformatf(
+            "aborted command completed with status 0x%04h after the SQ delete", e.status));
+    wait_cycles_until(deleted, 100000, "SQ delete response");
+    check(del_rc == CR_OK, $sformatf("SQ delete answered %s", del_rc.name()));
+    env.sw.remove_sq(0, 2);
     finish();
   endtask
 

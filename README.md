@@ -106,7 +106,7 @@ function is used.
 | SQ deletion with commands outstanding, right behind a fetch read, and the SQ made again | top_sq_delete |
 | SQ tail doorbells from 16 cycles before to 16 after the SQ delete request, one CQE for every SQE read and none read behind the delete | top_sq_delete_race |
 | CQ deletion refused while SQs are bound | top_cq_delete |
-| Abort of commands in the SQ, queued and at the back end, with the I/O tags exhausted, with four AERs held, and with the table full | top_abort, top_abort_tags_exhausted, top_abort_aer, top_abort_busy |
+| Abort of commands in the SQ, queued and at the back end, with the I/O tags exhausted, with four AERs held, with the table full, and with the aborted CQE parked when its SQ is deleted | top_abort, top_abort_tags_exhausted, top_abort_aer, top_abort_busy, top_abort_sq_delete |
 | List read, data write and data read errors | top_xfer_errors |
 | Two errors of different kinds in one transfer, the first in host data order deciding the status | top_double_errors |
 | Host read error on SGL descriptors read ahead, inside and outside the list reads the walk issues | top_sgl_ahead_error |
