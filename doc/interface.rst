@@ -2079,6 +2079,14 @@ vector. A vector fires:
   the last firing. The time runs out no earlier than (time - 1) ticks and no
   later than time ticks plus 2,048 cycles after that CQE.
 
+A ``CTL_VEC_COAL`` request takes effect between its request and its
+response, and a CQE posted in that interval is counted under either setting.
+A timer already running keeps the cycle of its first CQE and runs out
+against the new setting. A timer that has run out under the new setting by
+the response, or whose vector now has coalescing disabled or aggregation
+time 0, runs out no later than 2,048 cycles after the response, unless a CQE
+fires the vector first.
+
 Firing clears the vector's count and timer. A vector that fires while
 unmasked owes one MSI-X write: 4 bytes of the entry's Message Data to the
 entry's address, one beat, with ``o_host_awuser`` the function. A vector is

@@ -400,7 +400,7 @@ typedef struct {
   int rc_mask;
   uint64_t arg0, arg1;
   int sq, target;
-  /* an abort's acceptance, and whether other aborts were unanswered then */
+  /* the request's acceptance, and for an abort whether other aborts were unanswered then */
   long long cycle;
   int behind;
 } ctlx_t;
@@ -924,6 +924,14 @@ static uint64_t timers_due(long long cycle, int f) {
   return unknown;
 }
 
+/* a setting change of the vector between its request and its response */
+static int coal_change_open(int f, unsigned local) {
+  int i;
+  for (i = 0; i < nctlxs; i++)
+    if (ctlxs[i].used && ctlxs[i].op == OP_VEC_COAL && ctlxs[i].func == f && ctlxs[i].index == local) return 1;
+  return 0;
+}
+
 static void cqe_posted(long long cycle, int cq) {
   cq_t *c = &cqs[cq];
   fn_t *fn = &fns[c->func];
@@ -932,7 +940,16 @@ static void cqe_posted(long long cycle, int cq) {
   if (!c->ien || c->vector >= fn->vcount) return;
   gv = (int)(fn->vbase + c->vector);
   v = &vecs[gv];
+  /* a CQE that meets a setting change may be counted under either setting */
+  if (coal_change_open(c->func, c->vector)) v->approx = 1;
   if (c->admin || v->coal_off || v->time == 0) {
+    /* the firing clears a running timer, which the sweep may have fired first inside its window */
+    if (v->timing && !v->approx && timer_expired(v, cycle))
+      timer_fired(v->t_lo, c->func, gv);
+    else if (v->timing && cycle >= v->t_lo)
+      v->approx = 1;
+    v->count = 0;
+    v->timing = 0;
     vec_fire(cycle, c->func, gv);
     return;
   }
@@ -955,6 +972,34 @@ static void cqe_posted(long long cycle, int cq) {
     v->timing = 0;
     vec_fire(cycle, c->func, gv);
   }
+}
+
+/* A setting takes effect between its request and its response. A timer
+   already running then runs from its first CQE against the new time, and
+   one that has run out by then, or has coalescing disabled or time 0 now,
+   fires at the next sweep. The old setting may have fired a timer inside its
+   window before the change, which leaves the count unknown. */
+static void coal_changed(long long req_cycle, long long cycle, int func, int gv) {
+  vec_t *v = &vecs[gv];
+  long long expiry;
+  if (!v->timing || v->approx) return;
+  if (timer_expired(v, cycle)) {
+    timer_fired(v->t_lo, func, gv);
+    return;
+  }
+  if (cycle >= v->t_lo) {
+    v->approx = 1;
+    return;
+  }
+  if (v->coal_off || v->time == 0) {
+    v->t_lo = req_cycle;
+    v->t_hi = cycle + SWEEP_CYCLES;
+    return;
+  }
+  v->t_lo = v->t_start + (long long)(v->time - 1) * tick_cycles;
+  if (v->t_lo < req_cycle) v->t_lo = req_cycle;
+  expiry = v->t_start + (long long)v->time * tick_cycles;
+  v->t_hi = (expiry > cycle ? expiry : cycle) + SWEEP_CYCLES;
 }
 
 /* queues */
@@ -1728,7 +1773,7 @@ void ocn_model_ctl_req(long long cycle, const uint32_t *req) {
   uint64_t arg0 = bits(req, 64, 64), arg1 = bits(req, 0, 64);
   fn_t *fn = &fns[f];
   int draining = fn->crst || fn->flr;
-  int rc = RC(CR_OK);
+  int rc = RC(CR_OK), slot;
   int global = op == OP_NS_FORMAT || op == OP_OPCODE_ATTR || op == OP_HOST_LIMITS || op == OP_TICK;
 
   note(cycle, "control op %d func %d index %u arg0 0x%llx arg1 0x%llx", op, f, index, (unsigned long long)arg0,
@@ -1938,7 +1983,8 @@ void ocn_model_ctl_req(long long cycle, const uint32_t *req) {
       rc = RC(CR_INVALID);
       break;
   }
-  (void)ctl_expect(op, f, index, rc, arg0, arg1);
+  slot = ctl_expect(op, f, index, rc, arg0, arg1);
+  ctlxs[slot].cycle = cycle;
 }
 
 void ocn_model_ctl_rsp(long long cycle, const uint32_t *rsp) {
@@ -1992,6 +2038,10 @@ void ocn_model_ctl_rsp(long long cycle, const uint32_t *rsp) {
     }
     case OP_FLR:
       flr_end(cycle, f);
+      break;
+    case OP_VEC_COAL:
+      if (index < fns[f].vcount && fns[f].vbase + index < NV)
+        coal_changed(ctlxs[i].cycle, cycle, f, (int)(fns[f].vbase + index));
       break;
     case OP_EVT_REARM: {
       fn_t *fn = &fns[f];
