@@ -196,6 +196,11 @@ last R beat of its SQE read came by it.
        the threshold fires only after the B response of its last CQE, with
        the B responses held and with AWREADY held low over the window
      - top_coalescing_b_hold, top_coalescing_aw_hold
+   * - A ``CTL_VEC_COAL`` change applies to a running timer, which runs out
+       on the new time from its first CQE, or within 2,048 cycles of the
+       response once that time has passed or the vector fires at once. A
+       CQE that fires at once clears the count and timer
+     - top_coalescing_change
    * - At most 2 data or CQE writes of a function have their AW handshake
        after its controller reset or FLR starts. MSI-X writes of the
        function are not counted. Data of the function that is never

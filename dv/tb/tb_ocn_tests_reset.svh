@@ -17,7 +17,8 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
           "top_flr_in_crst", "top_drain_rules", "top_drain_inflight", "top_sq_delete", "top_cq_delete", "top_abort",
           "top_abort_tags_exhausted", "top_abort_aer", "top_abort_busy", "top_fetch_error",
           "top_cqe_error", "top_xfer_errors", "top_msix_error", "top_admin_xfer_len",
-          "top_coalescing", "top_coalescing_sweep", "top_coalescing_mask", "top_db_events":
+          "top_coalescing", "top_coalescing_change", "top_coalescing_sweep", "top_coalescing_mask",
+          "top_db_events":
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -46,6 +47,7 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
       "top_msix_error": t_msix_error();
       "top_admin_xfer_len": t_admin_xfer_len();
       "top_coalescing": t_coalescing();
+      "top_coalescing_change": t_coalescing_change();
       "top_coalescing_sweep": t_coalescing_sweep();
       "top_coalescing_mask": t_coalescing_mask();
       "top_db_events": t_db_events();
@@ -1382,6 +1384,60 @@ class tb_ocn_tests_reset extends tb_ocn_tests;
     for (int i = 0; i < 3; i++) admin_ok(0, sqe(8'h0A, new_cid(), 0, 0, 0, 32'h7));
     env.wait_idle();
     finish();
+  endtask
+
+  // settings of vector 1 changed while its timer runs, at 200 cycles a tick
+  task automatic t_coalescing_change();
+    tb_cqe e;
+    int sent;
+    up(0);
+    ctl_ok(CTL_TICK, 0, 0, 64'd200);
+    ctl_ok(CTL_VEC_COAL, 0, 1, 64'h0A03);
+    env.wait_idle();
+
+    // from 10 ticks to 30, so the timer runs out on the new time
+    timer_started();
+    ctl_ok(CTL_VEC_COAL, 0, 1, 64'h1E03);
+    env.cycles(10 * 200 + 2048 + 256);
+    check(ocn_model_msix_sent(0, 1) == 0, "vector 1 fired on the time it had before the change");
+    env.wait_idle();
+    check(ocn_model_msix_sent(0, 1) == 1, "the timer of vector 1 did not fire on its new time");
+
+    // to time 0, so the sweep fires the running timer without another CQE
+    timer_started();
+    ctl_ok(CTL_VEC_COAL, 0, 1, 64'h0003);
+    env.cycles(2048 + 1024);
+    check(ocn_model_msix_sent(0, 1) == 2, "the running timer of vector 1 did not fire when its time became 0");
+    env.wait_idle();
+
+    // A CQE held at its B response until after the change fires at once and
+    // clears the running timer, which the sweep may have fired first.
+    ctl_ok(CTL_VEC_COAL, 0, 1, 64'h1E03);
+    timer_started();
+    env.host.b_hold = 1'b1;
+    wait_cqe(0, 1, 1, flush_cmd(0, 1), e);
+    ctl_ok(CTL_VEC_COAL, 0, 1, 64'h0003);
+    env.host.b_hold = 1'b0;
+    env.wait_idle();
+    sent = ocn_model_msix_sent(0, 1);
+    check(sent == 3 || sent == 4, $sformatf("vector 1 sent %0d writes in all, expected 3 or 4", sent));
+
+    // the count starts again from 0, so four CQEs fire once on the threshold
+    ctl_ok(CTL_VEC_COAL, 0, 1, 64'h1E03);
+    cqes_on(0, 1, 4);
+    env.wait_idle();
+    check(ocn_model_msix_sent(0, 1) == sent + 1, $sformatf(
+          "vector 1 sent %0d writes for four CQEs after the clear, expected 1",
+          ocn_model_msix_sent(0, 1) - sent));
+    finish();
+  endtask
+
+  // One CQE on vector 1, waited for well past its B response, which starts
+  // the timer. The host returns B at most 667 cycles after the write.
+  task automatic timer_started();
+    tb_cqe e;
+    wait_cqe(0, 1, 1, flush_cmd(0, 1), e);
+    env.cycles(1000);
   endtask
 
   // timers of many vectors run out while another vector takes a CQE stream
