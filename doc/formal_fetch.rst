@@ -334,7 +334,8 @@ by translation, and function resets. The front charges a chunk once, when
 it frees the chunk's id. The charge may hand back at most the bytes that
 translation cut from the chunk, because those bytes are charged again with
 the rest of the transfer, and it may add bytes for short bursts. Resets
-change at any time, and a function takes no transfer while in reset. The
+change at any time, and a transfer may arrive for a function in reset, as a
+transfer admitted by the tag pool just before the reset starts does. The
 wait is counted as before, and also not in cycles in which the scheduler
 drains a function in reset or in which the watched function's deficit is
 negative. A negative deficit is the function's own debt from charges after
@@ -353,8 +354,9 @@ so L = 2, one chunk out at a time so K = 1, and charges of any size) the
 bound is 36 cycles. The proof runs to depth 40, so it covers a wait that
 starts within the first 3 cycles after reset. The cover run reaches, within
 22 cycles, a hand-back, a pop after a wait of more than 16 cycles, and for
-each of the three functions a drain pop while it is in reset, a chunk cut
-short by translation and written back, and a charge from the pipe front. A wait close to the
+each of the three functions a transfer taken while it is in reset, a drain
+pop while it is in reset, a chunk cut short by translation and written
+back, and a charge from the pipe front. A wait close to the
 bound was not reached. A cover of a wait of 32 cycles ran past 600 s at
 step 33, and whether the bound is tight was not checked.
 
@@ -394,8 +396,7 @@ Proof                  Assumption
                        the scheduler.
 ``dma_service``        A chunk id ends translation once after it was cut, and is
                        freed once after that.
-``dma_service3``       The assumptions of ``dma_service``, and a transfer
-                       arrives only for a function not in reset.
+``dma_service3``       The assumptions of ``dma_service``.
 ``dma_service3``       A charge comes with the free of a chunk id, for the
                        chunk's function, and hands back at most the bytes that
                        translation cut from the chunk.
@@ -558,11 +559,12 @@ mover's wait is counted there only while no function is in reset, as in the
 proof. ``tb_ocn_props_dma`` also counts the wait of ``dma_service3`` through
 resets, with its bound computed for chunks of up to 4,104 bytes and all 16
 chunk ids out, and checks that a charge comes with its chunk's id free and
-hands back no more than translation cut, and that a cut keeps 1 byte or
-more and less than the chunk. The bind modules of ``cmd_parse_once``,
-``cpl_once``, ``fetch_arb_delete`` and ``dma_done`` and the tests run with
-them are listed in the Formal verification document, section Bind modules
-in simulation.
+hands back no more than translation cut, that a cut keeps 1 byte or more
+and less than the chunk, and that a transfer taken while its function is in
+reset yields no chunk and ends with ``XD_ABORT``. The bind modules of
+``cmd_parse_once``, ``cpl_once``, ``fetch_arb_delete`` and ``dma_done`` and
+the tests run with them are listed in the Formal verification document,
+section Bind modules in simulation.
 
 ``tb_ocn_props_fetch_grant`` (in ``dv/tb/tb_ocn_props_fetch_grant.sv``) is
 bound into ``ocn_sqe_fetch`` and carries every assumption and property of

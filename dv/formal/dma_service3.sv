@@ -241,7 +241,6 @@ module fv_dma_service3
         assume (i_in.dir == DIR_H2B);
         assume (i_in.length != '0 && i_in.length <= xlen_t'(LEN_MAX));
         assume (!i_in.pi_en);
-        assume (!i_func_rst[i_in.func]);
       end
       if (i_cut_ready) begin
         assume (32'(ids_out) < CHUNKS_OUT);
@@ -273,10 +272,12 @@ module fv_dma_service3
     end
   end
 
-  // a drain pop in reset, a chunk cut short and a charge of every function
+  // a transfer taken in reset, a drain pop in reset, a chunk cut short and a
+  // charge of every function
   for (genvar f = 0; f < FUNCS; f++) begin : g_cover
     always_comb begin
       if (rst_n) begin
+        cover (intake && i_func_rst[f] && 32'(i_in.func) == f);
         cover (dut.state_r == 3'd2 && dut.drain_r && 32'(dut.pop_f_r) == f);
         cover (dut.cut_wr && 32'(dut.t3_desc_r.func) == f);
         cover (charge_take && 32'(charge.func) == f);

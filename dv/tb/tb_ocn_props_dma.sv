@@ -41,6 +41,7 @@ module tb_ocn_props_dma
   localparam int CHUNK_MAX = 4104;
 
   logic [NUM_TAG-1:0] live_r;
+  logic [NUM_TAG-1:0] reset_taken_r;
   logic [1:0] id_phase_r[DIR_IDS];
   tag_t id_tag_r[DIR_IDS];
   logic [DIR_IDS-1:0] id_end_r;
@@ -54,6 +55,21 @@ module tb_ocn_props_dma
   logic [31:0] wait3_r[FUNCS];
   logic [31:0] bound3[FUNCS];
   logic draining;
+
+  // A transfer that the tag pool admitted just before its function's reset
+  // started can reach the scheduler after the start. It must be drained.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reset_taken_r <= '0;
+    end else begin
+      if (term_take) begin
+        reset_taken_r[term.tag] <= 1'b0;
+      end
+      if (intake) begin
+        reset_taken_r[i_in.tag] <= i_func_rst[i_in.func];
+      end
+    end
+  end
 
   assign cut_id   = lid_t'(cut.id);
   assign stalled  = (state == 3'd6 && !cut_fire) || (state == 3'd7 && !term_take);
@@ -201,9 +217,8 @@ module tb_ocn_props_dma
   else $error("tb_ocn_props_dma: chunk cut to %0d bytes", xl_len);
 
   // assumptions of the service proof
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      intake |-> !i_func_rst[i_in.func] && !live_r[i_in.tag])
-  else $error("tb_ocn_props_dma: transfer of tag %0d taken while in reset or still live", i_in.tag);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) intake |-> !live_r[i_in.tag])
+  else $error("tb_ocn_props_dma: transfer of tag %0d taken while still live", i_in.tag);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       xl_valid[0] |-> id_phase_r[xl_id[0]] == 2'd1)
   else $error("tb_ocn_props_dma: translation end of a chunk id not out");
@@ -213,6 +228,17 @@ module tb_ocn_props_dma
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       id_free_valid |-> id_phase_r[id_free_id] == 2'd2)
   else $error("tb_ocn_props_dma: chunk id freed before its translation ended");
+
+  // a transfer taken in reset is drained
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cut_valid && cut_ready |-> !reset_taken_r[cut.tag])
+  else $error("tb_ocn_props_dma: chunk cut from tag %0d, taken while in reset", cut.tag);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      term_take && reset_taken_r[term.tag] |-> term.code == XD_ABORT)
+  else
+    $error(
+        "tb_ocn_props_dma: tag %0d, taken while in reset, ended with code %0d", term.tag, term.code
+    );
 endmodule
 
 bind ocn_dma_sched tb_ocn_props_dma #(
