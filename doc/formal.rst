@@ -518,7 +518,7 @@ the Formal proofs of command accounting and bounded service document
 property in short, the sizes, how far it is proved, the run time of the
 bounded proof and of its cover run, and the planted fault that makes the
 bounded proof fail. Times are from separate runs on the shared machine at a
-load average of 30 to 57, those of ``dma_service3`` at about 40. The unbounded forms in ``dv/formal/open`` are
+load average of 30 to 57, those of ``dma_service3`` at about 7. The unbounded forms in ``dv/formal/open`` are
 listed under Limits.
 
 .. list-table::
@@ -573,15 +573,14 @@ listed under Limits.
    * - ``dma_service3``
      - a backlogged function of three waits at most the bound of the byte
        deficit round robin (36 cycles at the proof's quanta and lengths),
-       with charges, cuts and function resets
+       with charges, cuts, function resets and transfers taken in reset
      - 3, 4, 8
      - bounded, depth 40
-     - 62 s, 156 s
+     - 13 s, 50 s
      - ``ocn_dma_sched`` gives function 0 no turn
        (``assign drr_req = nonempty_r & ~i_func_rst & ~FUNCS'(1);``):
-       FAIL, the bound assertion at step 39, after 433 s of solver time
-       in a run with a 1,500 s limit (it ran past 600 s once). The fault of
-       ``dma_service_bmc`` passes to depth 40 in 157 s.
+       FAIL, the bound assertion at step 39, after 53 s of solver time.
+       The fault of ``dma_service_bmc`` passes to depth 40 in 7 s.
    * - ``fetch_arb_service3``
      - while a watched function of three waits, the others together get at
        most the sum of their quantum plus largest grant less one in SQEs

@@ -237,7 +237,11 @@ Export                      Owner      Readers                   Meaning
 
 The completion engine reads the function ranges for the flush walk of a
 function in reset. The tag pool answers a transfer request of a function in
-reset with ``XD_ABORT``.
+reset with ``XD_ABORT``. It looks up the reset in stage 2, so a transfer
+admitted in the cycles before the reset starts can reach a scheduler after
+the start, behind stage 4, the transfer queue and the data mover's input
+register. The scheduler links it like any other transfer, and the drain of
+the function ends it with ``XD_ABORT``.
 
 Reset drain
 ~~~~~~~~~~~
