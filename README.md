@@ -113,6 +113,7 @@ function is used.
 | MSI-X write error raised as an event | top_msix_error |
 | Admin data of 12 KB and 8 KB in 4 KB firmware transfers | top_admin_xfer_len |
 | Coalescing threshold, timer bound, disabled, time 0, shared vector and admin CQ | top_coalescing |
+| Coalescing settings changed while a vector's timer runs: a longer time, time 0, and time 0 met by a held CQE | top_coalescing_change |
 | Coalescing timers of eight vectors while another takes a CQE stream | top_coalescing_sweep |
 | Coalesced firings under entry mask, function mask and MSI-X disable, with PBA | top_coalescing_mask |
 | Invalid doorbells raised as events, and an AER completed with one | top_db_events |
@@ -457,9 +458,9 @@ such scripts.
 Every unit that had been laid out before was laid out again on commit
 980201b (ocn_rst_db_track, ocn_rst_err, ocn_be_if, ocn_buf_axi and
 ocn_host_wr) or 2052af7 (ocn_sqe_fetch), both with this tree's RTL and SDC
-for these units, and each passed at its run below. ocn_fetch_arb and
-ocn_intr were laid out for the first time, on commit 2052af7, and passed at
-their first attempt.
+for these units, and each passed at its run below. ocn_fetch_arb, ocn_intr
+and ocn_regs were laid out for the first time, on commit 2052af7, and passed
+at their first attempt.
 
 | make pnr TOP= | Cells after synthesis | Signal nets, unrouted | Router DRC | WC setup, hold | BC setup, hold | Detailed route, peak memory | Result |
 |---|---|---|---|---|---|---|---|
@@ -471,6 +472,7 @@ their first attempt.
 | ocn_sqe_fetch | 18,942 | 21,354, 0 | 0 | +69.7 ps, +52.4 ps | +439.5 ps, +1.1 ps | 26 min, 7.4 GB | pass |
 | ocn_fetch_arb | 18,342 | 18,062, 0 | 0 | +267.1 ps, +56.7 ps | +552.5 ps, +38.1 ps | 25 min, 6.2 GB | pass |
 | ocn_intr | 26,178 | 26,204, 0 | 0 | +286.0 ps, +70.6 ps | +564.2 ps, +32.3 ps | 49 min, 9.5 GB | pass |
+| ocn_regs | 22,046 | 22,848, 0 | 0 | +64.1 ps, +65.4 ps | +422.0 ps, +31.7 ps | 36 min, 8.1 GB | pass |
 
 Hold repair inserted 4,503 buffers in ocn_be_if and 5,111 in ocn_buf_axi,
 most of them on the paths from input ports to register file data pins. The
@@ -485,8 +487,8 @@ ocn_host_wr (commit 6c99c43, -357.7 ps of WC setup on the MSI-X ready path
 that is now registered) and ocn_sqe_fetch (commit 33dd2bd, -5.1 ps of BC
 hold) failed.
 
-ocn_regs, ocn_qctx, ocn_host_rd, ocn_cpl, ocn_sgl, ocn_fw_if,
-ocn_cmd_parse, ocn_prp and ocn_tag_pool have not been laid out,
+ocn_qctx, ocn_host_rd, ocn_cpl, ocn_sgl, ocn_fw_if, ocn_cmd_parse, ocn_prp
+and ocn_tag_pool have not been laid out,
 and ocn_dma, at about 293,000 cells at these sizes, would need its
 submodules laid out one by one.
 
@@ -685,9 +687,9 @@ or measured, or a weakness found by a test or by reading the RTL.
   Seed 36 gets a CQE of function 17 with Command Abort Requested where the
   model expects Command Aborted due to SQ Deletion. Their causes have not
   been found yet.
-- Layouts pass on eight units at reduced sizes (ocn_rst_db_track,
+- Layouts pass on nine units at reduced sizes (ocn_rst_db_track,
   ocn_rst_err, ocn_be_if, ocn_host_wr, ocn_buf_axi, ocn_sqe_fetch,
-  ocn_fetch_arb and ocn_intr, see Place and route). ocn_regs, ocn_qctx,
+  ocn_fetch_arb, ocn_intr and ocn_regs, see Place and route). ocn_qctx,
   ocn_host_rd, ocn_cpl, ocn_sgl, ocn_fw_if, ocn_cmd_parse, ocn_prp and
   ocn_tag_pool have not been laid out, and ocn_dma, at about 293,000 cells at these sizes,
   would need its submodules laid out one by one. ocn_buf_axi meets setup at
@@ -789,8 +791,8 @@ or measured, or a weakness found by a test or by reading the RTL.
   check, and the list and fetch read slot counts must sit on boundaries of
   their own size, because the reorder RAM takes its bank address from the
   low bits of the host read ID. ocn_top checks both at elaboration.
-- make gate has been run on this tree's RTL only for the eight units that
-  are laid out, and its top-level check only with their netlists (99,266
+- make gate has been run on this tree's RTL only for eight of the units
+  that are laid out (all but ocn_regs), and its top-level check only with their netlists (99,266
   cells) and top_enable. Its reset check has not run to the end on the
   ocn_dma netlist (its Icarus compile was stopped at 3.0 GB after 18
   minutes on an earlier tree). All 18 netlists would need about 15 GB in
