@@ -523,8 +523,9 @@ logic of ocn_top stays RTL. The testbench's assertions and cover points that
 are bound inside the units, or that read signals inside them, are left out,
 because the netlists do not have those signals. The C++ is compiled at -O0.
 
-The eight units laid out above were checked on commit 2052af7 with `make
-gate UNITS=<units>` and GATE_NETLISTS set to the same eight.
+The ten units laid out above were checked on commit 2052af7, whose RTL is
+this tree's, with `make gate UNITS=<units>` and GATE_NETLISTS set to the
+same ten.
 
 | Netlist | Cells | Ports | Control outputs checked | Reset check |
 |---|---|---|---|---|
@@ -536,8 +537,10 @@ gate UNITS=<units>` and GATE_NETLISTS set to the same eight.
 | ocn_sqe_fetch | 18,942 | 47 | 14 | pass |
 | ocn_fetch_arb | 18,342 | 34 | 9 | pass |
 | ocn_intr | 26,178 | 39 | 11 | pass |
+| ocn_regs | 22,046 | 72 | 16 | pass |
+| ocn_cpl | 29,571 | 49 | 15 | pass |
 
-small/top_enable with the eight netlists (99,266 cells) passes against the
+small/top_enable with the ten netlists (150,883 cells) passes against the
 reference model. The netlist checks of the other units were run on earlier
 RTL and have not been repeated on this tree. No traffic test has run on
 netlists, and make gate's reset check has not run to the end on the
@@ -796,10 +799,10 @@ or measured, or a weakness found by a test or by reading the RTL.
   check, and the list and fetch read slot counts must sit on boundaries of
   their own size, because the reorder RAM takes its bank address from the
   low bits of the host read ID. ocn_top checks both at elaboration.
-- make gate has been run on this tree's RTL only for eight of the units
-  that are laid out (all but ocn_regs), and its top-level check only with their netlists (99,266
-  cells) and top_enable. Its reset check has not run to the end on the
-  ocn_dma netlist (its Icarus compile was stopped at 3.0 GB after 18
+- make gate has been run on this tree's RTL only for the ten units that
+  have been laid out, and its top-level check only with their netlists
+  (150,883 cells) and top_enable. Its reset check has not run to the end
+  on the ocn_dma netlist (its Icarus compile was stopped at 3.0 GB after 18
   minutes on an earlier tree). All 18 netlists would need about 15 GB in
   Verilator, and no traffic test has run on netlists.
 - The full-size make synth meets 533 MHz at the slow corner with +66.6 ps
