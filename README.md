@@ -602,22 +602,23 @@ time) stays as a backstop. It was 600 s until top_cq_wrap reached it in a
 two-core run.
 
 .ci/run prints the wall and CPU time of each target. The figures below are
-from one .ci/run of commit 2052af7, this tree less its later README and
-document edits, on a fresh clone with an empty HOME, on the eight-core
-machine with JOBS=4, while three unit layouts and a full-size make synth ran
-beside it at low priority.
+from one .ci/run of commit d07d535, this tree less its later README edits,
+on a fresh clone with an empty HOME, on the eight-core machine with JOBS=4,
+while a unit layout, make gate and a make test-seeds run ran beside it at
+low priority.
 
 | Target | Wall time | CPU time (user and system) |
 |---|---|---|
-| make lint | 22 s | 38 s |
-| make test (167 passed, none listed as known issues) | 1,249 s | 5,378 s |
-| make elab | 37 s | 76 s |
-| make coverage | 12 s | 11 s |
-| make formal (33 proofs) | 197 s | 481 s |
-| make mutants-ci (48 killed, 2 proved equivalent, 2 waived) | 421 s | 1,629 s |
-| whole .ci/run, closing with 259 passed, 0 failed | 32.3 min | 126.9 min |
+| make lint | 17 s | 29 s |
+| make test (170 passed, none listed as known issues) | 1,187 s | 5,121 s |
+| make elab | 38 s | 78 s |
+| make coverage | 11 s | 10 s |
+| make formal (33 proofs) | 197 s | 488 s |
+| make mutants-ci (48 killed, 2 proved equivalent, 2 waived) | 386 s | 1,515 s |
+| whole .ci/run, closing with 262 passed, 0 failed | 30.6 min | 120.7 min |
 
-A .ci/run of commit 2052af7 on a fresh clone with an empty HOME, pinned to
+A .ci/run of commit 2052af7, this tree less its last testbench and model
+fixes and their three tests, on a fresh clone with an empty HOME, pinned to
 two cores with JOBS=2 while layouts and other builds ran on the machine and
 shared those cores at low priority, closed with 259 passed, 0 failed in
 65.2 minutes of wall time (make test 2,637 s, make mutants-ci 893 s, make
