@@ -166,10 +166,8 @@ top_random_full now makes the first command with a PRP list, and every
 tenth after it, enter its list in the last 8 entries of a list page and
 chain over at least two list pages, so its own check that one command in
 twenty does so holds on every seed. That changed the draws of every seed.
-make test-seeds with COVERAGE=0 passed 47 of 50 seeds on commit 40c5973,
-this tree less its later README edits. Seeds 9, 27 and 36 fail (see Known
-issues). On commit 6825562, the tree before the port timing changes, with
-this tree's testbench and model, all 50 passed.
+make test-seeds with COVERAGE=0 passes all 50 seeds on commit ba3b09b,
+whose RTL, testbench and model are this tree's.
 
 Tests that fail are listed in dv/known_issues.txt and under Known issues
 below. Every unit also has its own testbench in dv/unit. Among them, qctx
@@ -686,15 +684,6 @@ now builds once with coverage, and make coverage only merges.
 Each line is a failing test, a feature not yet built, a target not yet met
 or measured, or a weakness found by a test or by reading the RTL.
 
-- Seeds 9, 27 and 36 of top_random_full fail on this tree and pass on the
-  tree before the port timing changes. Seed 9 ends with the reference
-  model still counting the aggregation timer of vector 1011 as running
-  after its latest expiry at cycle 29,179. Seed 27 fails the data mover's
-  bind check that a transfer of tag 171 was taken while its function was
-  in reset or the tag still live, after a controller reset of function 11.
-  Seed 36 gets a CQE of function 17 with Command Abort Requested where the
-  model expects Command Aborted due to SQ Deletion. Their causes have not
-  been found yet.
 - Layouts pass on nine units at reduced sizes (ocn_rst_db_track,
   ocn_rst_err, ocn_be_if, ocn_host_wr, ocn_buf_axi, ocn_sqe_fetch,
   ocn_fetch_arb, ocn_intr and ocn_regs, see Place and route). The first
