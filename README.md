@@ -132,7 +132,7 @@ function is used.
 | MSI-X writes answered late with many owed: PBA set at each CQE of a masked vector, one write after its unmask, and no write of a vector masked while its write was owed | top_msix_mask_backlog |
 | PRP list read error and chain pointer with a page offset, with the bytes ahead of the error moved in both directions | top_prp_error_ahead |
 | SGL segment looping through a zero-length data block and a bit bucket, failing at the 16th Segment descriptor | top_sgl_bucket_count |
-| Reduced build: the tests above that fit its 4 functions, 8 queues, 16 vectors and 8 namespaces, among them enable, admin and I/O queues, PRP page, list and chain, CQ wrap and shared CQ, MSI-X, coalescing, controller reset, FLR, abort, SGL, PI and random traffic on three seeds (48 tests, all passing) | small/TEST in dv/tb/tests.list |
+| Reduced build: the tests above that fit its 4 functions, 8 queues, 16 vectors and 8 namespaces, among them enable, admin and I/O queues, PRP page, list and chain, CQ wrap and shared CQ, MSI-X, coalescing, controller reset, FLR, abort, SGL, PI and random traffic on three seeds (49 tests, all passing) | small/TEST in dv/tb/tests.list |
 
 With two or more functions:
 
