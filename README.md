@@ -457,9 +457,11 @@ Every unit that had been laid out before was laid out again on commit
 980201b (ocn_rst_db_track, ocn_rst_err, ocn_be_if, ocn_buf_axi and
 ocn_host_wr) or 2052af7 (ocn_sqe_fetch), both with this tree's RTL and SDC
 for these units, and each passed at its run below. ocn_fetch_arb, ocn_intr,
-ocn_regs, ocn_host_rd and ocn_cpl were laid out for the first time, on
-commit 2052af7, whose RTL is this tree's. The first four passed at their
-first attempt.
+ocn_regs, ocn_host_rd, ocn_qctx and ocn_cpl were laid out for the first
+time, on commit 2052af7, whose RTL is this tree's. The first five passed at
+their first attempt (a first run of ocn_qctx was stopped in detailed
+routing to leave memory for ocn_host_rd, and the one in the table ran with
+5 threads instead of 2).
 ocn_cpl routed every net with no DRC violation and met setup at both
 corners, but missed hold at BC by 4.4 ps at a data pin of the register
 file that holds its completion words.
@@ -476,6 +478,7 @@ file that holds its completion words.
 | ocn_intr | 26,178 | 26,204, 0 | 0 | +286.0 ps, +70.6 ps | +564.2 ps, +32.3 ps | 49 min, 9.5 GB | pass |
 | ocn_regs | 22,046 | 22,848, 0 | 0 | +64.1 ps, +65.4 ps | +422.0 ps, +31.7 ps | 36 min, 8.1 GB | pass |
 | ocn_host_rd | 26,343 | 37,853, 0 | 0 | +52.3 ps, +73.4 ps | +396.0 ps, +27.8 ps | 47 min, 14.9 GB | pass |
+| ocn_qctx | 25,050 | 25,659, 0 | 0 | +210.8 ps, +69.0 ps | +519.5 ps, +33.0 ps | 12 min, 9.6 GB | pass |
 | ocn_cpl | 29,571 | 31,325, 0 | 0 | +46.0 ps, +60.3 ps | +401.5 ps, -4.4 ps | 49 min, 10.9 GB | fail (BC hold) |
 
 Hold repair inserted 4,503 buffers in ocn_be_if and 5,111 in ocn_buf_axi,
@@ -491,8 +494,8 @@ ocn_host_wr (commit 6c99c43, -357.7 ps of WC setup on the MSI-X ready path
 that is now registered) and ocn_sqe_fetch (commit 33dd2bd, -5.1 ps of BC
 hold) failed.
 
-ocn_qctx, ocn_sgl, ocn_fw_if, ocn_cmd_parse, ocn_prp and ocn_tag_pool have
-not been laid out,
+ocn_sgl, ocn_fw_if, ocn_cmd_parse, ocn_prp and ocn_tag_pool have not been
+laid out,
 and ocn_dma, at about 293,000 cells at these sizes, would need its
 submodules laid out one by one.
 
@@ -687,12 +690,12 @@ now builds once with coverage, and make coverage only merges.
 Each line is a failing test, a feature not yet built, a target not yet met
 or measured, or a weakness found by a test or by reading the RTL.
 
-- Layouts pass on ten units at reduced sizes (ocn_rst_db_track,
+- Layouts pass on eleven units at reduced sizes (ocn_rst_db_track,
   ocn_rst_err, ocn_be_if, ocn_host_wr, ocn_buf_axi, ocn_sqe_fetch,
-  ocn_fetch_arb, ocn_intr, ocn_regs and ocn_host_rd, see Place and route).
-  The first layout of ocn_cpl misses hold at BC by 4.4 ps at a register
-  file data pin (one attempt). ocn_qctx, ocn_sgl, ocn_fw_if,
-  ocn_cmd_parse, ocn_prp and ocn_tag_pool have not been laid out, and ocn_dma, at about 293,000 cells at these sizes,
+  ocn_fetch_arb, ocn_intr, ocn_regs, ocn_host_rd and ocn_qctx, see Place
+  and route). The first layout of ocn_cpl misses hold at BC by 4.4 ps at a
+  register file data pin (one attempt). ocn_sgl, ocn_fw_if, ocn_cmd_parse,
+  ocn_prp and ocn_tag_pool have not been laid out, and ocn_dma, at about 293,000 cells at these sizes,
   would need its submodules laid out one by one. ocn_buf_axi meets setup at
   WC by +65.9 ps and ocn_sqe_fetch by +69.7 ps, and ocn_sqe_fetch meets
   hold at BC by +1.1 ps.
