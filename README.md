@@ -353,7 +353,7 @@ RAM of ocn_qctx, through the update of the CQ's bound-SQ count, into the
 write mask of the same RAM, whose last gate drives 23 mask pins (115 fF,
 750 ps). Because the flow builds no
 buffer tree before placement, that net must be split or buffered before
-ocn_qctx is laid out. The write of the pending event info in ocn_fw_if, which
+ocn_qctx is laid out at full size. The write of the pending event info in ocn_fw_if, which
 drove 32 macro mask pins from one gate, now leaves from registers.
 
 ### Unit runs
@@ -807,7 +807,8 @@ or measured, or a weakness found by a test or by reading the RTL.
   buffering of nets into macro pins. Its worst path ends at the write mask
   of the CQ metadata RAM of ocn_qctx, whose last gate drives 23 mask pins
   (115 fF, 750 ps), and must be split or registered before that unit is
-  laid out.
+  laid out at full size. The layout of ocn_qctx is of the reduced sizes,
+  where that RAM holds far fewer queues.
 - The reduced build has not been synthesized whole since its data mover
   depths were sized to the slot counts. About 49,000 cells of the data
   mover would go at these sizes if its segment queues were kept as RAM
