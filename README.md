@@ -526,9 +526,9 @@ logic of ocn_top stays RTL. The testbench's assertions and cover points that
 are bound inside the units, or that read signals inside them, are left out,
 because the netlists do not have those signals. The C++ is compiled at -O0.
 
-The eleven units laid out above were checked on commit 2052af7, whose RTL
+The twelve units laid out above were checked on commit 2052af7, whose RTL
 is this tree's, with `make gate UNITS=<units>` and GATE_NETLISTS set to the
-same eleven.
+same twelve.
 
 | Netlist | Cells | Ports | Control outputs checked | Reset check |
 |---|---|---|---|---|
@@ -543,8 +543,9 @@ same eleven.
 | ocn_regs | 22,046 | 72 | 16 | pass |
 | ocn_cpl | 29,571 | 49 | 15 | pass |
 | ocn_host_rd | 26,343 | 50 | 14 | pass |
+| ocn_qctx | 25,050 | 45 | 11 | pass |
 
-small/top_enable with the eleven netlists (177,226 cells) passes against
+small/top_enable with the twelve netlists (202,276 cells) passes against
 the reference model. The netlist checks of the other units were run on earlier
 RTL and have not been repeated on this tree. No traffic test has run on
 netlists, and make gate's reset check has not run to the end on the
@@ -795,9 +796,9 @@ or measured, or a weakness found by a test or by reading the RTL.
   check, and the list and fetch read slot counts must sit on boundaries of
   their own size, because the reorder RAM takes its bank address from the
   low bits of the host read ID. ocn_top checks both at elaboration.
-- make gate has been run on this tree's RTL only for the eleven units that
+- make gate has been run on this tree's RTL only for the twelve units that
   have been laid out, and its top-level check only with their netlists
-  (177,226 cells) and top_enable. Its reset check has not run to the end
+  (202,276 cells) and top_enable. Its reset check has not run to the end
   on the ocn_dma netlist (its Icarus compile was stopped at 3.0 GB after 18
   minutes on an earlier tree). All 18 netlists would need about 15 GB in
   Verilator, and no traffic test has run on netlists.
