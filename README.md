@@ -461,7 +461,11 @@ ocn_regs, ocn_host_rd, ocn_qctx and ocn_cpl were laid out for the first
 time, on commit 2052af7, whose RTL is this tree's. The first five passed at
 their first attempt (a first run of ocn_qctx was stopped in detailed
 routing to leave memory for ocn_host_rd, and the one in the table ran with
-5 threads instead of 2).
+5 threads instead of 2). A first layout of ocn_fw_if (42,273 cells after
+synthesis) stopped in clock tree synthesis: hold repair inserted 17,331
+buffers, most of them at register file data pins of its admin command
+queue, setup repair left -26.2 ps at o_rst_err_ctl, and detailed placement
+then failed to place the buffers.
 ocn_cpl routed every net with no DRC violation and met setup at both
 corners, but missed hold at BC by 4.4 ps at a data pin of the register
 file that holds its completion words.
@@ -494,8 +498,7 @@ ocn_host_wr (commit 6c99c43, -357.7 ps of WC setup on the MSI-X ready path
 that is now registered) and ocn_sqe_fetch (commit 33dd2bd, -5.1 ps of BC
 hold) failed.
 
-ocn_sgl, ocn_fw_if, ocn_cmd_parse, ocn_prp and ocn_tag_pool have not been
-laid out,
+ocn_sgl, ocn_cmd_parse, ocn_prp and ocn_tag_pool have not been laid out,
 and ocn_dma, at about 293,000 cells at these sizes, would need its
 submodules laid out one by one.
 
@@ -695,8 +698,11 @@ or measured, or a weakness found by a test or by reading the RTL.
   ocn_rst_err, ocn_be_if, ocn_host_wr, ocn_buf_axi, ocn_sqe_fetch,
   ocn_fetch_arb, ocn_intr, ocn_regs, ocn_host_rd and ocn_qctx, see Place
   and route). The first layout of ocn_cpl misses hold at BC by 4.4 ps at a
-  register file data pin (one attempt). ocn_sgl, ocn_fw_if, ocn_cmd_parse,
-  ocn_prp and ocn_tag_pool have not been laid out, and ocn_dma, at about 293,000 cells at these sizes,
+  register file data pin (one attempt). The first layout of ocn_fw_if
+  stopped in clock tree synthesis after 17,331 hold buffers, when detailed
+  placement failed, with -26.2 ps of setup left at o_rst_err_ctl (one
+  attempt). ocn_sgl, ocn_cmd_parse, ocn_prp and ocn_tag_pool have not been
+  laid out, and ocn_dma, at about 293,000 cells at these sizes,
   would need its submodules laid out one by one. ocn_buf_axi meets setup at
   WC by +65.9 ps and ocn_sqe_fetch by +69.7 ps, and ocn_sqe_fetch meets
   hold at BC by +1.1 ps.
