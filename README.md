@@ -896,23 +896,24 @@ or measured, or a weakness found by a test or by reading the RTL.
   top_coalescing_sweep, top_reset_admin_held and seeds 1, 9 and 17 of
   top_random_full, and the cause in the interrupt unit was not found.
 - The aggregation-time bound holds only while MSI-X writes are not held off
-  at the host port, as the interface specification defines it, so under
-  heavy write traffic few timers are checked. The interrupt unit keeps 4
-  decided MSI-X writes and sends one at a time, each behind the W beats of
-  every write granted before it, and its sweep slows and stops while they
-  wait. Issuing MSI-X AWs ahead of their W beats and keeping a write slot
-  for MSI-X would let the bound hold under load, and was not done.
-- The interface specification does not say in which cycle an invalid
-  doorbell's event counts as raised, so the reference model accepts an
-  event dropped while its type was disarmed when the rearm request comes
-  within 8 cycles of it.
+  at the host port, as the interface specification (Interrupts) defines it,
+  so under heavy write traffic few timers are checked.
+- The reference model takes an invalid doorbell's event as raised within 8
+  cycles of the handshake it sees for the doorbell write, the later of AW
+  and W. The interface specification (Ordering and collisions, event
+  rearm) lets it count as raised at any cycle from the W handshake to 16
+  cycles after the B response, so for a rearm request accepted later in
+  that span, where the outcome is free, the model takes the event as
+  dropped and would fail a block that sends it. The testbench firmware
+  rearms only after taking the event, so no test reaches the difference.
 - The reference model allows at most 2 data or CQE writes of a function to
   have their AW handshake more than 8 cycles after its reset or FLR
-  handshake, the latest start the specification allows. The specification
-  does not bound the start of a controller reset when several functions
-  clear CC.EN in the same cycles, where the model takes 8 cycles for each.
-  With the host write port as it is, no test reaches 2 such writes, so that
-  limit is shown only by the model's own cases.
+  handshake, the latest start the specification allows for a function
+  alone. When other functions clear CC.EN in the same cycles, the
+  specification allows a controller reset to start 8 cycles later for each
+  of them, which the model does not add, so there it is stricter than the
+  specification. With the host write port as it is, no test reaches 2 such
+  writes, so that limit is shown only by the model's own cases.
 - The BAR0 driver's stress mode is used by top_bar_stress and top_random_1
   to 3. top_random_full stays in the default mode (stress mode is its
   +BAR_STRESS option). In stress mode seed 6 failed on an earlier tree, on
