@@ -13,7 +13,8 @@ class tb_ocn_tests_ports extends tb_ocn_tests_bar;
   function bit owns_ports(string name);
     case (name)
       "top_sq_create_tags_held", "top_evt_hold_bar", "top_done_hold_sources", "top_flr_bar_edge",
-          "top_bar_reserved_window", "top_reset_between_edges":
+          "top_bar_reserved_window", "top_reset_between_edges", "top_done_hold_fw_full",
+          "top_done_hold_be_full", "top_done_hold_one_func", "top_done_hold_fw_long":
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -27,6 +28,10 @@ class tb_ocn_tests_ports extends tb_ocn_tests_bar;
       "top_flr_bar_edge": t_flr_bar_edge();
       "top_bar_reserved_window": t_bar_reserved_window();
       "top_reset_between_edges": t_reset_between_edges();
+      "top_done_hold_fw_full": t_done_hold_fw_full();
+      "top_done_hold_be_full": t_done_hold_be_full();
+      "top_done_hold_one_func": t_done_hold_one_func();
+      "top_done_hold_fw_long": t_done_hold_fw_long();
       default: tb_fail($sformatf("unknown test \"%s\"", name));
     endcase
   endtask
@@ -83,13 +88,31 @@ class tb_ocn_tests_ports extends tb_ocn_tests_bar;
     end
     foreach (taken[k]) begin
       baddr_t addr = admin_buf;
-      admin_buf += 32'h400;
-      for (int i = 0; i < 512; i++)
+      int length = admin_length(taken[k].sqe);
+      admin_buf += baddr_t'((length + 1023) / 1024 * 1024);
+      for (int i = 0; i < length; i++)
       env.bufm.sw_write(longint'(addr) + longint'(i), 8'(i * 5 + int'(taken[k].tag)));
-      env.fw.xfer_q.push_back(env.fw.make_xfer(taken[k].tag, DIR_B2H, 0, 512, 512, addr));
+      env.fw.xfer_q.push_back(env.fw.make_xfer(taken[k].tag, DIR_B2H, 0, length, length, addr));
       tags.push_back(taken[k].tag);
     end
   endtask
+
+  // Get Log Page moves NUMDL + 1 dwords, every other admin command 512 bytes
+  function int admin_length(logic [511:0] s);
+    return s[7:0] == 8'h02 ? 4 * (int'(s[351:336]) + 1) : 512;
+  endfunction
+
+  // a Get Log Page over as many pages as its length needs
+  function void log_post(int func, int length);
+    longint unsigned pages[$];
+    longint unsigned lists[$];
+    longint unsigned prp1;
+    longint unsigned prp2;
+    pages_for(0, length, pages);
+    make_prps(pages, 0, length, lists, prp1, prp2);
+    env.fw.manual = 1'b1;
+    env.sw.post(func, 0, sqe(8'h02, new_cid(), 0, prp1, prp2, 32'h1 | (length / 4 - 1) << 16));
+  endfunction
 
   // the completion of each admin command follows its done
   task automatic admin_complete(tag_t tags[$], int limit);
@@ -670,6 +693,166 @@ class tb_ocn_tests_ports extends tb_ocn_tests_bar;
     data_next = DATA_BASE + 64'h200_0000;
     bring_up(0);
     rw_and_wait(0, 1, 1, 1'b1, 0, 8);
+    finish();
+  endtask
+
+  // held done queues
+
+  localparam int HELD_WINDOW = 6000;
+
+  task automatic hold_setup(int count);
+    if (!$test$plusargs("WATCHDOG=")) env.watchdog = 100_000;
+    env.set_stall(0);
+    if (count > 1) split_funcs(count);
+    for (int f = 0; f < count; f++) up(f);
+    env.wait_idle();
+  endtask
+
+  // back-end dones of the listed commands, by the tags they were dispatched with
+  function int be_dones_of(int func, int cids[$]);
+    tag_t tags  [$];
+    int   n = 0;
+    foreach (env.be.cmd_log[i])
+    foreach (cids[k])
+    if (int'(env.be.cmd_log[i].func) == func && int'(env.be.cmd_log[i].sqe[31:16]) == cids[k])
+      tags.push_back(env.be.cmd_log[i].tag);
+    foreach (env.be.done_log[i]) foreach (tags[k]) if (env.be.done_log[i].tag == tags[k]) n++;
+    return n;
+  endfunction
+
+  task automatic wait_cqes(int func, int cids[$], int limit);
+    for (int n = 0; n < limit && cqes_of(func, 1, 1, cids) < cids.size() && !failed(); n++)
+      @(posedge env.sys.clk);
+  endtask
+
+  task automatic cqes_ok(int func, int cids[$]);
+    foreach (cids[i]) begin
+      tb_cqe e;
+      wait_cqe(func, 1, 1, cids[i], e, 40000);
+      if (e != null)
+        check(e.status == STATUS_OK, $sformatf(
+              "Read cid %0d of function %0d completed with 0x%04h", cids[i], func, e.status));
+    end
+  endtask
+
+  task automatic be_held_over(int funcs[$], int admin_func);
+    tag_t tags[$];
+    int cids[int][$];
+    int count = 12;
+    string sources = funcs.size() > 1 ? "functions 1 and 2" : $sformatf("function %0d", funcs[0]);
+    int done;
+    env.be.done_hold = 1'b1;
+    for (int i = 0; i < count; i++) begin
+      int func = funcs[i%funcs.size()];
+      cids[func].push_back(io(func, 1, 1'b0, 1));
+    end
+    for (int n = 0; n < 20000 && env.be.wait_cpl.size() < count && !failed(); n++)
+      @(posedge env.sys.clk);
+    env.cycles(3000);
+    check(env.be.vif.done_valid && env.be.xfer_q.size() == 0,
+          "no back-end done waiting after the Reads moved");
+
+    // admin data of another function, or of the same one, past them
+    admin_post(admin_func, 5);
+    admin_take(5, 20000, tags);
+    check(tags.size() == 5, $sformatf(
+          "%0d of 5 admin commands of function %0d reached firmware", tags.size(), admin_func));
+    for (int n = 0; n < HELD_WINDOW && dones_of(tags) < 5 && !failed(); n++) @(posedge env.sys.clk);
+    done = dones_of(tags);
+    check(done == 5, $sformatf(
+          "back end holding i_be_done_ready low over %0d Reads of %s: %0d of 5 admin transfers of function %0d had their done in %0d cycles, expected 5",
+          count,
+          sources,
+          done,
+          admin_func,
+          HELD_WINDOW
+          ));
+    check(failed() || env.be.vif.done_valid, "back-end done taken while held");
+
+    env.be.done_hold = 1'b0;
+    admin_complete(tags, 40000);
+    env.wait_idle();
+    foreach (cids[func]) cqes_ok(func, cids[func]);
+  endtask
+
+  task automatic t_done_hold_fw_full();
+    tag_t tags [$];
+    int   cids [$];
+    int   done;
+    hold_setup(3);
+
+    env.fw.done_hold = 1'b1;
+    admin_post(1, 6);
+    admin_post(2, 6);
+    admin_take(12, 20000, tags);
+    check(tags.size() == 12, $sformatf("%0d of 12 admin commands reached firmware", tags.size()));
+    fw_xfers_sent();
+    env.cycles(3000);
+    check(env.fw.vif.done_valid, "no firmware done waiting after the admin transfers");
+
+    // function 0 reads past them
+    for (int i = 0; i < 10; i++) cids.push_back(io(0, 1, 1'b0, 1));
+    wait_cqes(0, cids, HELD_WINDOW);
+    done = cqes_of(0, 1, 1, cids);
+    check(done == 10, $sformatf(
+          "firmware holding i_fw_done_ready low over 12 admin transfers of functions 1 and 2: %0d of 10 Reads of function 0 had their CQE and %0d their back-end done in %0d cycles, expected 10",
+          done,
+          be_dones_of(
+              0, cids
+          ),
+          HELD_WINDOW
+          ));
+    check(failed() || env.fw.vif.done_valid, "firmware done taken while held");
+
+    env.fw.done_hold = 1'b0;
+    admin_complete(tags, 40000);
+    env.wait_idle();
+    cqes_ok(0, cids);
+    finish();
+  endtask
+
+  task automatic t_done_hold_be_full();
+    hold_setup(3);
+    be_held_over('{1, 2}, 0);
+    finish();
+  endtask
+
+  task automatic t_done_hold_one_func();
+    hold_setup(1);
+    be_held_over('{0}, 0);
+    finish();
+  endtask
+
+  // Firmware transfers of 512 bytes to 8 KB move together with Reads of
+  // function 0 of 512 bytes to 4 KB, and firmware takes no done until every
+  // Read has its CQE or the window ends.
+  task automatic t_done_hold_fw_long();
+    tag_t tags [$];
+    int   cids [$];
+    int   done;
+    hold_setup(3);
+
+    env.fw.done_hold = 1'b1;
+    for (int f = 1; f <= 2; f++) for (int i = 0; i < 6; i++) log_post(f, 512 << (i % 5));
+    admin_take(12, 20000, tags);
+    check(tags.size() == 12, $sformatf("%0d of 12 admin commands reached firmware", tags.size()));
+    for (int i = 0; i < 10; i++) cids.push_back(io(0, 1, 1'b0, 1 << (i % 4)));
+    wait_cqes(0, cids, HELD_WINDOW);
+    done = cqes_of(0, 1, 1, cids);
+    check(done == 10, $sformatf(
+          "firmware holding i_fw_done_ready low over 12 admin transfers of 512 bytes to 8 KB of functions 1 and 2: %0d of 10 Reads of function 0 had their CQE and %0d their back-end done in %0d cycles, expected 10",
+          done,
+          be_dones_of(
+              0, cids
+          ),
+          HELD_WINDOW
+          ));
+    check(failed() || env.fw.vif.done_valid, "no firmware done waiting at the end of the window");
+
+    env.fw.done_hold = 1'b0;
+    admin_complete(tags, 40000);
+    env.wait_idle();
+    cqes_ok(0, cids);
     finish();
   endtask
 
