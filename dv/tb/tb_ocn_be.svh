@@ -85,6 +85,7 @@ class tb_be;
   int flush_count;
   longint cpl_count;
   longint xfer_count;
+  longint xfer_taken;
 
   function new(virtual tb_ocn_be_if vif, tb_axi_mem bufmem);
     this.vif = vif;
@@ -112,6 +113,7 @@ class tb_be;
     this.hold = '0;
     this.cpl_count = 0;
     this.xfer_count = 0;
+    this.xfer_taken = 0;
     this.held_count = 0;
     reset();
   endfunction
@@ -509,6 +511,8 @@ class tb_be;
       if (xfer_q[0].kind == XM_CPL) begin
         cpl_count++;
         cpl_cycle[int'(xfer_q[0].tag)] = cycle;
+      end else begin
+        xfer_taken++;
       end
       last_xfer_cycle = cycle;
       void'(xfer_q.pop_front());

@@ -14,7 +14,8 @@ class tb_ocn_tests_ports extends tb_ocn_tests_bar;
     case (name)
       "top_sq_create_tags_held", "top_evt_hold_bar", "top_done_hold_sources", "top_flr_bar_edge",
           "top_bar_reserved_window", "top_reset_between_edges", "top_done_hold_fw_full",
-          "top_done_hold_be_full", "top_done_hold_one_func", "top_done_hold_fw_long":
+          "top_done_hold_be_full", "top_done_hold_one_func", "top_done_hold_fw_long",
+          "top_done_hold_owed_limit":
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -32,6 +33,7 @@ class tb_ocn_tests_ports extends tb_ocn_tests_bar;
       "top_done_hold_be_full": t_done_hold_be_full();
       "top_done_hold_one_func": t_done_hold_one_func();
       "top_done_hold_fw_long": t_done_hold_fw_long();
+      "top_done_hold_owed_limit": t_done_hold_owed_limit();
       default: tb_fail($sformatf("unknown test \"%s\"", name));
     endcase
   endtask
@@ -853,6 +855,70 @@ class tb_ocn_tests_ports extends tb_ocn_tests_bar;
     admin_complete(tags, 40000);
     env.wait_idle();
     cqes_ok(0, cids);
+    finish();
+  endtask
+
+  // The back end holds its dones over more Reads than the block may owe it.
+  // Its queue must stop within two messages of the limit, and firmware
+  // transfers must still end.
+  task automatic t_done_hold_owed_limit();
+    int owed_limit = NUM_TAG < 256 ? NUM_TAG : 256;
+    int count = owed_limit + 8;
+    int func = virt_en ? 1 : 0;
+    int cids[$];
+    tag_t tags[$];
+    longint taken;
+    int done;
+    if (!$test$plusargs("WATCHDOG=")) env.watchdog = 200_000;
+    env.set_stall(0);
+    if (virt_en) begin
+      split_funcs(2);
+      up(0);
+    end
+    up(func, 512, 512);
+    env.wait_idle();
+
+    env.be.done_hold = 1'b1;
+    taken = env.be.xfer_taken;
+    for (int i = 0; i < count; i++) cids.push_back(io(func, 1, 1'b0, 1, 1'b0));
+    void'(env.sw.ring_sq(func, 1));
+    for (int n = 0; n < 40000 && env.be.wait_cpl.size() < count && !failed(); n++)
+      @(posedge env.sys.clk);
+    check(
+        env.be.wait_cpl.size() == count, $sformatf(
+        "%0d of %0d Reads of function %0d reached the back end", env.be.wait_cpl.size(), count, func
+        ));
+    for (int n = 0; n < 40000 && env.cycle - env.be.last_xfer_cycle < 2000 && !failed(); n++)
+      @(posedge env.sys.clk);
+    taken = env.be.xfer_taken - taken;
+    $display("tb: %0d of %0d transfer requests taken with back-end dones held", taken, count);
+    check(taken <= owed_limit + 2, $sformatf(
+          "back end holding i_be_done_ready low: %0d transfer requests of function %0d taken, expected at most %0d",
+          taken,
+          func,
+          owed_limit + 2
+          ));
+    check(env.be.vif.done_valid, "no back-end done waiting after the Reads moved");
+
+    // firmware transfers past the full owed count
+    admin_post(0, 5);
+    admin_take(5, 20000, tags);
+    check(tags.size() == 5, $sformatf(
+          "%0d of 5 admin commands of function 0 reached firmware", tags.size()));
+    for (int n = 0; n < HELD_WINDOW && dones_of(tags) < 5 && !failed(); n++) @(posedge env.sys.clk);
+    done = dones_of(tags);
+    check(done == 5, $sformatf(
+          "back end holding i_be_done_ready low with %0d dones owed: %0d of 5 admin transfers of function 0 had their done in %0d cycles, expected 5",
+          taken,
+          done,
+          HELD_WINDOW
+          ));
+    check(failed() || env.be.vif.done_valid, "back-end done taken while held");
+
+    env.be.done_hold = 1'b0;
+    admin_complete(tags, 40000);
+    env.wait_idle();
+    cqes_ok(func, cids);
     finish();
   endtask
 
