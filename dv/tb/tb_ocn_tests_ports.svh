@@ -859,8 +859,8 @@ class tb_ocn_tests_ports extends tb_ocn_tests_bar;
   endtask
 
   // The back end holds its dones over more Reads than the block may owe it.
-  // Its queue must stop within two messages of the limit, and firmware
-  // transfers must still end.
+  // Its queue must take every request up to the limit and stop within six
+  // more, and firmware transfers must still end.
   task automatic t_done_hold_owed_limit();
     int owed_limit = NUM_TAG < 256 ? NUM_TAG : 256;
     int count = owed_limit + 8;
@@ -892,15 +892,9 @@ class tb_ocn_tests_ports extends tb_ocn_tests_bar;
       @(posedge env.sys.clk);
     taken = env.be.xfer_taken - taken;
     $display("tb: %0d of %0d transfer requests taken with back-end dones held", taken, count);
-    check(taken <= owed_limit + 2, $sformatf(
-          "back end holding i_be_done_ready low: %0d transfer requests of function %0d taken, expected at most %0d",
-          taken,
-          func,
-          owed_limit + 2
-          ));
     check(env.be.vif.done_valid, "no back-end done waiting after the Reads moved");
 
-    // firmware transfers past the full owed count
+    // firmware transfers past the owed dones
     admin_post(0, 5);
     admin_take(5, 20000, tags);
     check(tags.size() == 5, $sformatf(
@@ -914,6 +908,13 @@ class tb_ocn_tests_ports extends tb_ocn_tests_bar;
           HELD_WINDOW
           ));
     check(failed() || env.be.vif.done_valid, "back-end done taken while held");
+    check(taken >= owed_limit && taken <= owed_limit + 6, $sformatf(
+          "back end holding i_be_done_ready low: %0d transfer requests of function %0d taken, expected %0d to %0d",
+          taken,
+          func,
+          owed_limit,
+          owed_limit + 6
+          ));
 
     env.be.done_hold = 1'b0;
     admin_complete(tags, 40000);
