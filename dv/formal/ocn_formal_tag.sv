@@ -233,11 +233,10 @@ module ocn_formal_tag
     end
   end
 
-  // a transfer end is admitted with the source that owns its tag, so it had
-  // room in the done queue it pushes
+  // a transfer end waits for completion room and allocations only
   always_comb begin
-    if (i_rst_n && dut.p3_valid_r && dut.p3_r.kind == EV_END) begin
-      assert (dut.p3_r.from_fw == dut.cur.admin);
+    if (i_rst_n && dut.u_intake.end_valid && dut.room.cpl && !i_tag_alloc_valid) begin
+      assert (dut.u_intake.src_pick_valid);
     end
   end
 

@@ -90,13 +90,11 @@ cpl_release_t rel_out;
 cpl_release_t rel_skid;
 xfer_end_t end_out;
 xfer_end_t end_skid;
-xfer_end_t end_look;
 
 assign rel_out = dut.u_intake.u_rel_skid.out_data_r;
 assign rel_skid = dut.u_intake.u_rel_skid.skid_data_r;
 assign end_out = dut.u_intake.u_end_skid.out_data_r;
 assign end_skid = dut.u_intake.u_end_skid.skid_data_r;
-assign end_look = dut.u_intake.end_look_r;
 
 always_comb begin
   cpl_pushers = 4'(dut.p4_cpl_r);
@@ -131,9 +129,6 @@ always_comb begin
       end_fly[t] = end_fly[t] + 1'b1;
     end
     if (dut.u_intake.u_end_skid.skid_valid_r && end_skid.tag == tag_t'(t)) begin
-      end_fly[t] = end_fly[t] + 1'b1;
-    end
-    if (dut.u_intake.end_look_valid_r && end_look.tag == tag_t'(t)) begin
       end_fly[t] = end_fly[t] + 1'b1;
     end
 
@@ -370,7 +365,6 @@ always_comb begin
     if (dut.p1_valid_r) begin
       assert (dut.p1_state_tag_r == dut.p1_r.tag && dut.p1_info_tag_r == dut.p1_r.tag);
       assert (dut.p1_words_tag_r == dut.p1_r.tag && dut.p1_ctx_tag_r == dut.p1_r.tag);
-      assert (dut.p1_owner_tag_r == dut.p1_r.tag);
     end
     if (dut.p3_valid_r) begin
       assert (dut.p3_words_tag_r == dut.p3_r.tag);
@@ -396,27 +390,6 @@ always_comb begin
       assert (state_ctl(dut.u_state_ram.g_flop.mem[dut.hist2_tag_r]) == state_ctl(dut.hist2_state_r));
     end
 
-    // source of a tag's transfers, written at allocation and read by its ends
-    if (dut.p2_valid_r && dut.p2_r.kind == EV_ALLOC) begin
-      assert (dut.u_intake.u_owner_ram.g_flop.mem[dut.p2_r.tag] == dut.p2_info_r.cpl.admin);
-    end
-    if (dut.p3_valid_r && dut.p3_r.kind == EV_ALLOC) begin
-      assert (dut.u_intake.u_owner_ram.g_flop.mem[dut.p3_r.tag] == dut.p3_info_r.cpl.admin);
-    end
-    for (int t = 0; t < NUM_TAG; t++) begin
-      if ((TAG_W + 1)'(t) < dut.alloc_mark && alloc_fly[t] == '0
-          && eff_state[t].phase != PH_FREE) begin
-        assert (dut.u_intake.u_owner_ram.g_flop.mem[t] == eff_state[t].admin);
-      end
-    end
-    if (dut.u_intake.end_look_valid_r) begin
-      assert (dut.u_intake.end_fw == eff_state[end_look.tag].admin);
-    end
-    for (int st = 0; st < 3; st++) begin
-      if (stage_valid[st] && stage_event[st].kind == EV_END) begin
-        assert (stage_event[st].from_fw == eff_state[stage_event[st].tag].admin);
-      end
-    end
     if (dut.p2_valid_r && dut.p2_r.kind != EV_QB && !dut.p2_fwd1 && !dut.p2_fwd2) begin
       assert (state_ctl(dut.p2_fwd3 ? dut.hist2_state_r : dut.state_ram)
           == state_ctl(dut.u_state_ram.g_flop.mem[dut.p2_r.tag]));

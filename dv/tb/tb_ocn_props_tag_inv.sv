@@ -95,9 +95,7 @@ module tb_ocn_props_tag_inv
     input logic                                   end_out_valid,
     input xfer_end_t                              end_out,
     input logic                                   end_skid_valid,
-    input xfer_end_t                              end_skid,
-    input logic                                   end_look_valid,
-    input xfer_end_t                              end_look
+    input xfer_end_t                              end_skid
 );
 
   localparam int PTR_W = $clog2(OUT_DEPTH);
@@ -242,8 +240,7 @@ module tb_ocn_props_tag_inv
     ) + int'(rel_out_valid && rel_out.tag == t) + int'(rel_skid_valid && rel_skid.tag == t);
     int end_fly = stage_count(
         t, EV_END
-    ) + int'(end_out_valid && end_out.tag == t) + int'(end_skid_valid && end_skid.tag == t) +
-        int'(end_look_valid && end_look.tag == t);
+    ) + int'(end_out_valid && end_out.tag == t) + int'(end_skid_valid && end_skid.tag == t);
     int alloc_fly = stage_count(t, EV_ALLOC);
     int cpl_n = cpl_occ(t);
     int moves = xfer_occ(t) + int'(moving_r[t]) + end_fly;
@@ -509,7 +506,5 @@ bind ocn_tag_pool tb_ocn_props_tag_inv #(
     .end_out_valid      (u_intake.u_end_skid.out_valid_r),
     .end_out            (u_intake.u_end_skid.out_data_r),
     .end_skid_valid     (u_intake.u_end_skid.skid_valid_r),
-    .end_skid           (u_intake.u_end_skid.skid_data_r),
-    .end_look_valid     (u_intake.end_look_valid_r),
-    .end_look           (u_intake.end_look_r)
+    .end_skid           (u_intake.u_end_skid.skid_data_r)
 );

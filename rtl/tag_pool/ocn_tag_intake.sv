@@ -8,11 +8,6 @@ module ocn_tag_intake
     // output queues with room for the events in flight
     input room_t i_room,
 
-    // source of each tag's transfers, written at allocation
-    input logic i_owner_wr_valid,
-    input tag_t i_owner_wr_tag,
-    input logic i_owner_wr_fw,
-
     // allocations from the parser
     input  logic       i_tag_alloc_valid,
     output logic       o_tag_alloc_ready,
@@ -75,14 +70,8 @@ module ocn_tag_intake
   qbcast_t                  qb_msg;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                     end_load;
-  logic                     end_take;
-  logic                     end_look_valid_r;
-  xfer_end_t                end_look_r;
-  logic                     end_fw;
   logic                     fw_room;
   logic                     be_room;
-  logic                     end_room;
 
   logic         [SRC_N-1:0] src_req;
   logic                     src_pick_valid;
@@ -170,47 +159,14 @@ module ocn_tag_intake
     end
   end
 
-  // Transfer ends carry no source, so each end looks up the source of its tag
-  // before it competes, to need room only in that source's done queue.
-  assign end_take  = src_go && src_grant[SRC_END];
-  assign end_load  = end_valid && (!end_look_valid_r || end_take);
-  assign end_ready = end_load;
-
-  ocn_ram_1r1w #(
-      .WIDTH(1),
-      .DEPTH(NUM_TAG)
-  ) u_owner_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (i_owner_wr_valid),
-      .i_wr_addr(i_owner_wr_tag),
-      .i_wr_data(i_owner_wr_fw),
-      .i_rd_en  (end_load),
-      .i_rd_addr(end_msg.tag),
-      .o_rd_data(end_fw)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      end_look_valid_r <= 1'b0;
-    end else if (end_load) begin
-      end_look_valid_r <= 1'b1;
-    end else if (end_take) begin
-      end_look_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (end_load) begin
-      end_look_r <= end_msg;
-    end
-  end
-
-  // room in the queues each event can push
+  // Room in the queues each event can push. A transfer end needs only
+  // completion room, because its done was counted against its source when the
+  // request was admitted. Ends of both sources share one input, so an end that
+  // waited for a held done queue would stop the other source's ends.
   assign fw_room = (fw_msg.kind == XM_XFER) ? i_room.xfer && i_room.fw_done
       : i_room.cpl && i_room.evt;
   assign be_room = (be_msg.kind == XM_XFER) ? i_room.xfer && i_room.be_done
       : i_room.cpl && i_room.evt;
-  assign end_room = i_room.cpl && (end_fw ? i_room.fw_done : i_room.be_done);
 
   // A waiting SQ create goes ahead of allocations. Its count clear would
   // otherwise erase the count of an allocation of the new SQ taken first.
@@ -229,7 +185,7 @@ module ocn_tag_intake
   assign msg_open = !i_tag_alloc_valid;
   assign src_req[SRC_FW] = fw_valid && fw_room && msg_open;
   assign src_req[SRC_BE] = be_valid && be_room && msg_open;
-  assign src_req[SRC_END] = end_look_valid_r && end_room && msg_open;
+  assign src_req[SRC_END] = end_valid && i_room.cpl && msg_open;
   assign src_req[SRC_REL] = rel_valid && !alloc_go;
   assign src_req[SRC_QB] = qb_create;
 
@@ -248,6 +204,7 @@ module ocn_tag_intake
   assign src_go = src_pick_valid;
   assign fw_ready = src_go && src_grant[SRC_FW];
   assign be_ready = src_go && src_grant[SRC_BE];
+  assign end_ready = src_go && src_grant[SRC_END];
   assign rel_ready = src_go && src_grant[SRC_REL];
   // other broadcasts carry nothing for the tag pool
   assign qb_ready = (src_go && src_grant[SRC_QB]) || (qb_valid && qb_msg.kind != QB_SQ_CREATE);
@@ -290,10 +247,9 @@ module ocn_tag_intake
         end
         SRC_END: begin
           o_event.kind = EV_END;
-          o_event.tag = end_look_r.tag;
-          o_event.from_fw = end_fw;
-          o_event.code = end_look_r.code;
-          o_event.status = end_look_r.status;
+          o_event.tag = end_msg.tag;
+          o_event.code = end_msg.code;
+          o_event.status = end_msg.status;
         end
         SRC_REL: begin
           o_event.kind = EV_REL;
@@ -334,9 +290,11 @@ module ocn_tag_intake
       alloc_go && i_tag_alloc.kind == TA_ERROR |-> i_room.cpl)
   else $error("ocn_tag_intake: error allocation admitted without completion room");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      src_go && src_grant[SRC_END] |-> i_room.cpl && (o_event.from_fw ? i_room.fw_done
-      : i_room.be_done))
-  else $error("ocn_tag_intake: transfer end admitted without room");
+      src_go && src_grant[SRC_END] |-> i_room.cpl)
+  else $error("ocn_tag_intake: transfer end admitted without completion room");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      end_valid && i_room.cpl && !i_tag_alloc_valid |-> src_pick_valid)
+  else $error("ocn_tag_intake: transfer end refused with completion room");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       src_go && (src_grant[SRC_FW] || src_grant[SRC_BE]) |-> (o_event.kind == EV_XFER
       ? i_room.xfer && (o_event.from_fw ? i_room.fw_done : i_room.be_done)

@@ -82,8 +82,14 @@ module ocn_tag_pool
 
   // admission
   logic         [OUT_COUNT_W-1:0] xfer_count;
-  logic         [OUT_COUNT_W-1:0] fw_done_count;
-  logic         [OUT_COUNT_W-1:0] be_done_count;
+  logic         [     OWED_W-1:0] fw_done_count;
+  logic         [     OWED_W-1:0] be_done_count;
+  logic         [     OWED_W-1:0] fw_owed_r;
+  logic         [     OWED_W-1:0] be_owed_r;
+  logic                           fw_owed_up;
+  logic                           be_owed_up;
+  logic                           fw_owed_down;
+  logic                           be_owed_down;
   logic         [OUT_COUNT_W-1:0] cpl_count;
   logic         [OUT_COUNT_W-1:0] evt_count;
   room_t                          room;
@@ -101,7 +107,6 @@ module ocn_tag_pool
   tag_t                           p1_info_tag_r;
   tag_t                           p1_words_tag_r;
   tag_t                           p1_ctx_tag_r;
-  tag_t                           p1_owner_tag_r;
   tag_info_t                      p1_info_r;
   tag_cmd_ctx_t                   p1_cmd_r;
   logic                           p1_count_inc_r;
@@ -211,12 +216,13 @@ module ocn_tag_pool
   logic                           cpl_in_ready;
   logic                           evt_in_ready;
 
-  // admission: each output queue keeps room for every event in flight, and
-  // an event needs room only in the queues it can push
+  // Admission. Each output queue keeps room for every event in flight, and an
+  // event needs room only in the queues it can push. A request is counted
+  // from stage 1, so the one admitted in the cycle before is not counted yet.
   assign room = '{
           xfer: xfer_count <= OUT_COUNT_W'(OUT_DEPTH - OUT_ROOM),
-          fw_done: fw_done_count <= OUT_COUNT_W'(OUT_DEPTH - OUT_ROOM),
-          be_done: be_done_count <= OUT_COUNT_W'(OUT_DEPTH - OUT_ROOM),
+          fw_done: fw_owed_r < OWED_W'(DONE_DEPTH - 1),
+          be_done: be_owed_r < OWED_W'(DONE_DEPTH - 1),
           cpl: cpl_count <= OUT_COUNT_W'(OUT_DEPTH - OUT_ROOM),
           evt: evt_count <= OUT_COUNT_W'(OUT_DEPTH - OUT_ROOM)
       };
@@ -225,9 +231,6 @@ module ocn_tag_pool
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_room             (room),
-      .i_owner_wr_valid   (p1_valid_r && p1_r.kind == EV_ALLOC),
-      .i_owner_wr_tag     (p1_owner_tag_r),
-      .i_owner_wr_fw      (p1_info_r.cpl.admin),
       .i_tag_alloc_valid  (i_tag_alloc_valid),
       .o_tag_alloc_ready  (o_tag_alloc_ready),
       .i_tag_alloc        (i_tag_alloc),
@@ -282,7 +285,6 @@ module ocn_tag_pool
       p1_info_tag_r  <= a_event.tag;
       p1_words_tag_r <= a_event.tag;
       p1_ctx_tag_r   <= a_event.tag;
-      p1_owner_tag_r <= a_event.tag;
     end
   end
 
@@ -577,9 +579,25 @@ module ocn_tag_pool
       .o_count    (xfer_count)
   );
 
-  ocn_fifo #(
+  // dones owed to each source
+  assign fw_owed_up   = p1_valid_r && p1_r.kind == EV_XFER && p1_r.from_fw;
+  assign be_owed_up   = p1_valid_r && p1_r.kind == EV_XFER && !p1_r.from_fw;
+  assign fw_owed_down = o_fw_done_valid && i_fw_done_ready;
+  assign be_owed_down = o_be_done_valid && i_be_done_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fw_owed_r <= '0;
+      be_owed_r <= '0;
+    end else begin
+      fw_owed_r <= fw_owed_r + OWED_W'(fw_owed_up) - OWED_W'(fw_owed_down);
+      be_owed_r <= be_owed_r + OWED_W'(be_owed_up) - OWED_W'(be_owed_down);
+    end
+  end
+
+  ocn_fifo_ram #(
       .WIDTH($bits(xfer_done_t)),
-      .DEPTH(OUT_DEPTH)
+      .DEPTH(DONE_DEPTH)
   ) u_fw_done_fifo (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -592,9 +610,9 @@ module ocn_tag_pool
       .o_count    (fw_done_count)
   );
 
-  ocn_fifo #(
+  ocn_fifo_ram #(
       .WIDTH($bits(xfer_done_t)),
-      .DEPTH(OUT_DEPTH)
+      .DEPTH(DONE_DEPTH)
   ) u_be_done_fifo (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -681,6 +699,15 @@ module ocn_tag_pool
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       p4_done_r |-> (p4_done_fw_r ? fw_done_in_ready : be_done_in_ready))
   else $error("ocn_tag_pool: done queue overflow");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fw_owed_r <= OWED_W'(DONE_DEPTH) && be_owed_r <= OWED_W'(DONE_DEPTH))
+  else $error("ocn_tag_pool: more dones owed than the done queue holds");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fw_done_count <= fw_owed_r && be_done_count <= be_owed_r)
+  else $error("ocn_tag_pool: done queued that was never owed");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(fw_owed_r == '0 && fw_owed_down) && !(be_owed_r == '0 && be_owed_down))
+  else $error("ocn_tag_pool: owed count underflow");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p4_cpl_r |-> cpl_in_ready)
   else $error("ocn_tag_pool: completion queue overflow");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p4_evt_r |-> evt_in_ready)

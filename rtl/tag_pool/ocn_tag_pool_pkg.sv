@@ -6,6 +6,12 @@ package ocn_tag_pool_pkg;
   localparam int LEN_PARTS = 4;
   localparam int LEN_PART_W = 7;
 
+  // Each done queue holds every done its source can be owed, counted from the
+  // admission of the request. A transfer end therefore never waits for done
+  // room, and a source that holds its dones stops only its own requests.
+  localparam int DONE_DEPTH = (NUM_TAG < 256) ? NUM_TAG : 256;
+  localparam int OWED_W = $clog2(DONE_DEPTH + 1);
+
   typedef enum logic [2:0] {
     PH_FREE  = 3'd0,
     PH_DISP  = 3'd1,

@@ -237,9 +237,6 @@ module ocn_tag_step
       && i_cur.active)
   else $error("ocn_tag_step: transfer end for a tag without an active transfer");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && i_event.kind == EV_END |-> i_event.from_fw == i_cur.admin)
-  else $error("ocn_tag_step: transfer end admitted for the wrong source");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && i_event.kind == EV_REL |-> i_cur.phase == PH_DONE || i_cur.phase == PH_HWCPL)
   else $error("ocn_tag_step: release of a tag without a completion");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

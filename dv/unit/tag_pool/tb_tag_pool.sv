@@ -8,6 +8,8 @@ module tb_tag_pool;
   localparam longint WATCHDOG = 600_000;
   localparam int MAX_IN_FLIGHT = 40;
   localparam int MAX_PIECES = 4;
+  // dones a source can be owed before its queue is held back
+  localparam int DONE_LIMIT = (NUM_TAG < 256) ? NUM_TAG : 256;
 
   typedef enum int {
     M_FREE,
@@ -243,6 +245,8 @@ module tb_tag_pool;
   int                       n_drop = 0;
   int                       n_hwcpl = 0;
   int                       n_ctx_checks = 0;
+  int                       n_fw_taken = 0;
+  int                       n_be_taken = 0;
   logic                     rst_window = 1'b0;
   logic                     focus_on = 1'b0;
   int                       focus_k = 0;
@@ -878,10 +882,12 @@ module tb_tag_pool;
         if (tag_alloc.kind == TA_DROP) in_flight--;
       end
       if (fw_xfer_valid && fw_xfer_ready) begin
+        n_fw_taken++;
         if (fw_xfer.kind == XM_XFER) model_req(1'b1, fw_xfer);
         else model_cpl(1'b1, fw_xfer);
       end
       if (be_xfer_valid && be_xfer_ready) begin
+        n_be_taken++;
         if (be_xfer.kind == XM_XFER) model_req(1'b0, be_xfer);
         else model_cpl(1'b0, be_xfer);
       end
@@ -1264,8 +1270,8 @@ module tb_tag_pool;
     q = io_qidx(used_func(focus_k), 0);
 
     hold_fw_done = 1'b1;
-    fill_done(1'b1, 6);
-    wait_cycles(100);
+    fill_done(1'b1, DONE_LIMIT + 8);
+    wait_cycles(2 * DONE_LIMIT + 100);
     hold_alloc = 1'b1;
     cmds_left  = 1;
     wait_alloc_ready();
@@ -1311,8 +1317,8 @@ module tb_tag_pool;
     hold_be_done = be_done_held;
     hold_evt = evt_held;
     if (evt_held) fill_evt(4);
-    else fill_done(fw_done_held, 6);
-    wait_cycles(100);
+    else fill_done(fw_done_held, DONE_LIMIT + 8);
+    wait_cycles(2 * DONE_LIMIT + 100);
 
     hold_cpl = 1'b1;
     clean = 1'b1;
@@ -1328,6 +1334,71 @@ module tb_tag_pool;
     hold_cpl = 1'b0;
     clean = 1'b0;
     cmd_source = CMD_ANY;
+    wait_drained();
+  endtask
+
+  function automatic logic source_settled(logic is_fw);
+    if (cmds_left != 0 || alloc_q.size() != 0 || tag_alloc_valid) return 1'b0;
+    if (is_fw && (fw_q.size() != 0 || fw_xfer_valid)) return 1'b0;
+    if (!is_fw && (be_q.size() != 0 || be_xfer_valid)) return 1'b0;
+    foreach (live_tags[i]) begin
+      tag_t t = live_tags[i];
+      if (s_fw[t] == is_fw && (s_step[t] < s_pieces[t] || s_wait[t] != 0)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Transfers of one source are admitted and then end while that source holds
+  // its done queue. Their ends share the end input with the other source, whose
+  // transfers must still be admitted and end.
+  task automatic held_ends_case(string name, logic held_fw);
+    longint deadline;
+    $display("phase %s", name);
+    wait_drained();
+    bp_level = 0;
+    hold_fw_done = held_fw;
+    hold_be_done = !held_fw;
+    hold_cpl = 1'b1;
+    clean = 1'b1;
+    cmd_source = held_fw ? CMD_FW : CMD_BE;
+    cmds_left = 12;
+    while (cmds_left > 0) @(posedge clk);
+    wait_cycles(300);
+
+    cmd_source = held_fw ? CMD_BE : CMD_FW;
+    cmds_left = 10;
+    deadline = cycle + 3000;
+    while (!source_settled(!held_fw) && cycle < deadline) @(posedge clk);
+    if (!source_settled(!held_fw)) fail($sformatf("%s: transfers of the other source stopped", name));
+    if (end_q.size() != 0 || xfer_end_valid) fail($sformatf("%s: transfer ends not taken", name));
+    cmds_left = 0;
+    hold_fw_done = 1'b0;
+    hold_be_done = 1'b0;
+    hold_cpl = 1'b0;
+    clean = 1'b0;
+    cmd_source = CMD_ANY;
+    wait_drained();
+  endtask
+
+  // A source that holds its done queue has at least DONE_LIMIT requests taken,
+  // and its queue is held back after at most two more.
+  task automatic owed_limit_case(string name, logic held_fw);
+    int start;
+    int taken;
+    $display("phase %s", name);
+    wait_drained();
+    bp_level = 0;
+    hold_fw_done = held_fw;
+    hold_be_done = !held_fw;
+    start = held_fw ? n_fw_taken : n_be_taken;
+    fill_done(held_fw, DONE_LIMIT + 8);
+    wait_cycles(2 * DONE_LIMIT + 200);
+    taken = (held_fw ? n_fw_taken : n_be_taken) - start;
+    if (taken < DONE_LIMIT || taken > DONE_LIMIT + 2) begin
+      fail($sformatf("%s: %0d requests taken with %0d dones held", name, taken, DONE_LIMIT));
+    end
+    hold_fw_done = 1'b0;
+    hold_be_done = 1'b0;
     wait_drained();
   endtask
 
@@ -1382,6 +1453,10 @@ module tb_tag_pool;
     isolation_case("firmware done queue held", 1'b1, 1'b0, 1'b0, CMD_BE);
     isolation_case("back-end done queue held", 1'b0, 1'b1, 1'b0, CMD_FW);
     isolation_case("event queue held", 1'b0, 1'b0, 1'b1, CMD_ANY);
+    held_ends_case("firmware ends behind its held done queue", 1'b1);
+    held_ends_case("back-end ends behind its held done queue", 1'b0);
+    owed_limit_case("firmware owed dones at the limit", 1'b1);
+    owed_limit_case("back-end owed dones at the limit", 1'b0);
     held_checkpoint(30);
     reset_window();
     traffic(1500, 1, "light back-pressure");
