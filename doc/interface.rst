@@ -1235,6 +1235,15 @@ Each transfer request gets exactly one done on the done queue of its source
 (``o_fw_done`` or ``o_be_done``). Dones of different tags may come in any
 order.
 
+A source may hold its done queue. The block owes a source one done for each
+transfer request that it has taken from that source and whose done the
+source has not yet taken. Once it owes a source 256 dones (NUM_TAG when that
+is smaller, so 64 in the reduced build), it takes at most two more messages
+of that source's transfer and completion queue until the source takes a
+done. Owed dones hold back nothing else. The other source's transfers are
+admitted, moved and ended, and its dones are sent, whatever the held source
+does.
+
 .. list-table:: ``xfer_done_t`` (29 bits)
    :header-rows: 1
    :widths: 12 12 76

@@ -507,26 +507,43 @@ length and direction word read by the ``cmd_ctx`` lookup is cut into four
 RAMs of at most 7 bits. Each folds eight tags into a macro row, so a lane
 of its write mask drives 28 macro pins.
 
-The pool has five output queues of 8 entries (``xfer``, ``fw_done``,
-``be_done``, ``cpl_req`` and the event queue). An event is admitted only
-while each queue that it can push has room for every event in flight, so a
-queue held by its consumer stops only the events that can push it.
+The pool has three output queues of 8 entries (``xfer``, ``cpl_req`` and
+the event queue) and a done queue for each source (``fw_done`` and
+``be_done``). An event is admitted only while each queue that it can push
+has room for every event in flight, so a queue held by its consumer stops
+only the events that can push it.
+
+Each done queue is 256 entries deep (``DONE_DEPTH``, or ``NUM_TAG`` when
+that is smaller) and sits behind the RAM wrapper. The pool counts the dones
+it owes each source. The count rises when a transfer request of that source
+reaches stage 1 and falls when a done leaves its queue. Every transfer
+request yields exactly one done, either at once (reject, abort or recorded
+error) or at the end of its transfer, and the done goes to the source that
+sent the request. A request is admitted only while the count of its source
+is below ``DONE_DEPTH - 1``, which leaves a place for the request admitted
+in the cycle before, still on its way to stage 1. The queue therefore always
+has room for the done of every request admitted, and a transfer end needs
+no done room at all. This matters because the ends of both sources come on
+one input from the data mover, in write response order. An end that waited
+for a held done queue would stop every end behind it, and with them the
+write responses of its direction. A source that holds its done queue holds
+back only its own transfer and completion queue. The performance tests
+peak at 125 owed dones of the back end, well inside the depth.
 
 ================================  ==========================================
 Event                             Needs room in
 ================================  ==========================================
 allocation with an error status   ``cpl_req``
 other allocation                  none
-transfer request                  ``xfer`` and the done queue of its source
+transfer request                  ``xfer`` and the done queue of its source,
+                                  by the owed count
 completion                        ``cpl_req`` and the event queue
-transfer end                      ``cpl_req`` and the done queue of its tag
+transfer end                      ``cpl_req``
 release                           none
 SQ create broadcast               none
 ================================  ==========================================
 
-A transfer end does not name its source, so it reads the source of its tag
-from a one-bit RAM written at allocation, in a register stage ahead of
-admission. A completion needs room in the event queue because it raises
+A completion needs room in the event queue because it raises
 ``EVT_STRAY_CPL`` when its tag is not dispatched to its source, which is
 known only in stage 3.
 
