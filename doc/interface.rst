@@ -1237,10 +1237,12 @@ order.
 
 A source may hold its done queue. The block owes a source one done for each
 transfer request that it has taken from that source and whose done the
-source has not yet taken. Once it owes a source 256 dones (NUM_TAG when that
-is smaller, so 64 in the reduced build), it takes at most two more messages
-of that source's transfer and completion queue until the source takes a
-done. Owed dones hold back nothing else. The other source's transfers are
+source has not yet taken. While it owes a source fewer than 256 dones
+(NUM_TAG when that is smaller, so 64 in the reduced build), owed dones never
+hold back that source's transfer and completion queue. Once it owes 256, it
+takes at most six more transfer requests of that source until the source
+takes a done, and the messages behind a request that waits wait with it.
+Owed dones hold back nothing else. The other source's transfers are
 admitted, moved and ended, and its dones are sent, whatever the held source
 does.
 

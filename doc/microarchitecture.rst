@@ -519,16 +519,20 @@ it owes each source. The count rises when a transfer request of that source
 reaches stage 1 and falls when a done leaves its queue. Every transfer
 request yields exactly one done, either at once (reject, abort or recorded
 error) or at the end of its transfer, and the done goes to the source that
-sent the request. A request is admitted only while the count of its source
-is below ``DONE_DEPTH - 1``, which leaves a place for the request admitted
-in the cycle before, still on its way to stage 1. The queue therefore always
+sent the request. A request is admitted only while the count of its source,
+with a request of that source still in stage 1 added, is below
+``DONE_DEPTH``. The queue therefore always
 has room for the done of every request admitted, and a transfer end needs
 no done room at all. This matters because the ends of both sources come on
 one input from the data mover, in write response order. An end that waited
 for a held done queue would stop every end behind it, and with them the
 write responses of its direction. A source that holds its done queue holds
 back only its own transfer and completion queue. The performance tests
-peak at 125 owed dones of the back end, well inside the depth.
+peak at 125 owed dones of the back end, well inside the depth. Skid
+buffers in the pool input and in ``ocn_fw_if`` or ``ocn_be_if`` hold up to
+four requests of a source, and the interface unit up to two of its dones,
+so at the ports a source can have up to six more dones owed than the pool
+counts.
 
 ================================  ==========================================
 Event                             Needs room in

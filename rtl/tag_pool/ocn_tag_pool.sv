@@ -90,6 +90,8 @@ module ocn_tag_pool
   logic                           be_owed_up;
   logic                           fw_owed_down;
   logic                           be_owed_down;
+  logic                           fw_done_room;
+  logic                           be_done_room;
   logic         [OUT_COUNT_W-1:0] cpl_count;
   logic         [OUT_COUNT_W-1:0] evt_count;
   room_t                          room;
@@ -217,12 +219,16 @@ module ocn_tag_pool
   logic                           evt_in_ready;
 
   // Admission. Each output queue keeps room for every event in flight, and an
-  // event needs room only in the queues it can push. A request is counted
-  // from stage 1, so the one admitted in the cycle before is not counted yet.
+  // event needs room only in the queues it can push. The owed counts take a
+  // request from stage 1, so a request still in stage 1 is added here.
+  assign fw_done_room = fw_owed_up ? fw_owed_r < OWED_W'(DONE_DEPTH - 1)
+      : fw_owed_r < OWED_W'(DONE_DEPTH);
+  assign be_done_room = be_owed_up ? be_owed_r < OWED_W'(DONE_DEPTH - 1)
+      : be_owed_r < OWED_W'(DONE_DEPTH);
   assign room = '{
           xfer: xfer_count <= OUT_COUNT_W'(OUT_DEPTH - OUT_ROOM),
-          fw_done: fw_owed_r < OWED_W'(DONE_DEPTH - 1),
-          be_done: be_owed_r < OWED_W'(DONE_DEPTH - 1),
+          fw_done: fw_done_room,
+          be_done: be_done_room,
           cpl: cpl_count <= OUT_COUNT_W'(OUT_DEPTH - OUT_ROOM),
           evt: evt_count <= OUT_COUNT_W'(OUT_DEPTH - OUT_ROOM)
       };

@@ -1381,7 +1381,7 @@ module tb_tag_pool;
   endtask
 
   // A source that holds its done queue has at least DONE_LIMIT requests taken,
-  // and its queue is held back after at most two more.
+  // and its queue is held back after at most six more.
   task automatic owed_limit_case(string name, logic held_fw);
     int start;
     int taken;
@@ -1394,7 +1394,7 @@ module tb_tag_pool;
     fill_done(held_fw, DONE_LIMIT + 8);
     wait_cycles(2 * DONE_LIMIT + 200);
     taken = (held_fw ? n_fw_taken : n_be_taken) - start;
-    if (taken < DONE_LIMIT || taken > DONE_LIMIT + 2) begin
+    if (taken < DONE_LIMIT || taken > DONE_LIMIT + 6) begin
       fail($sformatf("%s: %0d requests taken with %0d dones held", name, taken, DONE_LIMIT));
     end
     hold_fw_done = 1'b0;
