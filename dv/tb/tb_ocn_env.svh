@@ -14,6 +14,7 @@ class tb_ocn_env;
   longint reset_end;
   logic [NUM_FUNC-1:0] msix_en_seen;
   logic [NUM_FUNC-1:0] func_mask_seen;
+  longint levels_at;
 
   function new(virtual tb_ocn_sys_if sys, virtual tb_ocn_axi_if host_if,
                virtual tb_ocn_axi_if buf_if, virtual tb_ocn_bar_if bar_if,
@@ -34,6 +35,7 @@ class tb_ocn_env;
     reset_end = 0;
     msix_en_seen = '0;
     func_mask_seen = '0;
+    levels_at = 0;
   endfunction
 
   function void set_stall(int percent);
@@ -52,6 +54,7 @@ class tb_ocn_env;
     if (sys.msix_en !== msix_en_seen || sys.func_mask !== func_mask_seen) begin
       msix_en_seen   = sys.msix_en;
       func_mask_seen = sys.func_mask;
+      levels_at = cycle;
       ocn_model_levels(cycle, longint'(msix_en_seen), longint'(func_mask_seen));
     end
 

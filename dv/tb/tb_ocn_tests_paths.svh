@@ -9,7 +9,8 @@ class tb_ocn_tests_paths extends tb_ocn_tests_reset;
 
   function bit owns_paths(string name);
     case (name)
-      "top_wrr_urgent", "top_msix_mask_backlog", "top_prp_error_ahead", "top_sgl_bucket_count":
+      "top_wrr_urgent", "top_msix_mask_backlog", "top_prp_error_ahead", "top_sgl_bucket_count",
+          "top_msix_func_mask_owed", "top_msix_enable_owed", "top_msix_mask_pulse":
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -19,6 +20,9 @@ class tb_ocn_tests_paths extends tb_ocn_tests_reset;
     case (name)
       "top_wrr_urgent": t_wrr_urgent();
       "top_msix_mask_backlog": t_msix_mask_backlog();
+      "top_msix_func_mask_owed": t_msix_level_owed(1'b0);
+      "top_msix_enable_owed": t_msix_level_owed(1'b1);
+      "top_msix_mask_pulse": t_msix_mask_pulse();
       "top_prp_error_ahead": t_prp_error_ahead();
       "top_sgl_bucket_count": t_sgl_bucket_count();
       default: tb_fail($sformatf("unknown test \"%s\"", name));
@@ -334,6 +338,134 @@ class tb_ocn_tests_paths extends tb_ocn_tests_reset;
     env.wait_idle();
     sent = writes_to(msix_addr(6), msix_addr(7), unmasked_at);
     check(sent == 1, $sformatf("%0d MSI-X writes of vector 6 after its unmask, expected 1", sent));
+    finish();
+  endtask
+
+  // owed MSI-X writes and the configuration levels
+
+  task automatic drive_level(bit by_enable, bit masked);
+    if (by_enable) env.sys.msix_en[0] <= !masked;
+    else env.sys.func_mask[0] <= masked;
+  endtask
+
+  function string level_name(bit by_enable);
+    return by_enable ? "i_msix_en" : "i_func_mask";
+  endfunction
+
+  // MSI-X writes of function 0 to its vector 1 with their AW in [first, last]
+  function int vector1_writes(longint first, longint last);
+    return writes_to(msix_addr(1), msix_addr(2), first - 1) -
+        writes_to(msix_addr(1), msix_addr(2), last);
+  endfunction
+
+  // Writes answered 1,500 to 2,500 cycles after WLAST keep all 16 MSI-X
+  // slots busy, so vector 1 of function 0 owes writes when it is masked.
+  task automatic slow_msix();
+    env.host.watch_func = 0;
+    env.host.slow_lo = MSIX_BASE;
+    env.host.slow_hi = MSIX_BASE + 64'h1000;
+    env.host.slow_min = 1500;
+    env.host.slow_max = 2500;
+  endtask
+
+  task automatic fast_host();
+    if (!$test$plusargs("WATCHDOG=")) env.watchdog = 60_000;
+    env.set_stall(0);
+    env.host.latency = 12;
+    env.host.jitter_pct = 60;
+  endtask
+
+  // Masks vector 1 of function 0 by a level for the given cycles, with no
+  // CQE of the function meanwhile, and checks its writes from then on.
+  task automatic level_mask_owed(bit by_enable, int length);
+    int owed_before = ocn_model_msix_expected(0, 1) - ocn_model_msix_sent(0, 1);
+    string level = level_name(by_enable);
+    longint masked_at;
+    longint unmasked_at;
+    int in_register;
+    int masked;
+    int after;
+    check(owed_before >= 2, $sformatf(
+          "vector 1 of function 0 owes %0d MSI-X writes before the mask, expected at least 2",
+          owed_before
+          ));
+    $display(
+        "tb: vector 1 of function 0 has sent %0d MSI-X writes and owes %0d at cycle %0d, %s masks it for %0d cycles",
+        ocn_model_msix_sent(0, 1), owed_before, env.cycle, level, length);
+    drive_level(by_enable, 1'b1);
+    env.cycles(length);
+    drive_level(by_enable, 1'b0);
+    env.cycles(2);
+    unmasked_at = env.levels_at;
+    masked_at = unmasked_at - longint'(length);
+    env.host.slow_min = 5;
+    env.host.slow_max = 20;
+    env.wait_idle(100000);
+    if (failed()) return;
+
+    // the AW register may hold one write as the mask is first sampled
+    in_register = vector1_writes(masked_at, masked_at + 1);
+    masked = vector1_writes(masked_at + 2, unmasked_at);
+    after = vector1_writes(unmasked_at + 1, env.cycle);
+    check(in_register <= 1 && masked == 0 && after == 1, $sformatf(
+          "%0d of %0d owed MSI-X writes of vector 1 had their AW after %s masked it at cycle %0d for %0d cycles (%0d while masked, %0d after), expected at most 1 then and 1 for the PBA bit after the unmask",
+          in_register + masked + after,
+          owed_before,
+          level,
+          masked_at,
+          length,
+          masked,
+          after
+          ));
+  endtask
+
+  // Function 0 has one vector and function 1 eight, and each CQE fires its
+  // vector. The writes of function 0 wait behind those of function 1.
+  task automatic t_msix_level_owed(bit by_enable);
+    fast_host();
+    ctl_ok(CTL_FUNC_RES, 0, 0, 64'd8 << 16 | 64'd8 << 48);
+    ctl_ok(CTL_FUNC_RES, 1, 0, 64'd8 | 64'd8 << 16 | 64'd8 << 32 | 64'd9 << 48);
+    up(0);
+    enable(1);
+    namespace(1);
+    for (int q = 1; q <= 8; q++) begin
+      msix_vector(1, q, 1'b0);
+      create_cq(1, q, 64, q);
+      create_sq(1, q, 64, q);
+    end
+    env.wait_idle();
+    slow_msix();
+
+    for (int round = 0; round < 40; round++) begin
+      void'(flush_cmd(0, 1));
+      for (int q = 1; q <= 8; q++) void'(flush_cmd(1, q));
+      env.cycles(10);
+    end
+    wait_consumed(0, 1, 40, 60000);
+    env.cycles(600);
+    if (failed()) return;
+    level_mask_owed(by_enable, 300);
+    finish();
+  endtask
+
+  // one function, only vector 1 owing, and a level that masks it for one cycle
+  task automatic t_msix_mask_pulse();
+    fast_host();
+    up(0);
+    env.wait_idle();
+    slow_msix();
+    for (int phase = 0; phase < 2; phase++) begin
+      int consumed = cq_of(0, 1).consumed;
+      env.host.slow_min = 1500;
+      env.host.slow_max = 2500;
+      repeat (40) void'(flush_cmd(0, 1, 1'b0));
+      void'(env.sw.ring_sq(0, 1));
+      wait_consumed(0, 1, consumed + 40, 20000);
+      env.cycles(100);
+      if (failed()) return;
+      level_mask_owed(phase == 1, 1);
+      if (failed()) return;
+    end
     finish();
   endtask
 
