@@ -339,10 +339,11 @@ typedef struct {
   int nfires, capfires, sent;
   int timing;
   long long t_start, t_lo, t_hi;
-  /* firings decided before a mask whose writes may still go out, and the last
-     cycle at which such a write may first be offered */
+  /* firings decided before a mask whose writes may still go out, the last
+     cycle at which such a write may first be offered, and the last at which
+     a PBA read may still find the bit clear */
   int mask_owed, level_was_masked;
-  long long mask_limit;
+  long long mask_issue, mask_limit;
 } vec_t;
 
 typedef struct {
@@ -847,17 +848,23 @@ static void vec_fire_due(long long cycle, int func, int gv, long long from, long
 /* only a timer firing and an unmask by the configuration levels have a stated bound to the AW */
 static void vec_fire(long long cycle, int func, int gv) { vec_fire_due(cycle, func, gv, cycle, -1); }
 
-/* A write decided before its vector is masked is issued only when it was
-   offered on the host port within this many cycles of the mask, and sets the
-   PBA bit otherwise. */
+/* A write decided before its vector is masked by a table write is issued
+   only when it was offered on the host port within this many cycles of the
+   write's handshake, and sets the PBA bit otherwise. */
 #define MASK_WINDOW 16
+/* Under a level mask only the write in the AW register as the block first
+   samples the level may still go out, so its AW comes at most one cycle
+   later. The PBA bit waits until the interrupt unit next handles the vector. */
+#define LEVEL_MASK_ISSUE 1
+#define LEVEL_MASK_PBA (SWEEP_CYCLES + MASK_WINDOW)
 
-static void vec_mask_take(long long cycle, int gv, long long window) {
+static void vec_mask_take(long long cycle, int gv, long long issue, long long window) {
   vec_t *v = &vecs[gv];
   if (v->nfires <= v->sent) return;
+  if (v->mask_owed == 0 || cycle + issue > v->mask_issue) v->mask_issue = cycle + issue;
+  if (v->mask_owed == 0 || cycle + window > v->mask_limit) v->mask_limit = cycle + window;
   v->mask_owed += v->nfires - v->sent;
   v->nfires = v->sent;
-  v->mask_limit = cycle + window;
 }
 
 /* a write offered by the limit may still be waiting at the port or for its first W beat */
@@ -1524,7 +1531,7 @@ static void msix_write(long long cycle, int f, unsigned offset, uint32_t value) 
       if ((timers_due(cycle, f) >> (v & 63)) & 1 && !(value & 1) && e->mask) e->approx = 1;
       was_masked = vec_masked(f, gv);
       e->mask = value & 1;
-      if (!was_masked && vec_masked(f, gv)) vec_mask_take(cycle, gv, MASK_WINDOW);
+      if (!was_masked && vec_masked(f, gv)) vec_mask_take(cycle, gv, MASK_WINDOW, MASK_WINDOW);
       vec_unmask_check(cycle, f, gv, 0);
       break;
   }
@@ -1681,7 +1688,7 @@ void ocn_model_levels(long long cycle, long long msix_en, long long func_mask) {
     fns[f].func_mask = mask;
     for (i = 0; i < fns[f].vcount && fns[f].vbase + i < NV; i++) {
       int gv = (int)(fns[f].vbase + i);
-      if (!vecs[gv].level_was_masked && vec_masked(f, gv)) vec_mask_take(cycle, gv, SWEEP_CYCLES + MASK_WINDOW);
+      if (!vecs[gv].level_was_masked && vec_masked(f, gv)) vec_mask_take(cycle, gv, LEVEL_MASK_ISSUE, LEVEL_MASK_PBA);
       vec_unmask_check(cycle, f, gv, SWEEP_CYCLES);
     }
   }
@@ -2844,7 +2851,7 @@ static void msix_write_seen(long long cycle, burst_t *bu, int gv, uint64_t addr,
   if (v->mask_owed > 0) {
     wport_t *w = &wport[bu->seq & (NBURST - 1)];
     long long offered = w->used && w->seq == bu->seq ? w->offered : bu->aw_cycle;
-    if (offered <= v->mask_limit) {
+    if (offered <= v->mask_issue) {
       v->mask_owed--;
       v->fires = (fire_t *)grow(v->fires, &v->capfires, v->nfires + 1, sizeof(fire_t));
       v->fires[v->nfires].cycle = v->fires[v->nfires].from = bu->aw_cycle - 1;
