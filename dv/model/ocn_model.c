@@ -344,6 +344,12 @@ typedef struct {
      a PBA read may still find the bit clear */
   int mask_owed, level_was_masked;
   long long mask_issue, mask_limit;
+  /* the cycle a level masked the vector and the host AW count before it,
+     and whether an unmask since then owes a write if any of mask_owed was
+     withdrawn, due by mask_due */
+  int mask_level, mask_then_pba, mask_func, mask_held_after;
+  long long mask_level_cycle, mask_unmasked, mask_due;
+  int mask_level_base;
 } vec_t;
 
 typedef struct {
@@ -495,6 +501,7 @@ static void vec_reset(vec_t *v, int keep_table) {
   v->fires = NULL;
   v->nfires = v->capfires = v->sent = 0;
   v->mask_owed = 0;
+  v->mask_level = v->mask_then_pba = 0;
 }
 
 static void wport_reset(void);
@@ -713,9 +720,16 @@ static void raise_event(long long cycle, int etype, int func, uint32_t info) {
 enum { WK_DATA, WK_CQE, WK_MSIX, WK_KINDS };
 
 typedef struct {
-  int used, seq, beats, nbeats, kind, b_seen;
-  long long offered;
+  int used, seq, beats, nbeats, kind, b_seen, aw_index;
+  long long offered, idle_before;
 } wport_t;
+
+/* cycles of the latest host AW handshakes, by their count, and the last
+   cycle in which o_host_awvalid was low */
+#define AW_RING 64
+static long long aw_ring[AW_RING];
+static int aw_total;
+static long long aw_idle_last;
 
 static wport_t wport[NBURST];
 static int wport_order[WK_KINDS][NBURST];
@@ -732,6 +746,8 @@ static void wport_reset(void) {
   memset(wport_tail, 0, sizeof wport_tail);
   writes_owing_w = writes_out = msix_out = 0;
   aw_stall_first = aw_stall_last = -1;
+  aw_total = 0;
+  aw_idle_last = -1;
 }
 
 static void hold_mark(long long cycle) {
@@ -771,6 +787,10 @@ void ocn_model_host_aw(long long cycle, int seq, int beats) {
   w->beats = beats;
   w->kind = -1;
   w->offered = aw_stall_last == cycle - 1 ? aw_stall_first : cycle;
+  w->aw_index = aw_total;
+  w->idle_before = aw_idle_last;
+  aw_ring[aw_total % AW_RING] = cycle;
+  aw_total++;
   writes_owing_w++;
   writes_out++;
 }
@@ -813,6 +833,7 @@ static int wport_b(long long cycle, int seq) {
 
 /* called once per cycle after its handshakes */
 void ocn_model_host_cycle(long long cycle, int aw_stall) {
+  if (!aw_stall && (aw_total == 0 || aw_ring[(aw_total - 1) % AW_RING] != cycle)) aw_idle_last = cycle;
   if (aw_stall) {
     if (aw_stall_last != cycle - 1) aw_stall_first = cycle;
     aw_stall_last = cycle;
@@ -852,33 +873,79 @@ static void vec_fire(long long cycle, int func, int gv) { vec_fire_due(cycle, fu
    only when it was offered on the host port within this many cycles of the
    write's handshake, and sets the PBA bit otherwise. */
 #define MASK_WINDOW 16
-/* Under a level mask only the write in the AW register as the block first
-   samples the level may still go out, so its AW comes at most one cycle
-   later. The PBA bit waits until the interrupt unit next handles the vector. */
-#define LEVEL_MASK_ISSUE 1
+/* Under a level mask only the writes in the AW register and the skid buffer
+   behind it as the block first samples the level may still go out, which
+   are the first LEVEL_MASK_HELD host AW handshakes after that cycle. The PBA
+   bit waits until the interrupt unit next handles the vector. */
+#define LEVEL_MASK_HELD 2
 #define LEVEL_MASK_PBA (SWEEP_CYCLES + MASK_WINDOW)
 
-static void vec_mask_take(long long cycle, int gv, long long issue, long long window) {
+static void vec_mask_take(long long cycle, int gv, long long issue, long long window, int level) {
   vec_t *v = &vecs[gv];
+  v->mask_then_pba = 0;
   if (v->nfires <= v->sent) return;
+  if (v->mask_owed == 0) v->mask_level = 0;
   if (v->mask_owed == 0 || cycle + issue > v->mask_issue) v->mask_issue = cycle + issue;
   if (v->mask_owed == 0 || cycle + window > v->mask_limit) v->mask_limit = cycle + window;
+  if (level) {
+    v->mask_level = 1;
+    v->mask_level_cycle = cycle;
+    v->mask_level_base = aw_total;
+  }
   v->mask_owed += v->nfires - v->sent;
   v->nfires = v->sent;
+}
+
+/* host AW handshakes after the cycle of the level mask, up to the given count */
+static int level_aws_after(const vec_t *v, int upto) {
+  int first = v->mask_level_base;
+  if (first < aw_total && first + AW_RING > aw_total && aw_ring[first % AW_RING] <= v->mask_level_cycle) first++;
+  return upto > first ? upto - first : 0;
+}
+
+/* A write may have been in the AW register or its skid buffer at the mask
+   until two AW handshakes or a cycle with o_host_awvalid low follow it. */
+static int level_held(const vec_t *v, int aw_index, long long idle_before, long long aw_cycle) {
+  if (!v->mask_level) return 0;
+  if (aw_cycle <= v->mask_level_cycle) return 1;
+  return idle_before <= v->mask_level_cycle && level_aws_after(v, aw_index) < LEVEL_MASK_HELD;
+}
+
+static int level_open(const vec_t *v) {
+  return v->mask_level && aw_idle_last <= v->mask_level_cycle && level_aws_after(v, aw_total) < LEVEL_MASK_HELD;
 }
 
 /* a write offered by the limit may still be waiting at the port or for its first W beat */
 static int mask_open(long long cycle, const vec_t *v) {
   int i;
   if (cycle <= v->mask_limit) return 1;
+  if (level_open(v)) return 1;
   if (aw_stall_last >= cycle - 1 && aw_stall_first <= v->mask_limit) return 1;
   for (i = 0; i < NBURST; i++)
     if (wport[i].used && wport[i].kind < 0 && wport[i].offered <= v->mask_limit) return 1;
   return 0;
 }
 
+static void vec_fire_due(long long cycle, int func, int gv, long long from, long long due);
+
+/* Writes withdrawn by the mask set the PBA bit. After an unmask that found
+   the held writes still open, a withdrawn write owes the one write for the
+   bit from the cycle of that unmask. A held write seen after the unmask may
+   have been that write, so the count is then left open. */
 static void vec_mask_settle(long long cycle, int gv, int force) {
   vec_t *v = &vecs[gv];
+  if (v->mask_then_pba) {
+    if (!force && v->mask_owed && level_open(v)) return;
+    v->mask_then_pba = 0;
+    if (v->mask_owed == 0) return;
+    v->mask_owed = 0;
+    if (v->mask_held_after > 0) {
+      v->approx = 1;
+      return;
+    }
+    vec_fire_due(v->mask_unmasked, v->mask_func, gv, v->mask_unmasked, v->mask_due);
+    return;
+  }
   if (v->mask_owed == 0 || (!force && mask_open(cycle, v))) return;
   v->mask_owed = 0;
   v->pending = 1;
@@ -895,10 +962,22 @@ static uint64_t mask_unknown(long long cycle, int f) {
   return unknown;
 }
 
+/* An unmask while a held write may still leave the host port decides the
+   write for the PBA bit once the held writes are known. */
 static void vec_unmask_check(long long cycle, int func, int gv, long long delay) {
-  if (vecs[gv].mask_owed && !vec_masked(func, gv)) vec_mask_settle(cycle, gv, 1);
-  if (vecs[gv].pending && !vec_masked(func, gv)) {
-    vecs[gv].pending = 0;
+  vec_t *v = &vecs[gv];
+  if (vec_masked(func, gv)) return;
+  if (v->mask_owed && !v->pending && level_open(v)) {
+    v->mask_then_pba = 1;
+    v->mask_held_after = 0;
+    v->mask_func = func;
+    v->mask_unmasked = cycle;
+    v->mask_due = delay ? cycle + delay + FIRE_SLACK : -1;
+    return;
+  }
+  if (v->mask_owed) vec_mask_settle(cycle, gv, 1);
+  if (v->pending) {
+    v->pending = 0;
     vec_fire_due(cycle, func, gv, cycle, delay ? cycle + delay + FIRE_SLACK : -1);
   }
 }
@@ -1531,7 +1610,7 @@ static void msix_write(long long cycle, int f, unsigned offset, uint32_t value) 
       if ((timers_due(cycle, f) >> (v & 63)) & 1 && !(value & 1) && e->mask) e->approx = 1;
       was_masked = vec_masked(f, gv);
       e->mask = value & 1;
-      if (!was_masked && vec_masked(f, gv)) vec_mask_take(cycle, gv, MASK_WINDOW, MASK_WINDOW);
+      if (!was_masked && vec_masked(f, gv)) vec_mask_take(cycle, gv, MASK_WINDOW, MASK_WINDOW, 0);
       vec_unmask_check(cycle, f, gv, 0);
       break;
   }
@@ -1688,7 +1767,7 @@ void ocn_model_levels(long long cycle, long long msix_en, long long func_mask) {
     fns[f].func_mask = mask;
     for (i = 0; i < fns[f].vcount && fns[f].vbase + i < NV; i++) {
       int gv = (int)(fns[f].vbase + i);
-      if (!vecs[gv].level_was_masked && vec_masked(f, gv)) vec_mask_take(cycle, gv, LEVEL_MASK_ISSUE, LEVEL_MASK_PBA);
+      if (!vecs[gv].level_was_masked && vec_masked(f, gv)) vec_mask_take(cycle, gv, 0, LEVEL_MASK_PBA, 1);
       vec_unmask_check(cycle, f, gv, SWEEP_CYCLES);
     }
   }
@@ -2850,8 +2929,11 @@ static void msix_write_seen(long long cycle, burst_t *bu, int gv, uint64_t addr,
   bu->addr = addr;
   if (v->mask_owed > 0) {
     wport_t *w = &wport[bu->seq & (NBURST - 1)];
-    long long offered = w->used && w->seq == bu->seq ? w->offered : bu->aw_cycle;
-    if (offered <= v->mask_issue) {
+    int known = w->used && w->seq == bu->seq;
+    long long offered = known ? w->offered : bu->aw_cycle;
+    if (offered <= v->mask_issue ||
+        level_held(v, known ? w->aw_index : aw_total, known ? w->idle_before : aw_idle_last, bu->aw_cycle)) {
+      if (v->mask_then_pba) v->mask_held_after++;
       v->mask_owed--;
       v->fires = (fire_t *)grow(v->fires, &v->capfires, v->nfires + 1, sizeof(fire_t));
       v->fires[v->nfires].cycle = v->fires[v->nfires].from = bu->aw_cycle - 1;
@@ -3137,11 +3219,15 @@ int ocn_model_pending(void) {
   for (i = 0; i < nevxs; i++)
     if (evxs[i].used && evxs[i].required)
       pending_add(&n, "event type %d func %d info 0x%x not seen", evxs[i].etype, evxs[i].func, evxs[i].info);
-  for (i = 0; i < NV; i++)
-    if (!vecs[i].approx && vecs[i].sent < vecs[i].nfires)
+  for (i = 0; i < NV; i++) {
+    if (vecs[i].mask_then_pba) vec_mask_settle(0, i, 0);
+    if (vecs[i].mask_then_pba && vecs[i].mask_held_after == 0)
+      pending_add(&n, "vector %d owes the MSI-X write of its PBA bit after an unmask", i);
+    else if (!vecs[i].approx && vecs[i].sent < vecs[i].nfires)
       pending_add(&n, "vector %d has %d MSI-X writes due, %d sent", i, vecs[i].nfires, vecs[i].sent);
     else if (!vecs[i].approx && vecs[i].timing)
       pending_add(&n, "vector %d aggregation timer running, latest expiry at cycle %lld", i, vecs[i].t_hi);
+  }
   for (f = 0; f < NF; f++) {
     if (fns[f].flush_adm > 0) pending_add(&n, "admin flush marker of func %d not seen", f);
     if (fns[f].flush_be > 0) pending_add(&n, "back-end flush marker of func %d not seen", f);

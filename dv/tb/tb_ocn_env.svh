@@ -14,7 +14,9 @@ class tb_ocn_env;
   longint reset_end;
   logic [NUM_FUNC-1:0] msix_en_seen;
   logic [NUM_FUNC-1:0] func_mask_seen;
+  // the last level change, and the first host write sequence number after each
   longint levels_at;
+  int levels_seq[longint];
 
   function new(virtual tb_ocn_sys_if sys, virtual tb_ocn_axi_if host_if,
                virtual tb_ocn_axi_if buf_if, virtual tb_ocn_bar_if bar_if,
@@ -54,8 +56,8 @@ class tb_ocn_env;
     if (sys.msix_en !== msix_en_seen || sys.func_mask !== func_mask_seen) begin
       msix_en_seen   = sys.msix_en;
       func_mask_seen = sys.func_mask;
-      levels_at = cycle;
       ocn_model_levels(cycle, longint'(msix_en_seen), longint'(func_mask_seen));
+      levels_at = cycle;
     end
 
     if (!sys.rst_n) begin
@@ -78,6 +80,7 @@ class tb_ocn_env;
       if (in_reset) reset_end = cycle;
       in_reset = 1'b0;
       host.tick(cycle);
+      if (levels_at == cycle) levels_seq[cycle] = host.seq_next;
       bufm.tick(cycle);
       bar.tick(cycle);
       fw.tick(cycle);

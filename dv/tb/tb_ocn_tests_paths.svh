@@ -353,9 +353,15 @@ class tb_ocn_tests_paths extends tb_ocn_tests_reset;
   endfunction
 
   // MSI-X writes of function 0 to its vector 1 with their AW in [first, last]
-  function int vector1_writes(longint first, longint last);
-    return writes_to(msix_addr(1), msix_addr(2), first - 1) -
-        writes_to(msix_addr(1), msix_addr(2), last);
+  // and a host write sequence number of at least from
+  function int vector1_writes(longint first, longint last, int from = 0);
+    longint unsigned addr = msix_addr(1);
+    int n = 0;
+    foreach (env.host.watch_aw[seq])
+    if (seq >= from && env.host.watch_addr[seq] == addr && env.host.watch_aw[seq] >= first &&
+        env.host.watch_aw[seq] <= last)
+      n++;
+    return n;
   endfunction
 
   // Writes answered 1,500 to 2,500 cycles after WLAST keep all 16 MSI-X
@@ -382,7 +388,8 @@ class tb_ocn_tests_paths extends tb_ocn_tests_reset;
     string level = level_name(by_enable);
     longint masked_at;
     longint unmasked_at;
-    int in_register;
+    int first_after;
+    int held;
     int masked;
     int after;
     check(owed_before >= 2, $sformatf(
@@ -403,17 +410,21 @@ class tb_ocn_tests_paths extends tb_ocn_tests_reset;
     env.wait_idle(100000);
     if (failed()) return;
 
-    // the AW register may hold one write as the mask is first sampled
-    in_register = vector1_writes(masked_at, masked_at + 1);
-    masked = vector1_writes(masked_at + 2, unmasked_at);
-    after = vector1_writes(unmasked_at + 1, env.cycle);
-    check(in_register <= 1 && masked == 0 && after == 1, $sformatf(
-          "%0d of %0d owed MSI-X writes of vector 1 had their AW after %s masked it at cycle %0d for %0d cycles (%0d while masked, %0d after), expected at most 1 then and 1 for the PBA bit after the unmask",
-          in_register + masked + after,
+    // The AW register and its skid buffer may hold two writes as the level
+    // is first sampled, which are the first two AW handshakes after it.
+    first_after = env.levels_seq[masked_at];
+    held = vector1_writes(masked_at + 1, env.cycle) -
+        vector1_writes(masked_at + 1, env.cycle, first_after + 2);
+    masked = vector1_writes(masked_at + 1, unmasked_at, first_after + 2);
+    after = vector1_writes(unmasked_at + 1, env.cycle, first_after + 2);
+    check(held <= 2 && masked == 0 && after <= 1 && held + after >= 1, $sformatf(
+          "%0d of %0d owed MSI-X writes of vector 1 had their AW after %s masked it at cycle %0d for %0d cycles (%0d of the first two AWs after the mask, %0d later while masked, %0d after the unmask), expected at most 2 held and 1 for the PBA bit after the unmask",
+          held + masked + after,
           owed_before,
           level,
           masked_at,
           length,
+          held,
           masked,
           after
           ));
