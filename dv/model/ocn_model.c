@@ -748,6 +748,7 @@ static void wport_reset(void) {
   aw_stall_first = aw_stall_last = -1;
   aw_total = 0;
   aw_idle_last = -1;
+  nholds = 0;
 }
 
 static void hold_mark(long long cycle) {
@@ -920,6 +921,7 @@ static int mask_open(long long cycle, const vec_t *v) {
   int i;
   if (cycle <= v->mask_limit) return 1;
   if (level_open(v)) return 1;
+  if (v->mask_level && write_hold_within(v->mask_level_cycle, cycle)) return 1;
   if (aw_stall_last >= cycle - 1 && aw_stall_first <= v->mask_limit) return 1;
   for (i = 0; i < NBURST; i++)
     if (wport[i].used && wport[i].kind < 0 && wport[i].offered <= v->mask_limit) return 1;
