@@ -79,6 +79,11 @@ module ocn_intr
     return kind == IOP_CQE || kind == IOP_SWEEP || kind == IOP_TABLE_WR;
   endfunction
 
+  // operations that judge the writes a vector owes
+  function automatic logic op_visits(intr_op_e kind);
+    return kind == IOP_CQE || kind == IOP_SWEEP || kind == IOP_TABLE_WR || kind == IOP_SEND;
+  endfunction
+
   // per-vector flag picked by one-hot group and entry selects
   function automatic logic flag_at(logic [NUM_VEC-1:0] flags, logic [GROUPS-1:0] group_hot,
                                    logic [GROUP_SIZE-1:0] entry_hot);
@@ -202,6 +207,12 @@ module ocn_intr
   logic                           s1_owe;
   logic                           s1_drop_owed;
   logic                           s1_send;
+  logic                           s1_visit;
+  logic                           s1_stale;
+  logic                           s1_revive;
+  logic                           s1_check_pend;
+  epoch_t                         s1_epoch;
+  logic                           s1_epoch_step;
   owed_t                          owed_next;
   logic                           s1_mask_event;
   logic                           s1_flr_event;
@@ -216,6 +227,15 @@ module ocn_intr
   logic        [   FLAG_BITS-1:0] pba_flags;
   logic        [     NUM_VEC-1:0] written_r;
   logic        [     NUM_VEC-1:0] state_ok_r;
+
+  // mask level epochs
+  logic        [       FUNCS-1:0] func_off;
+  logic        [       FUNCS-1:0] func_off_r;
+  logic        [       FUNCS-1:0] func_rise;
+  logic        [       FUNCS-1:0] func_written;
+  logic        [       FUNCS-1:0] written_since_r;
+  logic        [       FUNCS-1:0] epoch_step;
+  epoch_t      [       FUNCS-1:0] epoch_r;
 
   // stage 2: table data, writes and read answers
   logic                           s2_valid_r;
@@ -246,6 +266,7 @@ module ocn_intr
   logic                           clear_idle;
   logic        [       FUNCS-1:0] send_busy;
   logic                           send_pend_valid;
+  logic                           send_check_pend;
   vec_t                           send_pend_vector;
   logic        [      GROUPS-1:0] pend_group_hot;
   logic        [  GROUP_SIZE-1:0] pend_entry_hot;
@@ -714,7 +735,7 @@ module ocn_intr
           s1_fire = state_ok && state.active &&
               (cfg.coal_off || cfg.agg_time == '0 || elapsed >= tick_t'(cfg.agg_time));
           state_wr = s1_fire;
-          s1_pending = state_ok && flag_at(pba_r, s1_group_hot_r, s1_entry_hot_r);
+          s1_pending = state_ok && flag_at(pba_r, s1_group_hot_r, s1_entry_hot_r) && !s1_check_pend;
           if (s1_fire) begin
             state_next.count  = '0;
             state_next.active = 1'b0;
@@ -738,19 +759,33 @@ module ocn_intr
     end
   end
 
+  // Writes owed across a rise of the function's mask level are stale, even
+  // if the level has fallen again since. They become the pending bit, which
+  // an unmasked vector turns straight into one write. While a withdrawn write
+  // of the vector still waits in the queue, the bit is left for a later
+  // visit, so the two cannot give a write each.
+  assign s1_epoch = epoch_r[s1_fidx];
+  assign s1_epoch_step = epoch_step[s1_fidx];
+  assign s1_check_pend = send_check_pend;
+  assign s1_visit = s1_valid_r && op_visits(s1_r.kind);
+  assign s1_stale = s1_visit && state_ok && state.owed != '0 && state.epoch != s1_epoch;
+
   // A firing, or a pending bit of an unmasked vector, owes one write. A
   // masked vector turns the writes it owes into its pending bit.
   assign s1_owe = (s1_fire || s1_pending) && !s1_masked;
-  assign s1_drop_owed = s1_valid_r && s1_masked && state.owed != '0 &&
-      (s1_r.kind == IOP_CQE || s1_r.kind == IOP_SWEEP || s1_r.kind == IOP_TABLE_WR ||
-       s1_r.kind == IOP_SEND);
-  assign s1_send = s1_valid_r && s1_r.kind == IOP_SEND && state.owed != '0 && !s1_masked;
-  assign coal_wr = state_wr || s1_owe || s1_drop_owed || s1_send;
+  assign s1_drop_owed = s1_visit && state.owed != '0 && (s1_masked || (s1_stale && s1_check_pend));
+  assign s1_revive = s1_stale && !s1_masked && !s1_check_pend;
+  assign s1_send = s1_valid_r && s1_r.kind == IOP_SEND && state.owed != '0 && !s1_drop_owed;
+
+  // an owing vector is written at every visit to keep its epoch current
+  assign coal_wr = state_wr || s1_owe || (s1_visit && state.owed != '0);
 
   always_comb begin
     owed_next = state_next.owed;
     if (s1_drop_owed) begin
-      owed_next = '0;
+      owed_next = owed_t'(s1_owe);
+    end else if (s1_revive) begin
+      owed_next = owed_t'(s1_r.kind != IOP_SEND);
     end else if (s1_owe) begin
       owed_next = state.owed + 1'b1;
     end else if (s1_send) begin
@@ -762,8 +797,39 @@ module ocn_intr
     entry_next.cfg = cfg;
     entry_next.state = state_next;
     entry_next.state.owed = owed_next;
+    entry_next.state.epoch = state.epoch;
+    if (s1_visit) begin
+      entry_next.state.epoch = s1_epoch + epoch_t'(s1_epoch_step);
+    end
     if (s1_r.kind == IOP_CFG) begin
       entry_next.cfg = s1_r.wdata[$bits(coal_cfg_t)-1:0];
+    end
+  end
+
+  // A rise of a function's level steps its epoch, unless none of its vectors
+  // has been written since the last step. A visit in the cycle of the rise
+  // already sees the level, so it takes the stepped epoch.
+  assign func_off  = i_func_mask | ~i_msix_en;
+  assign func_rise = func_off & ~func_off_r;
+
+  for (genvar f = 0; f < FUNCS; f++) begin : g_epoch
+    assign epoch_step[f]   = func_rise[f] && written_since_r[f];
+    assign func_written[f] = coal_wr && s1_visit && s1_fidx == FIDX_W'(f);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        func_off_r[f] <= 1'b0;
+        written_since_r[f] <= 1'b0;
+        epoch_r[f] <= '0;
+      end else begin
+        func_off_r[f] <= func_off[f];
+        if (epoch_step[f]) begin
+          written_since_r[f] <= func_written[f];
+          epoch_r[f] <= epoch_r[f] + 1'b1;
+        end else if (func_written[f]) begin
+          written_since_r[f] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -820,7 +886,7 @@ module ocn_intr
           end
           if ((s1_fire && s1_masked) || s1_drop_owed) begin
             pba_r[v] <= 1'b1;
-          end else if (s1_owe) begin
+          end else if (s1_owe || s1_revive) begin
             pba_r[v] <= 1'b0;
           end
           if (s1_valid_r && s1_r.kind == IOP_CLEAR && s1_r.in_range && s1_r.flr) begin
@@ -954,6 +1020,8 @@ module ocn_intr
       .i_mask_drop    (s1_flr_event),
       .o_pend_valid   (send_pend_valid),
       .o_pend_vector  (send_pend_vector),
+      .i_check_vector (s1_r.vector),
+      .o_check_pend   (send_check_pend),
       .o_msix_aw_valid(o_msix_aw_valid),
       .i_msix_aw_ready(i_msix_aw_ready),
       .o_msix_aw      (o_msix_aw),
@@ -1176,6 +1244,11 @@ module ocn_intr
   else $error("ocn_intr: owed flag out of step with the state word");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_send |-> !s1_masked)
   else $error("ocn_intr: write sent for a masked vector");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_send_r |-> !func_off_r[FIDX_W'(s2_r.func)])
+  else $error("ocn_intr: write queued although its function was masked when it was sent");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_stale |-> owed_next <= owed_t'(1))
+  else $error("ocn_intr: writes owed before a mask kept after it");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s1_valid_r && s1_r.kind == IOP_CQE |-> 32'(s1_r.func) < FUNCS)
   else $error("ocn_intr: CQE event for an unknown function");

@@ -34,9 +34,17 @@ package ocn_intr_pkg;
 `endif
   typedef logic [OWED_W-1:0] owed_t;
 
-  // The function is kept with the count, so the sweep knows which masks apply.
+  // Rises of a function's mask level are counted in an epoch. It steps at
+  // most once per state write of the function, and an owing vector is written
+  // at least once per 1,024 sweeps, so 14 bits never wrap between its writes.
+  localparam int EPOCH_W = 14;
+  typedef logic [EPOCH_W-1:0] epoch_t;
+
+  // The function is kept with the count, so the sweep knows which masks
+  // apply, and so is its epoch as of the last write.
   typedef struct packed {
     func_t      func;
+    epoch_t     epoch;
     owed_t      owed;
     logic [7:0] count;
     tick_t      stamp;

@@ -22,6 +22,10 @@ module ocn_intr_send
     output logic o_pend_valid,
     output vec_t o_pend_vector,
 
+    // a withdrawn write of this vector has yet to set its pending bit
+    input  vec_t i_check_vector,
+    output logic o_check_pend,
+
     // host write port
     output logic      o_msix_aw_valid,
     input  logic      i_msix_aw_ready,
@@ -158,8 +162,18 @@ module ocn_intr_send
   end
 
   // a write withdrawn before its aw handshake sets the pending bit instead
-  assign o_pend_valid = head_valid && head.pend && !head.drop;
+  assign o_pend_valid  = head_valid && head.pend && !head.drop;
   assign o_pend_vector = head.msg.vector;
+
+  always_comb begin
+    o_check_pend = 1'b0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (COUNT_W'(i) < count_r && slot_r[i].pend && !slot_r[i].drop &&
+          slot_r[i].msg.vector == i_check_vector) begin
+        o_check_pend = 1'b1;
+      end
+    end
+  end
 
   // aw, with the w beat queued behind it
   assign o_msix_aw_valid = head_valid && !head.pend && !head.drop && b_in_ready && w_in_ready;
@@ -301,6 +315,16 @@ module ocn_intr_send
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       head_valid |-> head.msg.addr[1:0] == 2'b00)
   else $error("ocn_intr_send: unaligned message address");
+
+  logic [FUNCS-1:0] off_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    off_seen_r <= i_func_mask | ~i_msix_en;
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_valid && off_seen_r[FIDX_W'(head.msg.func)] |-> head.pend || head.drop)
+  else $error("ocn_intr_send: write of a masked function offered on AW");
 `endif
 
 endmodule

@@ -896,6 +896,101 @@ module tb_intr;
     drain(10000);
   endtask
 
+  // a rise of a function level withdraws every owed write of the function
+  task automatic model_level_rise(int f);
+    for (int v = 0; v < NUM_VEC; v++) if (m_owner[v] == f) model_mask_owed(v);
+  endtask
+
+  task automatic model_level_fall(int f);
+    for (int v = 0; v < NUM_VEC; v++) begin
+      if (m_owner[v] == f && m_pba[v] && !masked(v)) begin
+        m_pba[v] = 1'b0;
+        exp_now[v]++;
+      end
+    end
+  endtask
+
+  // i_func_mask high, or i_msix_en low, for the given cycles
+  task automatic level_off(int f, bit use_enable, int cycles);
+    #1;
+    if (use_enable) msix_en[f] = 1'b0;
+    else func_mask[f] = 1'b1;
+    model_level_rise(f);
+    repeat (cycles) @(posedge clk);
+    #1;
+    if (use_enable) msix_en[f] = 1'b1;
+    else func_mask[f] = 1'b0;
+    model_level_fall(f);
+  endtask
+
+  // Writes held at the host port while a function level is raised and
+  // lifted before the unit reaches the vectors. Each owing vector then gives
+  // exactly one write.
+  task automatic phase_mask_lifted();
+    int saved_aw;
+    $display("phase mask_lifted at cycle %0d", cycle);
+    set_tick(100000);
+    for (int e = 1; e < 4; e++) begin
+      program_entry(0, e, 1'b1);
+      set_coal(0, e, 0, 0, 1'b0);
+    end
+    program_entry(4, 0, 1'b1);
+    set_coal(4, 0, 0, 0, 1'b0);
+    drain(10000);
+    saved_aw = aw_rate;
+
+    // one-cycle pulse over queued and owed writes of one vector
+    for (int round = 0; round < 2; round++) begin
+      aw_rate = 0;
+      repeat (4) @(posedge clk);
+      for (int i = 0; i < 10; i++) cqe(0, 1, 1'b0);
+      cqe_taken_within(400, "pulse backlog");
+      repeat (20) @(posedge clk);
+      level_off(0, round == 1, 1);
+      repeat (20) @(posedge clk);
+      aw_rate = saved_aw;
+      repeat (SWEEP_BOUND + SLACK) @(posedge clk);
+      drain(20000);
+      check_no_pending("one-cycle level pulse");
+    end
+
+    // Another function's writes fill the queue, so only the sweep reaches
+    // the owing vectors. The level rises just after the sweep has passed
+    // them, twice, and falls before it returns, or stays up for a PBA read.
+    for (int round = 0; round < 3; round++) begin
+      aw_rate = 0;
+      repeat (4) @(posedge clk);
+      for (int i = 0; i < 6; i++) cqe(4, 0, 1'b0);
+      cqe_taken_within(400, "queue filler");
+      repeat (40) @(posedge clk);
+      for (int i = 0; i < 30; i++) cqe(0, 1 + i % 3, 1'b0);
+      cqe_taken_within(400, "backlog behind a full queue");
+      wait (dut.sweep_vector_r == vec_t'(16));
+      if (round < 2) begin
+        level_off(0, round == 1, 150);
+        repeat (20) @(posedge clk);
+        level_off(0, round == 1, 130);
+      end else begin
+        #1;
+        func_mask[0] = 1'b1;
+        model_level_rise(0);
+        repeat (SWEEP_BOUND + SLACK) @(posedge clk);
+        pba_read(0, 0);
+        drain_accesses(1000);
+        for (int e = 1; e < 4; e++) if (!m_pba[gvec(0, e)]) fail("model lost a pending bit");
+        #1;
+        func_mask[0] = 1'b0;
+        model_level_fall(0);
+      end
+      aw_rate = saved_aw;
+      repeat (SWEEP_BOUND + SLACK) @(posedge clk);
+      drain(20000);
+      check_no_pending("level lifted before the sweep");
+      pba_read(0, 0);
+      drain(10000);
+    end
+  endtask
+
   task automatic drain_accesses(int limit);
     while (acc_q.size() != 0 || rsp_exp.size() != 0) begin
       @(posedge clk);
@@ -1126,6 +1221,7 @@ module tb_intr;
     phase_sweep_load();
     phase_mask();
     phase_mask_held();
+    phase_mask_lifted();
     phase_light();
     phase_clear();
     phase_errors();
