@@ -2104,10 +2104,20 @@ firing to its MSI-X write.
 An owed write that has not entered the host port's AW register by the cycle
 in which its vector becomes masked, by a table write that sets the mask bit,
 by ``i_func_mask`` or by ``i_msix_en``, is not issued and sets the PBA bit
-instead, as PCIe forbids a message while masked. The bit is set when the
-interrupt unit next handles the vector or the withdrawn write, which can be
-some cycles after the mask, and several such writes of one vector set the
-one bit. In an FLR, an owed write of the function that has not entered the
+instead, as PCIe forbids a message while masked. This holds for every owed
+write of the function when its level rises, even if the level is high for
+one cycle only and falls before the interrupt unit reaches the vector.
+Several such writes of one vector, and several rises before the vector is
+reached, set the one bit, so the unmask that follows owes one write for the
+vector. The bit is set when the interrupt unit next handles the vector or
+the withdrawn write, which can be some cycles after the mask. A PBA read
+taken 2,048 cycles or more after the rise, with the level high since, shows
+the bit. If the level has fallen by the time the vector is reached, the bit
+is set and cleared again by the unmask, so a PBA read need not show it. At
+the host master, an MSI-X write of the function has its AW handshake after
+the cycle in which the level rises only if it had entered the AW register
+by that cycle. The AW register and the skid buffer behind it hold at most
+two writes, of any kind. In an FLR, an owed write of the function that has not entered the
 AW register when the clear at the end of the drain reaches its vector is
 dropped and sets no PBA bit. Owed writes are sent in turn over the vectors
 that owe them, starting after the vector sent last, so writes of different

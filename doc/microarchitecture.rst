@@ -786,7 +786,7 @@ flops. Stage 1 selects them with the one-hot selects registered at issue, 16
 groups of 64 vectors, so that no select drives more than about a hundred
 gates.
 
-The coalescing RAM holds the settings and the state of a vector in one 52-bit
+The coalescing RAM holds the settings and the state of a vector in one 66-bit
 word, which the RAM wrapper does not fold, so its writes need no lane mask. A
 word of a vector whose valid flag is clear reads as the default settings and
 an idle state. Every write carries the whole word and reaches the RAM one
@@ -810,6 +810,30 @@ is kept from the registered coalescing write. CQE events, the sweep and
 table writes are not issued while that total, plus one for the write in
 flight and one for an operation in stage 1 that may owe a write, is 255 or
 more, which keeps every count within its 8-bit field.
+
+A rise of a function's mask level (``i_func_mask`` high or ``i_msix_en``
+low) withdraws every write the function owes, but the unit meets each vector
+only at its next operation, when the level may have fallen again. Each
+function therefore keeps a 14-bit epoch, which steps at a rise of its level
+if any of its vectors has been written since the last step. Every CQE event,
+sweep, table write or send that meets a vector with writes owed writes its
+coalescing word back with the epoch of the vector's function, counting a
+step in the same cycle. One that finds an older epoch there clears the count
+and sets the PBA bit, as a mask does. If the vector is unmasked by then, the
+bit turns at once into one owed write, which a send sends straight away.
+While a withdrawn write of the vector still waits in ``ocn_intr_send``, the
+bit is left for a later sweep instead, because the withdrawal will set it
+again and the two must give one write. The sweep likewise leaves a pending
+bit alone while a withdrawn write of its vector is queued.
+
+An epoch steps at most once per coalescing write of its function. An owing
+vector is written by the sweep at least once per 1,024 sweeps, and between
+two sweeps there is at most one other operation while the owed limit allows
+the sweep, and a few sends when it does not. A few thousand steps at most
+therefore separate two writes of an owing vector, well inside the 16,384
+that the epoch tells apart, so a wrapped epoch is never taken for the current
+one. A vector that owes nothing keeps whatever epoch it last had, which is
+harmless because there is nothing to withdraw.
 
 A send operation takes one owed write of a vector. The owed flags are
 searched in turn from the vector sent last, a group of 64 first and the
