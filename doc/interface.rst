@@ -2104,29 +2104,33 @@ firing to its MSI-X write.
 An owed write that has not entered the host port's AW register by the cycle
 in which its vector becomes masked, by a table write that sets the mask bit,
 by ``i_func_mask`` or by ``i_msix_en``, is not issued and sets the PBA bit
-instead, as PCIe forbids a message while masked. This holds for every owed
-write of the function when its level rises, even if the level is high for
-one cycle only and falls before the interrupt unit reaches the vector.
-Several such writes of one vector, and several rises before the vector is
-reached, set the one bit, so the unmask that follows owes one write for the
-vector. The bit is set when the interrupt unit next handles the vector or
-the withdrawn write, which can be some cycles after the mask. A PBA read
-taken 2,048 cycles or more after the rise, with the level high since, shows
-the bit. If the level has fallen by the time the vector is reached, the bit
-is set and cleared again by the unmask, so a PBA read need not show it. At
-the host master, an MSI-X write of the function has its AW handshake after
-the cycle in which the level rises only if it had entered the AW register
-by that cycle. The AW register and the skid buffer behind it hold at most
-two writes, of any kind. In an FLR, an owed write of the function that has not entered the
+instead, as PCIe forbids a message while masked. The bit is set when the
+interrupt unit next handles the vector or the withdrawn write, which can be
+some cycles after the mask, and several such writes of one vector set the
+one bit. In an FLR, an owed write of the function that has not entered the
 AW register when the clear at the end of the drain reaches its vector is
 dropped and sets no PBA bit. Owed writes are sent in turn over the vectors
 that owe them, starting after the vector sent last, so writes of different
 vectors need not keep the order of their firings.
 
-The 2,048-cycle and 64-cycle bounds hold only while MSI-X writes are not
-held off at the host port. They do not apply to an interval, from a CQE or
-an unmask to the AW handshake of the MSI-X write that follows it, that
-contains a cycle in which any of the following is true:
+When ``i_func_mask`` or ``i_msix_en`` masks a function, every write the
+function owes is withdrawn in this way, even if the mask lasts one cycle and
+ends before the interrupt unit reaches the vector. Several masks before the
+vector is reached still leave the one bit, so the unmask that follows owes
+one write for the vector. A PBA read whose AR handshake is 2,064 cycles or
+more after the first cycle of the mask, with the mask held since, shows the
+bit. If the mask has ended by the time the vector is reached, the bit is set
+and cleared at once by the unmask, so a PBA read need not show it. At the
+host master, an MSI-X write of the function has its AW handshake after the
+first cycle of the mask only if it had entered the AW register by that
+cycle. The AW register, with its skid entry, holds at most two writes of
+any kind.
+
+The 2,048-cycle, 2,064-cycle and 64-cycle bounds hold only while MSI-X
+writes are not held off at the host port. They do not apply to an interval,
+from a CQE or an unmask to the AW handshake of the MSI-X write that follows
+it, or from a mask to a PBA read, that contains a cycle in which any of the
+following is true:
 
 * 60 or more host writes are outstanding, or 11 or more MSI-X writes,
 * ``o_host_awvalid`` is high and ``i_host_awready`` is low,
