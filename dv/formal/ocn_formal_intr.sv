@@ -213,6 +213,48 @@ module ocn_formal_intr
     end
   end
 
+`ifdef OCN_FORMAL_BOUNDED
+  // After a mask by the function levels the vector queues one write for its
+  // pending bit, and one more for each write it owes after the mask. A write
+  // queued in the first cycle of the mask was decided before it. This is
+  // checked to the bounded depth only, because its induction would need the
+  // order of the epoch stamps, which no short trace bounds.
+  logic level_off;
+  logic level_off_r;
+  logic level_rise;
+  logic masked_seen_r;
+  logic [CREDIT_W-1:0] allow_r;
+  logic watch_owe;
+
+  assign level_off  = i_func_mask || !i_msix_en;
+  assign level_rise = level_off && !level_off_r;
+  assign watch_owe  = u_dut.s1_owe && u_dut.s1_r.vector == watch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      level_off_r   <= 1'b0;
+      masked_seen_r <= 1'b0;
+      allow_r       <= '0;
+    end else begin
+      level_off_r <= level_off;
+      if (level_rise) begin
+        masked_seen_r <= 1'b1;
+        allow_r       <= CREDIT_W'(1);
+      end else if (watch_owe && !watch_queue && allow_r != '1) begin
+        allow_r <= allow_r + 1'b1;
+      end else if (watch_queue && !watch_owe && allow_r != '0) begin
+        allow_r <= allow_r - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && masked_seen_r && watch_queue && !level_rise) begin
+      assert (allow_r != '0);
+    end
+  end
+`endif
+
   // helper invariants for the unbounded proof
   logic last_hit;
   logic prev_hit;
