@@ -36,7 +36,8 @@ package ocn_intr_pkg;
 
   // Rises of a function's mask level are counted in an epoch. It steps at
   // most once per state write of the function, and an owing vector is written
-  // at least once per 1,024 sweeps, so 14 bits never wrap between its writes.
+  // at least once per 1,024 sweeps, so the epoch cannot come round to the
+  // one a vector holds between two of its writes.
   localparam int EPOCH_W = 14;
   typedef logic [EPOCH_W-1:0] epoch_t;
 
