@@ -375,7 +375,7 @@ class tb_ocn_tests_paths extends tb_ocn_tests_reset;
   endtask
 
   task automatic fast_host();
-    if (!$test$plusargs("WATCHDOG=")) env.watchdog = 60_000;
+    if (!$test$plusargs("WATCHDOG=")) env.watchdog = 30_000;
     env.set_stall(0);
     env.host.latency = 12;
     env.host.jitter_pct = 60;
@@ -417,6 +417,8 @@ class tb_ocn_tests_paths extends tb_ocn_tests_reset;
         vector1_writes(masked_at + 1, env.cycle, first_after + 2);
     masked = vector1_writes(masked_at + 1, unmasked_at, first_after + 2);
     after = vector1_writes(unmasked_at + 1, env.cycle, first_after + 2);
+    $display("tb: after the mask %0d held, %0d while masked and %0d after the unmask at cycle %0d",
+             held, masked, after, unmasked_at);
     check(held <= 2 && masked == 0 && after <= 1 && held + after >= 1, $sformatf(
           "%0d of %0d owed MSI-X writes of vector 1 had their AW after %s masked it at cycle %0d for %0d cycles (%0d of the first two AWs after the mask, %0d later while masked, %0d after the unmask), expected at most 2 held and 1 for the PBA bit after the unmask",
           held + masked + after,
