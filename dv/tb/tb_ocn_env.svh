@@ -14,6 +14,9 @@ class tb_ocn_env;
   longint reset_end;
   logic [NUM_FUNC-1:0] msix_en_seen;
   logic [NUM_FUNC-1:0] func_mask_seen;
+  // the last level change, and the first host write sequence number after each
+  longint levels_at;
+  int levels_seq[longint];
 
   function new(virtual tb_ocn_sys_if sys, virtual tb_ocn_axi_if host_if,
                virtual tb_ocn_axi_if buf_if, virtual tb_ocn_bar_if bar_if,
@@ -34,6 +37,7 @@ class tb_ocn_env;
     reset_end = 0;
     msix_en_seen = '0;
     func_mask_seen = '0;
+    levels_at = 0;
   endfunction
 
   function void set_stall(int percent);
@@ -53,6 +57,7 @@ class tb_ocn_env;
       msix_en_seen   = sys.msix_en;
       func_mask_seen = sys.func_mask;
       ocn_model_levels(cycle, longint'(msix_en_seen), longint'(func_mask_seen));
+      levels_at = cycle;
     end
 
     if (!sys.rst_n) begin
@@ -75,6 +80,7 @@ class tb_ocn_env;
       if (in_reset) reset_end = cycle;
       in_reset = 1'b0;
       host.tick(cycle);
+      if (levels_at == cycle) levels_seq[cycle] = host.seq_next;
       bufm.tick(cycle);
       bar.tick(cycle);
       fw.tick(cycle);
