@@ -13,7 +13,8 @@ class tb_ocn_tests_ports extends tb_ocn_tests_bar;
   function bit owns_ports(string name);
     case (name)
       "top_sq_create_tags_held", "top_evt_hold_bar", "top_done_hold_sources", "top_flr_bar_edge",
-          "top_bar_reserved_window", "top_reset_between_edges":
+          "top_bar_reserved_window", "top_reset_between_edges", "top_flr_bar_rready",
+          "top_flr_bar_bready_unmask", "top_flr_bar_bready_cc":
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -27,6 +28,9 @@ class tb_ocn_tests_ports extends tb_ocn_tests_bar;
       "top_flr_bar_edge": t_flr_bar_edge();
       "top_bar_reserved_window": t_bar_reserved_window();
       "top_reset_between_edges": t_reset_between_edges();
+      "top_flr_bar_rready": t_flr_bar_rready();
+      "top_flr_bar_bready_unmask": t_flr_bar_bready(1'b0);
+      "top_flr_bar_bready_cc": t_flr_bar_bready(1'b1);
       default: tb_fail($sformatf("unknown test \"%s\"", name));
     endcase
   endtask
@@ -509,6 +513,223 @@ class tb_ocn_tests_ports extends tb_ocn_tests_bar;
           accepted
           ));
     check(seen == "", seen);
+    finish();
+  endtask
+
+  // CTL_FLR of an idle function while the host holds a BAR ready low, which
+  // rises 20 cycles after the response
+  task automatic flr_ready_held(int func, output longint accepted, output longint answered);
+    bit seen = 1'b0;
+    env.fw.send_ctl(env.fw.make_ctl(CTL_FLR, func, 0, 0, 0));
+    while (env.fw.ctl_q.size() > 0 && !failed()) @(posedge env.sys.clk);
+    accepted = env.fw.last_ctl_cycle;
+    answered = accepted;
+    for (int n = 0; n < 20000 && !seen && !failed(); n++) begin
+      @(posedge env.sys.clk);
+      foreach (env.fw.rsp_log[i])
+      if (env.fw.rsp_log[i].op == CTL_FLR && int'(env.fw.rsp_log[i].func) == func) begin
+        check(env.fw.rsp_log[i].rc == CR_OK, $sformatf(
+              "CTL_FLR of function %0d answered %s", func, env.fw.rsp_log[i].rc.name()));
+        env.fw.rsp_log.delete(i);
+        seen = 1'b1;
+        break;
+      end
+    end
+    check(seen, $sformatf("CTL_FLR of function %0d not answered in 20000 cycles", func));
+    foreach (env.fw.rsp_history[i])
+    if (env.fw.rsp_history[i].op == CTL_FLR && int'(env.fw.rsp_history[i].func) == func)
+      answered = env.fw.rsp_history_cycle[i];
+    env.cycles(20);
+    env.bar.b_hold = 0;
+    env.bar.r_hold = 0;
+  endtask
+
+  function string at_cycle(longint offset);
+    return $sformatf(offset < 0 ? "T%0d" : "T+%0d", offset);
+  endfunction
+
+  // Reads of function 6 taken while RREADY is low wait in the block across a
+  // whole FLR. Those whose AR handshake came before CTL_FLR's acceptance at T
+  // must return the values before it.
+  task automatic t_flr_bar_rready();
+    int func = !virt_en ? 0 : NUM_FUNC > 6 ? 6 : NUM_FUNC - 1;
+    longint unsigned cc_word = longint'(CC_ENABLE) << 32;
+    longint unsigned entry_before = 64'h0000_0000_0000_4000;
+    longint unsigned entry_after = 64'h0000_0001_0000_4000;
+    tb_bar_op reads[$];
+    longint accepted;
+    longint answered;
+    int taken_early = 0;
+    string early = "";
+    string early_cycles = "";
+    string late = "";
+    string taken = "";
+    if (!$test$plusargs("WATCHDOG=")) env.watchdog = 40000;
+    split_funcs(func + 1);
+    enable(func);
+    env.wait_idle();
+    forget(func);
+
+    // CAP four times, then INTMC and CC alternating with vector 0's data and control
+    bar_flat_out();
+    env.bar.r_hold = 1 << 30;
+    for (int i = 0; i < 16; i++) begin
+      int unsigned offset = i < 4 ? 32'h0000 : i % 2 == 0 ? 32'h0010 : 32'h8008;
+      tb_bar_op op = env.bar.read(func, offset, 3);
+      op.check = 1'b0;
+      reads.push_back(op);
+    end
+    env.cycles(50);
+    flr_ready_held(func, accepted, answered);
+    bar_drain(2000);
+    env.bar.set_stress(1'b0);
+
+    foreach (reads[i]) begin
+      longint offset = reads[i].ar_cycle - accepted;
+      int unsigned word = reads[i].addr & 32'hFFFF;
+      longint unsigned want_before = word == 0 ? CAP_RESET : word == 32'h10 ? cc_word : entry_before;
+      longint unsigned want_after = word == 0 ? CAP_RESET : word == 32'h10 ? 0 : entry_after;
+      taken = {taken, " ", at_cycle(offset)};
+      if (offset < 0) begin
+        taken_early++;
+        if (reads[i].rdata != want_before) begin
+          if (early == "")
+            early = $sformatf(
+                "read of 0x%06h returned 0x%016h, expected 0x%016h",
+                reads[i].addr,
+                reads[i].rdata,
+                want_before
+            );
+          early_cycles = {early_cycles, " ", at_cycle(offset)};
+        end
+      end else if (offset >= 8 && reads[i].rdata != want_after &&
+                   !(reads[i].ar_cycle < answered && reads[i].rdata == 0) && late == "")
+        late = $sformatf(
+            "read of 0x%06h with its AR handshake at %s returned 0x%016h, expected %s0x%016h",
+            reads[i].addr,
+            at_cycle(offset),
+            reads[i].rdata,
+            reads[i].ar_cycle < answered ? "0 or " : "",
+            want_after
+        );
+    end
+    $display(
+        "tb: CTL_FLR of function %0d accepted at cycle %0d (T), answered at T+%0d, RREADY high from T+%0d, read AR handshakes at%s",
+        func, accepted, answered - accepted, answered - accepted + 21, taken);
+    check(taken_early > 4, $sformatf(
+          "the case was not set up: only %0d reads of function %0d were taken before CTL_FLR's acceptance, expected one past the four of CAP",
+          taken_early,
+          func
+          ));
+    check(early == "", $sformatf(
+          "BAR reads of function %0d with AR handshakes at%s, before CTL_FLR's acceptance at T, waited for RREADY past the FLR and were handled as after it (first: %s)",
+          func,
+          early_cycles,
+          early
+          ));
+    check(late == "", late);
+    finish();
+  endtask
+
+  // Message Data writes of vector 1, then an unmask of vector 0 and, with
+  // cc_write set, a CC write of its own value, all taken while BREADY is low
+  // and waiting in the block across a whole FLR. Every write taken before
+  // CTL_FLR's acceptance is undone by the FLR.
+  task automatic t_flr_bar_bready(bit cc_write);
+    int func = !virt_en ? 0 : NUM_FUNC > 6 ? 6 : NUM_FUNC - 1;
+    int data_writes = cc_write ? 6 : 7;
+    tb_bar_op writes[$];
+    tb_bar_op op;
+    longint accepted;
+    longint answered;
+    longint unsigned value;
+    int unsigned last_data = 0;
+    bit all_before = 1'b1;
+    int events = 0;
+    int first_event;
+    string taken = "";
+    string event_text = "";
+    if (!$test$plusargs("WATCHDOG=")) env.watchdog = 40000;
+    split_funcs(func + 1);
+    enable(func);
+    env.wait_idle();
+    forget(func);
+
+    bar_flat_out();
+    env.bar.b_hold = 1 << 30;
+    for (int i = 0; i < data_writes; i++)
+      writes.push_back(env.bar.write32(func, 32'h8018, 32'h5100 + i));
+    writes.push_back(env.bar.write32(func, 32'h800C, 0));
+    if (cc_write) writes.push_back(env.bar.write32(func, 32'h14, CC_ENABLE));
+    env.cycles(50);
+    first_event = env.fw.evt_log.size();
+    flr_ready_held(func, accepted, answered);
+    bar_drain(2000);
+    env.bar.set_stress(1'b0);
+    env.cycles(200);
+
+    foreach (writes[i]) begin
+      longint handshake = writes[i].aw_cycle > writes[i].w_cycle ? writes[i].aw_cycle : writes[i].w_cycle;
+      taken = {taken, " ", at_cycle(handshake - accepted)};
+      if (handshake >= accepted) all_before = 1'b0;
+      else if (writes[i].addr[15:0] == 16'h8018) last_data = writes[i].data[31:0];
+    end
+    $display(
+        "tb: CTL_FLR of function %0d accepted at cycle %0d (T), answered at T+%0d, BREADY high from T+%0d, write handshakes at%s",
+        func, accepted, answered - accepted, answered - accepted + 21, taken);
+    check(all_before, $sformatf(
+          "the case was not set up: not every write of function %0d was taken before CTL_FLR's acceptance at T",
+          func
+          ));
+
+    // masks set, CC and CSTS cleared, Message Data kept
+    op = env.bar.read(func, 32'h8008, 3);
+    op.check = 1'b0;
+    env.wait_op(op);
+    value = op.rdata;
+    check(value == 64'h0000_0001_0000_4000, $sformatf(
+          "vector 0 data and control word of function %0d reads 0x%016h after the FLR, expected 0x0000000100004000 (mask 1), because its unmask was taken before CTL_FLR's acceptance",
+          func,
+          value
+          ));
+    op = env.bar.read(func, 32'h8018, 3);
+    op.check = 1'b0;
+    env.wait_op(op);
+    value = op.rdata;
+    check(value == {32'h1, last_data}, $sformatf(
+          "vector 1 data and control word of function %0d reads 0x%016h after the FLR, expected 0x%016h",
+          func,
+          value,
+          {32'h1, last_data}
+          ));
+    op = env.bar.read(func, 32'h10, 3);
+    op.check = 1'b0;
+    env.wait_op(op);
+    value = op.rdata;
+    check(value == 0, $sformatf(
+          "CC of function %0d reads 0x%08h after the FLR, expected 0, because every CC write was taken before CTL_FLR's acceptance",
+          func,
+          value[63:32]
+          ));
+    op = env.bar.read(func, 32'h18, 3);
+    op.check = 1'b0;
+    env.wait_op(op);
+    value = op.rdata;
+    check(value[63:32] == 0, $sformatf(
+          "CSTS of function %0d reads 0x%08h after the FLR, expected 0", func, value[63:32]));
+    for (int i = first_event; i < env.fw.evt_log.size(); i++)
+    if (int'(env.fw.evt_log[i].func) == func) begin
+      events++;
+      if (event_text == "")
+        event_text = $sformatf(
+            " (first: type %0d info 0x%08h)", int'(env.fw.evt_log[i].etype), env.fw.evt_log[i].info);
+    end
+    check(events == 0, $sformatf(
+          "function %0d raised %0d events after CTL_FLR's acceptance%s, expected none",
+          func,
+          events,
+          event_text
+          ));
     finish();
   endtask
 
