@@ -498,10 +498,20 @@ static void vec_reset(vec_t *v, int keep_table) {
 
 static void wport_reset(void);
 
+/* The word of a function's window when its latest CTL_FLR was accepted, kept
+   for the reads taken before that. */
+#define WINDOW_WORDS 8192
+typedef struct {
+  long long taken, answered;
+  uint64_t *value, *dont_care;
+} flr_view_t;
+static flr_view_t flr_views[MAX_NF];
+
 static void state_reset(void) {
   int f, q, i;
   wport_reset();
   memset(fns, 0, sizeof fns);
+  for (f = 0; f < MAX_NF; f++) flr_views[f].taken = -1;
   for (f = 0; f < NF; f++) {
     fns[f].msix_en = 0;
     fns[f].func_mask = 0;
@@ -1633,17 +1643,72 @@ static void bar_expect(int f, unsigned offset, uint64_t *expect, uint64_t *dont_
   }
 }
 
-void ocn_model_bar_read(long long cycle, int addr, long long data) {
+static void flr_view_take(long long cycle, int f) {
+  flr_view_t *v = &flr_views[f];
+  unsigned w;
+  uint64_t unknown;
+  if (!v->value) {
+    v->value = (uint64_t *)malloc(WINDOW_WORDS * sizeof *v->value);
+    v->dont_care = (uint64_t *)malloc(WINDOW_WORDS * sizeof *v->dont_care);
+    if (!v->value || !v->dont_care) {
+      fprintf(stderr, "model: out of memory\n");
+      exit(1);
+    }
+  }
+  unknown = timers_due(cycle, f) | mask_unknown(cycle, f);
+  for (w = 0; w < WINDOW_WORDS; w++) bar_expect(f, 8 * w, &v->value[w], &v->dont_care[w]);
+  v->dont_care[0xC000 / 8] |= unknown;
+  v->taken = cycle;
+  v->answered = -1;
+}
+
+/* The values a read answered at cycle may return, one or two. A read taken
+   before CTL_FLR's acceptance is handled as before the FLR, one taken in the
+   8 cycles after it either way. One taken in the drain reads zero, or the
+   values after the FLR when it fell past the drain's internal end, which the
+   ports do not show. */
+static int bar_views(long long cycle, long long ar_cycle, int f, unsigned offset, uint64_t expect[2],
+                     uint64_t dont_care[2]) {
+  flr_view_t *v = f < NF ? &flr_views[f] : NULL;
+  uint64_t unknown = 0;
+  int n = 0;
+  if (v && v->taken >= 0 && cycle >= v->taken && ar_cycle < v->taken + DRAIN_START_CYCLES) {
+    expect[n] = v->value[offset / 8];
+    dont_care[n++] = v->dont_care[offset / 8];
+    if (ar_cycle < v->taken) return n;
+    expect[n] = 0;
+    dont_care[n++] = 0;
+    return n;
+  }
+  if (v && v->taken >= 0 && ar_cycle >= v->taken && v->answered >= 0 && ar_cycle < v->answered &&
+      cycle >= v->answered) {
+    expect[n] = 0;
+    dont_care[n++] = 0;
+  }
+  /* settling the timers and masks can set pending bits, so it comes first */
+  if (offset == 0xC000 && f < NF && !fns[f].flr) unknown = timers_due(cycle, f) | mask_unknown(cycle, f);
+  bar_expect(f, offset, &expect[n], &dont_care[n]);
+  dont_care[n] |= unknown;
+  return n + 1;
+}
+
+void ocn_model_bar_read_at(long long cycle, long long ar_cycle, int addr, long long data) {
   int f = (addr >> 16) & ((1 << func_w) - 1);
   unsigned offset = (unsigned)addr & 0xFFF8u;
-  uint64_t expect, dont_care;
-  uint64_t unknown = 0;
-  if (offset == 0xC000 && f < NF && !fns[f].flr) unknown = timers_due(cycle, f) | mask_unknown(cycle, f);
-  bar_expect(f, offset, &expect, &dont_care);
-  dont_care |= unknown;
-  if (((uint64_t)data & ~dont_care) != (expect & ~dont_care)) {
-    fail(cycle, "bar read func %d offset 0x%04x returned 0x%016llx, expected 0x%016llx (mask 0x%016llx)", f, offset,
-         (unsigned long long)data, (unsigned long long)expect, (unsigned long long)~dont_care);
+  uint64_t expect[2], dont_care[2];
+  int n = bar_views(cycle, ar_cycle, f, offset, expect, dont_care), i;
+  for (i = 0; i < n; i++)
+    if (((uint64_t)data & ~dont_care[i]) == (expect[i] & ~dont_care[i])) break;
+  if (i == n) {
+    if (n == 1)
+      fail(cycle, "bar read func %d offset 0x%04x returned 0x%016llx, expected 0x%016llx (mask 0x%016llx)", f, offset,
+           (unsigned long long)data, (unsigned long long)expect[0], (unsigned long long)~dont_care[0]);
+    else
+      fail(cycle,
+           "bar read func %d offset 0x%04x taken at cycle %lld returned 0x%016llx, expected 0x%016llx (mask "
+           "0x%016llx) or 0x%016llx (mask 0x%016llx)",
+           f, offset, ar_cycle, (unsigned long long)data, (unsigned long long)expect[0],
+           (unsigned long long)~dont_care[0], (unsigned long long)expect[1], (unsigned long long)~dont_care[1]);
     return;
   }
   /* a read of RDY set settles the enable */
@@ -1653,15 +1718,21 @@ void ocn_model_bar_read(long long cycle, int addr, long long data) {
   }
 }
 
-/* the read data expected now and its don't-care bits, without a check */
-void ocn_model_bar_peek(long long cycle, int addr, long long *data, long long *dont_care) {
+void ocn_model_bar_read(long long cycle, int addr, long long data) { ocn_model_bar_read_at(cycle, cycle, addr, data); }
+
+/* the read data expected now and its don't-care bits, without a check; bits
+   on which two allowed values differ are don't-care */
+void ocn_model_bar_peek_at(long long cycle, long long ar_cycle, int addr, long long *data, long long *dont_care) {
   int f = (addr >> 16) & ((1 << func_w) - 1);
   unsigned offset = (unsigned)addr & 0xFFF8u;
-  uint64_t expect, mask, unknown = 0;
-  if (offset == 0xC000 && f < NF && !fns[f].flr) unknown = timers_due(cycle, f) | mask_unknown(cycle, f);
-  bar_expect(f, offset, &expect, &mask);
-  *data = (long long)expect;
-  *dont_care = (long long)(mask | unknown);
+  uint64_t expect[2], mask[2];
+  int n = bar_views(cycle, ar_cycle, f, offset, expect, mask);
+  *data = (long long)expect[0];
+  *dont_care = (long long)(n == 1 ? mask[0] : mask[0] | mask[1] | (expect[0] ^ expect[1]));
+}
+
+void ocn_model_bar_peek(long long cycle, int addr, long long *data, long long *dont_care) {
+  ocn_model_bar_peek_at(cycle, cycle, addr, data, dont_care);
 }
 
 void ocn_model_levels(long long cycle, long long msix_en, long long func_mask) {
@@ -1938,6 +2009,7 @@ void ocn_model_ctl_req(long long cycle, const uint32_t *req) {
         rc = RC(CR_BUSY);
       else {
         int already = fn->crst;
+        flr_view_take(cycle, f);
         fn->flr = 1;
         if (!already) func_drain_start(cycle, f);
         if (already) {
@@ -2038,6 +2110,7 @@ void ocn_model_ctl_rsp(long long cycle, const uint32_t *rsp) {
     }
     case OP_FLR:
       flr_end(cycle, f);
+      flr_views[f].answered = cycle;
       break;
     case OP_VEC_COAL:
       if (index < fns[f].vcount && fns[f].vbase + index < NV)

@@ -42,6 +42,9 @@ void ocn_model_buf_final_byte(long long addr, int value);
 void ocn_model_bar_write(long long cycle, int addr, long long data, int strb);
 void ocn_model_bar_read(long long cycle, int addr, long long data);
 void ocn_model_bar_peek(long long cycle, int addr, long long *data, long long *dont_care);
+/* the same for a read whose AR handshake was at ar_cycle */
+void ocn_model_bar_read_at(long long cycle, long long ar_cycle, int addr, long long data);
+void ocn_model_bar_peek_at(long long cycle, long long ar_cycle, int addr, long long *data, long long *dont_care);
 void ocn_model_levels(long long cycle, long long msix_en, long long func_mask);
 
 /* firmware and back-end queues */

@@ -220,8 +220,10 @@ static int run_line(char **tok, int ntok) {
     unsigned f = (unsigned)num(tok[1]), off = (unsigned)num(tok[2]);
     ocn_model_bar_write(cycle, (int)((f << 16) | off), (long long)num(tok[3]), 0xFF);
   } else if (!strcmp(op, "bar_r64")) {
+    /* bar_r64 F OFFSET VALUE [AGE]: a read whose AR handshake was AGE cycles ago */
     unsigned f = (unsigned)num(tok[1]), off = (unsigned)num(tok[2]);
-    ocn_model_bar_read(cycle, (int)((f << 16) | off), (long long)num(tok[3]));
+    long long taken = ntok > 4 ? cycle - (long long)num(tok[4]) : cycle;
+    ocn_model_bar_read_at(cycle, taken, (int)((f << 16) | off), (long long)num(tok[3]));
   } else if (!strcmp(op, "ctl")) {
     uint32_t w[5] = {0, 0, 0, 0, 0};
     setbits(w, 150, 5, num(tok[1]));

@@ -7,6 +7,14 @@ import "DPI-C" function void ocn_model_bar_peek(
   output longint dont_care
 );
 
+import "DPI-C" function void ocn_model_bar_peek_at(
+  input longint cycle,
+  input longint ar_cycle,
+  input int addr,
+  output longint data,
+  output longint dont_care
+);
+
 // one BAR0 access of a single beat
 class tb_bar_op;
   bit write;
@@ -310,7 +318,8 @@ class tb_bar;
   endfunction
 
   // The values a read may return: the word before each later write to it that
-  // may have overtaken the read, and the word now.
+  // may have overtaken the read, and the word now, which the model gives as it
+  // was at an FLR's acceptance when the read's AR came before that.
   function void show(tb_bar_op op, longint cycle);
     int unsigned word = op.addr & ~32'h7;
     longint from = op.floor;
@@ -330,14 +339,15 @@ class tb_bar;
     if (op.views.size() == 0) begin
       tb_bar_view view = new(0, '1, from, told_count);
       op.views.push_back(view);
-      ocn_model_bar_read(cycle, int'(op.addr), longint'(op.rdata));
+      ocn_model_bar_read_at(cycle, op.ar_cycle, int'(op.addr), longint'(op.rdata));
       return;
     end
-    ocn_model_bar_peek(cycle, int'(op.addr), value, dont_care);
+    ocn_model_bar_peek_at(cycle, op.ar_cycle, int'(op.addr), value, dont_care);
     begin
       tb_bar_view view = new(value, dont_care, from, told_count);
       op.views.push_back(view);
-      if (view.fits(op.rdata)) ocn_model_bar_read(cycle, int'(op.addr), longint'(op.rdata));
+      if (view.fits(op.rdata))
+        ocn_model_bar_read_at(cycle, op.ar_cycle, int'(op.addr), longint'(op.rdata));
     end
   endfunction
 

@@ -63,6 +63,12 @@ package tb_ocn_pkg;
     input int addr,
     input longint data
   );
+  import "DPI-C" function void ocn_model_bar_read_at(
+    input longint cycle,
+    input longint ar_cycle,
+    input int addr,
+    input longint data
+  );
   import "DPI-C" function void ocn_model_levels(
     input longint cycle,
     input longint msix_en,
