@@ -516,16 +516,21 @@ class tb_ocn_tests_ports extends tb_ocn_tests_bar;
     finish();
   endtask
 
-  // CTL_FLR of an idle function while the host holds a BAR ready low, which
-  // rises 20 cycles after the response
-  task automatic flr_ready_held(int func, output longint accepted, output longint answered);
+  // CTL_FLR of an idle function while the host holds a BAR ready low. Beats
+  // taken before the start hold the drain's end, so the ready rises a fixed
+  // time after the acceptance and the response follows it.
+  task automatic flr_ready_held(int func, output longint accepted, output longint released,
+                                output longint answered);
     bit seen = 1'b0;
     env.fw.send_ctl(env.fw.make_ctl(CTL_FLR, func, 0, 0, 0));
     while (env.fw.ctl_q.size() > 0 && !failed()) @(posedge env.sys.clk);
     accepted = env.fw.last_ctl_cycle;
     answered = accepted;
-    for (int n = 0; n < 20000 && !seen && !failed(); n++) begin
-      @(posedge env.sys.clk);
+    while (env.cycle < accepted + 100 && !failed()) @(posedge env.sys.clk);
+    env.bar.b_hold = 0;
+    env.bar.r_hold = 0;
+    released = env.cycle + 1;
+    for (int n = 0; n < 2000 && !seen && !failed(); n++) begin
       foreach (env.fw.rsp_log[i])
       if (env.fw.rsp_log[i].op == CTL_FLR && int'(env.fw.rsp_log[i].func) == func) begin
         check(env.fw.rsp_log[i].rc == CR_OK, $sformatf(
@@ -534,14 +539,13 @@ class tb_ocn_tests_ports extends tb_ocn_tests_bar;
         seen = 1'b1;
         break;
       end
+      if (!seen) @(posedge env.sys.clk);
     end
-    check(seen, $sformatf("CTL_FLR of function %0d not answered in 20000 cycles", func));
+    check(seen, $sformatf(
+          "CTL_FLR of function %0d not answered within 2000 cycles of the BAR ready rising", func));
     foreach (env.fw.rsp_history[i])
     if (env.fw.rsp_history[i].op == CTL_FLR && int'(env.fw.rsp_history[i].func) == func)
       answered = env.fw.rsp_history_cycle[i];
-    env.cycles(20);
-    env.bar.b_hold = 0;
-    env.bar.r_hold = 0;
   endtask
 
   function string at_cycle(longint offset);
@@ -558,6 +562,7 @@ class tb_ocn_tests_ports extends tb_ocn_tests_bar;
     longint unsigned entry_after = 64'h0000_0001_0000_4000;
     tb_bar_op reads[$];
     longint accepted;
+    longint released;
     longint answered;
     int taken_early = 0;
     string early = "";
@@ -580,7 +585,7 @@ class tb_ocn_tests_ports extends tb_ocn_tests_bar;
       reads.push_back(op);
     end
     env.cycles(50);
-    flr_ready_held(func, accepted, answered);
+    flr_ready_held(func, accepted, released, answered);
     bar_drain(2000);
     env.bar.set_stress(1'b0);
 
@@ -614,8 +619,8 @@ class tb_ocn_tests_ports extends tb_ocn_tests_bar;
         );
     end
     $display(
-        "tb: CTL_FLR of function %0d accepted at cycle %0d (T), answered at T+%0d, RREADY high from T+%0d, read AR handshakes at%s",
-        func, accepted, answered - accepted, answered - accepted + 21, taken);
+        "tb: CTL_FLR of function %0d accepted at cycle %0d (T), RREADY high from T+%0d, answered at T+%0d, read AR handshakes at%s",
+        func, accepted, released - accepted, answered - accepted, taken);
     check(taken_early > 4, $sformatf(
           "the case was not set up: only %0d reads of function %0d were taken before CTL_FLR's acceptance, expected one past the four of CAP",
           taken_early,
@@ -641,6 +646,7 @@ class tb_ocn_tests_ports extends tb_ocn_tests_bar;
     tb_bar_op writes[$];
     tb_bar_op op;
     longint accepted;
+    longint released;
     longint answered;
     longint unsigned value;
     int unsigned last_data = 0;
@@ -663,7 +669,7 @@ class tb_ocn_tests_ports extends tb_ocn_tests_bar;
     if (cc_write) writes.push_back(env.bar.write32(func, 32'h14, CC_ENABLE));
     env.cycles(50);
     first_event = env.fw.evt_log.size();
-    flr_ready_held(func, accepted, answered);
+    flr_ready_held(func, accepted, released, answered);
     bar_drain(2000);
     env.bar.set_stress(1'b0);
     env.cycles(200);
@@ -675,8 +681,8 @@ class tb_ocn_tests_ports extends tb_ocn_tests_bar;
       else if (writes[i].addr[15:0] == 16'h8018) last_data = writes[i].data[31:0];
     end
     $display(
-        "tb: CTL_FLR of function %0d accepted at cycle %0d (T), answered at T+%0d, BREADY high from T+%0d, write handshakes at%s",
-        func, accepted, answered - accepted, answered - accepted + 21, taken);
+        "tb: CTL_FLR of function %0d accepted at cycle %0d (T), BREADY high from T+%0d, answered at T+%0d, write handshakes at%s",
+        func, accepted, released - accepted, answered - accepted, taken);
     check(all_before, $sformatf(
           "the case was not set up: not every write of function %0d was taken before CTL_FLR's acceptance at T",
           func
