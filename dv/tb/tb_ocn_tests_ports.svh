@@ -552,9 +552,9 @@ class tb_ocn_tests_ports extends tb_ocn_tests_bar;
     return $sformatf(offset < 0 ? "T%0d" : "T+%0d", offset);
   endfunction
 
-  // Reads of function 6 taken while RREADY is low wait in the block across a
-  // whole FLR. Those whose AR handshake came before CTL_FLR's acceptance at T
-  // must return the values before it.
+  // Reads of function 6 (0 on the lean build) taken while RREADY is low wait
+  // in the block across a whole FLR. Those whose AR handshake came before
+  // CTL_FLR's acceptance at T must return the values before it.
   task automatic t_flr_bar_rready();
     int func = !virt_en ? 0 : NUM_FUNC > 6 ? 6 : NUM_FUNC - 1;
     longint unsigned cc_word = longint'(CC_ENABLE) << 32;
@@ -569,7 +569,7 @@ class tb_ocn_tests_ports extends tb_ocn_tests_bar;
     string early_cycles = "";
     string late = "";
     string taken = "";
-    if (!$test$plusargs("WATCHDOG=")) env.watchdog = 40000;
+    if (!$test$plusargs("WATCHDOG=")) env.watchdog = 5000;
     split_funcs(func + 1);
     enable(func);
     env.wait_idle();
@@ -655,7 +655,7 @@ class tb_ocn_tests_ports extends tb_ocn_tests_bar;
     int first_event;
     string taken = "";
     string event_text = "";
-    if (!$test$plusargs("WATCHDOG=")) env.watchdog = 40000;
+    if (!$test$plusargs("WATCHDOG=")) env.watchdog = 5000;
     split_funcs(func + 1);
     enable(func);
     env.wait_idle();
