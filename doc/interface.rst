@@ -2421,6 +2421,17 @@ response before the end. After the end a vector of f fires only for CQEs
 posted after the end on a CQ bound to it, or, after a controller reset,
 through a PBA bit that the reset kept.
 
+A BAR access of f whose handshake comes before the start of a controller
+reset or FLR of f is handled as before the start, however long it then waits
+in the block (for a write, the handshake is the later of AW and W). A read
+returns the values from before the start. A write takes effect before the
+start, including MSI-X table writes and CC writes, and the reset then acts on
+it as below. Such an access holds the end of the drain until it has been
+handled. Because a full B or R queue stops the handling of every later
+access, a host that holds ``i_bar_bready`` or ``i_bar_rready`` low delays the
+end, and with it ``EVT_RESET_DONE`` or the response to ``CTL_FLR``, until it
+accepts the responses queued ahead.
+
 .. list-table:: At the end of the drain
    :header-rows: 1
    :widths: 22 39 39
@@ -2559,7 +2570,9 @@ Where an order is called free, the model must accept either outcome.
    * - Traffic of a function and the start of its FLR
      - A BAR access or other traffic of the function between the acceptance
        of ``CTL_FLR`` and the start of the FLR is handled either as before
-       the start or as after it, which is free.
+       the start or as after it, which is free. A BAR access whose handshake
+       comes before the acceptance is handled as before the start, as under
+       `Controller reset and FLR`_.
    * - BAR access and the end of an FLR
      - Accesses whose handshake falls between the FLR's internal end and its
        response handshake may see zero or the default values.

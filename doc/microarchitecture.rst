@@ -232,6 +232,8 @@ Export                      Owner      Readers                   Meaning
 ``dma_idle[FUNCS]``         dma        rst_err                   no transfer queued or active for the function
 ``credit_idle[FUNCS]``      fetch_arb  rst_err                   no tag credit taken at a grant is held
 ``db_idle[FUNCS]``          db_track   rst_err                   no doorbell of the function in flight
+``bar_wait[FUNCS]``         regs       rst_err                   a BAR beat taken before the reset of the
+                                                                 function is still in ``ocn_regs``
 ``sq_db_inflight``          db_track   qctx                      tail doorbells in flight, all functions
 ==========================  =========  ========================  =============================================
 
@@ -248,9 +250,12 @@ Reset drain
 
 ``ocn_rst_err`` leaves the drain step once ``tags_zero``, ``rd_idle``,
 ``wr_idle``, ``dma_idle``, ``fetch_idle``, ``credit_idle`` and ``db_idle``
-of the function are all high. ``fetch_idle`` from ``ocn_fetch_arb`` is high
-while no SQ of the function is in service (granted, with its grant done not
-yet handled). The queue walk in ``ocn_qctx`` then waits until every SQ
+of the function are all high and ``bar_wait`` is low. The interrupt clear
+request and the end of the drain also wait for ``bar_wait`` to be low,
+because an FLR that takes over a controller reset after its drain step may
+still find beats of the controller reset in ``ocn_regs``. ``fetch_idle``
+from ``ocn_fetch_arb`` is high while no SQ of the function is in service
+(granted, with its grant done not yet handled). The queue walk in ``ocn_qctx`` then waits until every SQ
 delete of the function has finished, which also means that its delete
 marker has left the parser. A delete that finishes while its function is in
 reset is not answered at once. Its response is queued and sent once
@@ -327,6 +332,24 @@ carries a reset is ignored, so a CC write taken during a controller reset
 stays ignored when the reset ends before the write reaches stage 2. A reset
 that starts after a beat's handshake is seen through the controller state,
 which every earlier beat has already passed.
+
+The carried state alone does not cover a beat that waits past the end of
+the reset, because the registers it should see have been reset by then.
+``ocn_regs`` therefore raises ``bar_wait`` of a function in reset while it
+holds a beat of that function carrying the state from before the start
+(outside FLR for an FLR, outside reset for a controller reset). The beats
+looked at are both entries of the AW and AR skids, stages 1 and 2, and the
+MSI-X queue towards ``ocn_intr``. The second skid entries are mirrored in
+``ocn_regs_bar``, since the skid shows only its head. A write counts only
+once some W data of the function taken outside the reset waits as well,
+because data taken inside the reset makes the beat one of the reset. Every
+queued MSI-X access of the function counts for an FLR, so each one reaches
+``ocn_intr`` before the clear request of the FLR. An admin queue create still
+unanswered counts for an FLR as well, so that the queue walk removes the
+queues an enable from such a beat has made. Only a bounded number of beats
+carries the old state, so new traffic of the function cannot hold the drain.
+The level is registered, and the drain reaches its drain step at least four
+cycles after the start, which covers a beat taken in the cycle of the start.
 
 ``ocn_regs_db`` holds a refused doorbell as one pending event per function
 and queue type, with its info in a RAM of ``FUNCS`` words per type. A

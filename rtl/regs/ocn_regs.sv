@@ -97,7 +97,10 @@ module ocn_regs
     input  logic      [FUNCS-1:0] i_func_rst,
     input  logic      [FUNCS-1:0] i_func_flr,
     input  logic      [FUNCS-1:0] i_func_cfs,
-    output func_cfg_t [FUNCS-1:0] o_func_cfg
+    output func_cfg_t [FUNCS-1:0] o_func_cfg,
+
+    // beats taken before the reset of their function, still to be handled
+    output logic [FUNCS-1:0] o_bar_wait
 );
 
   localparam int FIDX_W = (FUNCS > 1) ? $clog2(FUNCS) : 1;
@@ -106,6 +109,7 @@ module ocn_regs
   localparam int ADM_COUNT_W = $clog2(ADM_DEPTH + 1);
   localparam int MSIX_DEPTH = 4;
   localparam int MSIX_COUNT_W = $clog2(MSIX_DEPTH + 1);
+  localparam int MSIX_PTR_W = $clog2(MSIX_DEPTH);
   localparam int ADM_CNT_W = 2;
 
   typedef enum logic [2:0] {
@@ -261,6 +265,26 @@ module ocn_regs
   logic                           ctl_rsp_valid_r;
   ctl_rsp_t                       ctl_rsp_r;
 
+  // beats held from before a reset
+  typedef struct packed {
+    func_t func;
+    logic  rst;
+  } msix_tag_t;
+
+  logic      [     FUNCS-1:0] bar_wait_flr;
+  logic      [     FUNCS-1:0] bar_wait_rst;
+  logic      [     FUNCS-1:0] wait_flr;
+  logic      [     FUNCS-1:0] wait_rst;
+  logic      [     FUNCS-1:0] bar_wait_r;
+  msix_tag_t                  msix_tag_r    [MSIX_DEPTH];
+  logic      [MSIX_PTR_W-1:0] msix_wr_ptr_r;
+  logic      [MSIX_PTR_W-1:0] msix_rd_ptr_r;
+
+  // one-hot function of a beat, none for a reserved window
+  function automatic logic [FUNCS-1:0] func_bit(func_t func);
+    return 32'(func) < FUNCS ? FUNCS'(1) << func : '0;
+  endfunction
+
   // AXI side
   ocn_regs_bar #(
       .FUNCS   (FUNCS),
@@ -308,7 +332,9 @@ module ocn_regs
       .i_msix_rsp_valid(i_msix_rsp_valid),
       .i_msix_rsp      (i_msix_rsp),
       .i_func_flr      (i_func_flr),
-      .i_func_rst      (i_func_rst | resetting)
+      .i_func_rst      (i_func_rst | resetting),
+      .o_wait_flr      (bar_wait_flr),
+      .o_wait_rst      (bar_wait_rst)
   );
 
   // out of reset
@@ -665,6 +691,73 @@ module ocn_regs
       .o_pass_func      (o_db_pass_func)
   );
 
+  // function of each queued msix access, in queue order
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      msix_wr_ptr_r <= '0;
+      msix_rd_ptr_r <= '0;
+    end else begin
+      if (msix_push) begin
+        msix_wr_ptr_r <= msix_wr_ptr_r + 1'b1;
+      end
+      if (o_msix_acc_valid && i_msix_acc_ready) begin
+        msix_rd_ptr_r <= msix_rd_ptr_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (msix_push) begin
+      msix_tag_r[msix_wr_ptr_r] <= '{func: s2_r.func, rst: s2_r.rst};
+    end
+  end
+
+  // Hold the end of a reset while a beat of its function taken before the
+  // start is still here, or the beat would see the reset values. Every queued
+  // msix access counts for an FLR, so it reaches the interrupt unit ahead of
+  // the table clear. New beats of the function carry the reset state and are
+  // not counted, so traffic cannot hold the drain.
+  always_comb begin
+    wait_flr = bar_wait_flr;
+    wait_rst = bar_wait_rst;
+    if (s1_valid_r && !s1_r.flr) begin
+      wait_flr |= func_bit(s1_r.func);
+    end
+    if (s1_valid_r && !s1_r.rst) begin
+      wait_rst |= func_bit(s1_r.func);
+    end
+    if (s2_valid_r && !s2_r.flr) begin
+      wait_flr |= func_bit(s2_r.func);
+    end
+    if (s2_valid_r && !s2_r.rst) begin
+      wait_rst |= func_bit(s2_r.func);
+    end
+    // an enable from such a beat has its admin queues made before they are removed
+    for (int f = 0; f < FUNCS; f++) begin
+      if (adm_cnt_r[f] != '0) begin
+        wait_flr[f] = 1'b1;
+      end
+    end
+    for (int i = 0; i < MSIX_DEPTH; i++) begin
+      if (MSIX_COUNT_W'(MSIX_PTR_W'(i) - msix_rd_ptr_r) < msix_count) begin
+        wait_flr |= func_bit(msix_tag_r[i].func);
+        if (!msix_tag_r[i].rst) begin
+          wait_rst |= func_bit(msix_tag_r[i].func);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bar_wait_r <= '0;
+    end else begin
+      bar_wait_r <= (i_func_flr & wait_flr) | (i_func_rst & ~i_func_flr & wait_rst);
+    end
+  end
+
+  assign o_bar_wait = bar_wait_r;
+
   // control requests: shutdown status
   // one request per response, so the response ready stays off the request port
   assign o_ctl_ready = running_r && !ctl_rsp_valid_r;
@@ -965,6 +1058,11 @@ module ocn_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_done_valid && !i_rst_done.flr |-> state_r[FIDX_W'(i_rst_done.func)] == CS_RESETTING)
   else $error("ocn_regs: controller reset done without a reset");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_done_valid |-> !(i_rst_done.flr ? wait_flr[FIDX_W'(i_rst_done.func)] : wait_rst[FIDX_W'(
+      i_rst_done.func
+  )]))
+  else $error("ocn_regs: registers reset before a beat taken ahead of the reset");
 `endif
 
 endmodule

@@ -57,7 +57,11 @@ module ocn_regs_bar
 
     // function states that gate accesses, sampled at the handshakes
     input logic [FUNCS-1:0] i_func_flr,
-    input logic [FUNCS-1:0] i_func_rst
+    input logic [FUNCS-1:0] i_func_rst,
+
+    // functions with a beat waiting here that was taken outside FLR, or outside reset
+    output logic [FUNCS-1:0] o_wait_flr,
+    output logic [FUNCS-1:0] o_wait_rst
 );
 
   localparam int FIDX_W = (FUNCS > 1) ? $clog2(FUNCS) : 1;
@@ -126,11 +130,27 @@ module ocn_regs_bar
   logic                       wr_flr;
   logic                       wr_rst;
 
+  logic                       running_r;
+  bar_addr_t                  aw_tail_r;
+  bar_addr_t                  ar_tail_r;
+  logic      [     FUNCS-1:0] w_tail_flr_r;
+  logic      [     FUNCS-1:0] w_tail_rst_r;
+  logic                       aw_tail_valid;
+  logic                       ar_tail_valid;
+  logic                       w_tail_valid;
+  logic      [     FUNCS-1:0] w_open_flr;
+  logic      [     FUNCS-1:0] w_open_rst;
+
   // state of the function of an address, 0 for a reserved window
   function automatic logic func_state(logic [FUNCS-1:0] state, func_t func);
     logic [FIDX_W-1:0] index;
     index = 32'(func) < FUNCS ? FIDX_W'(func) : '0;
     return 32'(func) < FUNCS && state[index];
+  endfunction
+
+  // one-hot function of an address, none for a reserved window
+  function automatic logic [FUNCS-1:0] func_bit(func_t func);
+    return 32'(func) < FUNCS ? FUNCS'(1) << func : '0;
   endfunction
 
   // address of the beat after this one
@@ -277,6 +297,70 @@ module ocn_regs_bar
     o_acc.rst   = pick_write ? wr_rst : ar_q.rst;
   end
 
+  // Mirror the second entry of each skid, which holds the data of the last
+  // push while the skid refuses input. The reset drain needs every waiting
+  // beat, not only the one at the head.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= 1'b0;
+    end else begin
+      running_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_bar_awvalid && aw_in_ready) begin
+      aw_tail_r <= aw_in;
+    end
+    if (i_bar_arvalid && ar_in_ready) begin
+      ar_tail_r <= ar_in;
+    end
+    if (i_bar_wvalid && w_in_ready) begin
+      w_tail_flr_r <= i_func_flr;
+      w_tail_rst_r <= i_func_rst;
+    end
+  end
+
+  assign aw_tail_valid = running_r && !aw_in_ready;
+  assign ar_tail_valid = running_r && !ar_in_ready;
+  assign w_tail_valid = running_r && !w_in_ready;
+
+  // A write counts once its data has arrived, since a W handshake inside the
+  // reset makes the beat one taken in the reset. Any waiting data of the
+  // function is taken as the write's own, which can only make the drain wait
+  // longer.
+  assign w_open_flr = (w_valid ? ~w_q.flr : '0) | (w_tail_valid ? ~w_tail_flr_r : '0);
+  assign w_open_rst = (w_valid ? ~w_q.rst : '0) | (w_tail_valid ? ~w_tail_rst_r : '0);
+
+  always_comb begin
+    o_wait_flr = '0;
+    o_wait_rst = '0;
+    if (aw_valid && !aw_q.flr) begin
+      o_wait_flr |= func_bit(aw_q.addr[BAR_ADDR_W-1:16]) & w_open_flr;
+    end
+    if (aw_valid && !aw_q.rst) begin
+      o_wait_rst |= func_bit(aw_q.addr[BAR_ADDR_W-1:16]) & w_open_rst;
+    end
+    if (aw_tail_valid && !aw_tail_r.flr) begin
+      o_wait_flr |= func_bit(aw_tail_r.addr[BAR_ADDR_W-1:16]) & w_open_flr;
+    end
+    if (aw_tail_valid && !aw_tail_r.rst) begin
+      o_wait_rst |= func_bit(aw_tail_r.addr[BAR_ADDR_W-1:16]) & w_open_rst;
+    end
+    if (ar_valid && !ar_q.flr) begin
+      o_wait_flr |= func_bit(ar_q.addr[BAR_ADDR_W-1:16]);
+    end
+    if (ar_valid && !ar_q.rst) begin
+      o_wait_rst |= func_bit(ar_q.addr[BAR_ADDR_W-1:16]);
+    end
+    if (ar_tail_valid && !ar_tail_r.flr) begin
+      o_wait_flr |= func_bit(ar_tail_r.addr[BAR_ADDR_W-1:16]);
+    end
+    if (ar_tail_valid && !ar_tail_r.rst) begin
+      o_wait_rst |= func_bit(ar_tail_r.addr[BAR_ADDR_W-1:16]);
+    end
+  end
+
   // response queues, sized so every beat in the pipeline finds room
   assign o_resp_room = 32'(b_count) + INFLIGHT < RESP_DEPTH && 32'(r_count) + INFLIGHT < RESP_DEPTH;
 
@@ -358,6 +442,26 @@ module ocn_regs_bar
       o_bar_bid
   ))
   else $error("ocn_regs_bar: B changed while stalled");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!aw_tail_valid || aw_valid) && (!ar_tail_valid || ar_valid) && (!w_tail_valid || w_valid))
+  else $error("ocn_regs_bar: skid mirror out of step");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ar_tail_valid && rd_take && rd_last |=> ar_q == $past(
+      ar_tail_r
+  ))
+  else $error("ocn_regs_bar: AR skid mirror disagrees with the skid");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      aw_tail_valid && wr_take && wr_last |=> aw_q == $past(
+      aw_tail_r
+  ))
+  else $error("ocn_regs_bar: AW skid mirror disagrees with the skid");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      w_tail_valid && wr_take |=> w_q.flr == $past(
+      w_tail_flr_r
+  ) && w_q.rst == $past(
+      w_tail_rst_r
+  ))
+  else $error("ocn_regs_bar: W skid mirror disagrees with the skid");
 `endif
 
 endmodule

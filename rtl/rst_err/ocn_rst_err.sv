@@ -40,6 +40,7 @@ module ocn_rst_err
     input  logic          [FUNCS-1:0] i_fetch_idle,
     input  logic          [FUNCS-1:0] i_credit_idle,
     input  logic          [FUNCS-1:0] i_db_idle,
+    input  logic          [FUNCS-1:0] i_bar_wait,
     output logic                      o_q_inval_valid,
     input  logic                      i_q_inval_ready,
     output func_t                     o_q_inval,
@@ -273,15 +274,17 @@ module ocn_rst_err
     assign over_here = flr_over && ctl_fidx == FIDX_W'(f);
     assign later_here = flr_later && ctl_fidx == FIDX_W'(f);
     assign drained = i_tags_zero[f] && i_rd_idle[f] && i_wr_idle[f] && i_dma_idle[f]
-        && i_fetch_idle[f] && i_credit_idle[f] && i_db_idle[f];
+        && i_fetch_idle[f] && i_credit_idle[f] && i_db_idle[f] && !i_bar_wait[f];
     assign finish = done_pick_valid && done_pick_grant[f];
 
     assign fmark_req[f] = state_r[f] == RS_FMARK;
     assign flush_req[f] = state_r[f] == RS_FLUSH;
     assign inval_req[f] = state_r[f] == RS_INVAL;
-    assign clear_req[f] = state_r[f] == RS_CLEAR;
+    // An FLR that takes over after the drain step may still find beats of the
+    // controller reset in the register unit, so the clear and the end wait too.
+    assign clear_req[f] = state_r[f] == RS_CLEAR && !i_bar_wait[f];
     // an FLR that took over after a plain interrupt clear sends another one
-    assign done_req[f] = state_r[f] == RS_DONE && !(flr_r[f] && !clear_flr_r[f]);
+    assign done_req[f] = state_r[f] == RS_DONE && !(flr_r[f] && !clear_flr_r[f]) && !i_bar_wait[f];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -794,6 +797,12 @@ module ocn_rst_err
   else $error("ocn_rst_err: controller reset request at the end of a reset");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_read_r |-> !rsp_valid_r)
   else $error("ocn_rst_err: response overrun");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      done_pick_valid |-> (done_pick_grant & i_bar_wait) == '0)
+  else $error("ocn_rst_err: reset ends with a BAR beat from before its start");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      clear_load |-> (clear_pick_grant & i_bar_wait) == '0)
+  else $error("ocn_rst_err: interrupt clear ahead of a BAR beat from before the reset");
 `endif
 
 endmodule

@@ -179,6 +179,7 @@ module ocn_top
   logic      [    FUNCS-1:0] fetch_idle;
   logic      [    FUNCS-1:0] credit_idle;
   logic      [    FUNCS-1:0] db_idle;
+  logic      [    FUNCS-1:0] bar_wait;
   logic      [DB_COUNT_W-1:0] sq_db_inflight;
 
   // doorbells
@@ -602,7 +603,8 @@ module ocn_top
       .i_func_rst            (func_rst),
       .i_func_flr            (func_flr),
       .i_func_cfs            (func_cfs),
-      .o_func_cfg            (func_cfg)
+      .o_func_cfg            (func_cfg),
+      .o_bar_wait            (bar_wait)
   );
 
   ocn_qctx #(
@@ -1267,6 +1269,7 @@ module ocn_top
       .i_fetch_idle           (fetch_idle),
       .i_credit_idle          (credit_idle),
       .i_db_idle              (db_idle),
+      .i_bar_wait             (bar_wait),
       .o_q_inval_valid        (q_inval_valid),
       .i_q_inval_ready        (q_inval_ready),
       .o_q_inval              (q_inval),

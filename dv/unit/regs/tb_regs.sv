@@ -90,6 +90,7 @@ module tb_regs;
   logic [FUNCS-1:0] i_func_flr;
   logic [FUNCS-1:0] i_func_cfs;
   func_cfg_t [FUNCS-1:0] o_func_cfg;
+  logic [FUNCS-1:0] o_bar_wait;
 
   ocn_regs #(
       .FUNCS(FUNCS)
@@ -165,7 +166,8 @@ module tb_regs;
       .i_func_rst            (i_func_rst),
       .i_func_flr            (i_func_flr),
       .i_func_cfs            (i_func_cfs),
-      .o_func_cfg            (o_func_cfg)
+      .o_func_cfg            (o_func_cfg),
+      .o_bar_wait            (o_bar_wait)
   );
 
   // one-function build: reads of the reserved windows of functions 1 to 63
@@ -250,13 +252,16 @@ module tb_regs;
       .i_func_rst            ('0),
       .i_func_flr            ('0),
       .i_func_cfs            ('0),
-      .o_func_cfg            ()
+      .o_func_cfg            (),
+      .o_bar_wait            ()
   );
 
   int errors = 0;
   int cycle = 0;
   int checks = 0;
   bit gaps = 1;
+  bit hold_b = 0;
+  bit hold_r = 0;
   bit busy_out = 1;
   bit evt_hold = 0;
 
@@ -596,8 +601,8 @@ module tb_regs;
     i_bar_rready = 0;
     forever begin
       @(negedge clk);
-      i_bar_bready = !gaps || $urandom_range(3) != 0;
-      i_bar_rready = !gaps || $urandom_range(3) != 0;
+      i_bar_bready = !hold_b && (!gaps || $urandom_range(3) != 0);
+      i_bar_rready = !hold_r && (!gaps || $urandom_range(3) != 0);
     end
   end
 
@@ -1545,6 +1550,114 @@ module tb_regs;
     expect_no_evt();
   endtask
 
+  // The unit keeps o_bar_wait up while beats taken before the FLR wait behind
+  // a held response channel, so the FLR ends only after they are handled.
+  task automatic flr_behind_host(int f, bit read);
+    int guard = 0;
+    repeat (50) @(posedge clk);
+    @(negedge clk);
+    checks++;
+    if (aw_q.size() != 0 || w_q.size() != 0 || ar_q.size() != 0)
+      fail("accesses still waiting for their handshake before the FLR");
+    i_func_flr[f] = 1;
+    i_func_rst[f] = 1;
+    // the level is registered on its way out
+    repeat (2) @(posedge clk);
+    repeat (100) begin
+      @(posedge clk);
+      checks++;
+      if (!o_bar_wait[f]) fail($sformatf("FLR may end with %0s beats held", read ? "read" : "write"));
+    end
+    @(negedge clk);
+    hold_b = 0;
+    hold_r = 0;
+    while (o_bar_wait[f] && guard < 2000) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (guard >= 2000) fail("beats from before the FLR never handled");
+    while (msix_rd_q.size() != 0) @(posedge clk);
+    pulse_rst_done(f, 1);
+    // the interrupt unit sets every mask bit of the function at the end
+    for (int v = 0; v < 2; v++) begin
+      int key;
+      key = f * 65536 + v * 16 + 8;
+      msix_mem[key] = (msix_mem.exists(key) ? msix_mem[key] : 64'h0) | 64'h1_0000_0000;
+    end
+  endtask
+
+  task automatic t_flr_held();
+    localparam int F = 13;
+    logic [63:0] exp[$];
+    logic [63:0] d[$];
+    int first;
+    int guard = 0;
+    set_res(F, 360, 4, 40, 2);
+    setup_admin(F, 64'hD000_0000, 64'hD100_0000, 7, 7);
+    enable(F, 32'h0046_0001);
+    bar_write(F, 'h8008, 64'h0, 8'hF0);
+    wait_writes();
+    repeat (10) @(posedge clk);
+    gaps = 0;
+
+    // reads held behind R
+    hold_r = 1;
+    first = r_beats;
+    for (int i = 0; i < 8; i++) begin
+      int off;
+      off = (i < 4) ? OFF_CAP : ((i % 2 == 0) ? OFF_INTMC : 'h8008);
+      r_seq_beats.push_back(r_issued);
+      ar_q.push_back('{id: 8'(r_issued), addr: 22'((F << 16) | off), len: 0, size: 3, burst: 1});
+      r_issued++;
+      if (off == 'h8008) begin
+        msix_exp.push_back('{write: 0, func: func_t'(F), region_pba: 0, offset: 8, wdata: 0,
+                           wstrb: 0});
+        exp.push_back(msix_value(F, 8, 0));
+      end else begin
+        exp.push_back(model_read(F, off));
+      end
+    end
+    flr_behind_host(F, 1);
+    while (r_beats < first + 8 && guard < 2000) begin
+      @(posedge clk);
+      guard++;
+    end
+    foreach (exp[i]) begin
+      checks++;
+      if (r_data[first+i] !== exp[i])
+        fail($sformatf("read %0d from before the FLR returned %h, expected %h", i, r_data[first+i],
+                       exp[i]));
+    end
+    read_all_regs(F, "after an FLR behind held reads");
+    msix_exp.push_back('{write: 0, func: func_t'(F), region_pba: 0, offset: 8, wdata: 0, wstrb: 0});
+    begin
+      logic [63:0] got;
+      logic [63:0] all [$];
+      bar_read(F, 'h8008, got, 1, 3, 2'b01, all);
+      checks++;
+      if (!got[32]) fail("vector 0 unmasked after the FLR");
+    end
+
+    // writes held behind B, the second time with a CC write of its own value
+    for (int pass = 0; pass < 2; pass++) begin
+      setup_admin(F, 64'hD000_0000, 64'hD100_0000, 7, 7);
+      enable(F, 32'h0046_0001);
+      hold_b = 1;
+      for (int i = 0; i < 7 - pass; i++) bar_write32(F, 'h8018, 32'h0000_5000 + i);
+      bar_write32(F, 'h800C, 32'h0);
+      if (pass == 1) bar_write32(F, OFF_CC, fm[F].cc);
+      flr_behind_host(F, 0);
+      wait_writes();
+      checks++;
+      if (msix_exp.size() != 0) fail("msix writes from before the FLR not forwarded");
+      repeat (20) @(posedge clk);
+      read_all_regs(F, "after an FLR behind held writes");
+      if (o_func_cfg[F] != '0) fail("func_cfg after an FLR behind held writes");
+    end
+    gaps = 1;
+    expect_no_evt();
+  endtask
+
   // random doorbells and register reads over several enabled functions
   task automatic t_random(int n);
     for (int f = 8; f < 12; f++) begin
@@ -1685,6 +1798,7 @@ module tb_regs;
     t_evt_hold();
     t_flr_order();
     t_crst_order();
+    t_flr_held();
     t_random(600);
 
     // reset in mid-traffic, then an access in the first cycle after it

@@ -34,6 +34,7 @@ module tb_rst_err;
   logic [FUNCS-1:0] i_fetch_idle;
   logic [FUNCS-1:0] i_credit_idle;
   logic [FUNCS-1:0] i_db_idle;
+  logic [FUNCS-1:0] i_bar_wait;
   logic o_q_inval_valid;
   logic i_q_inval_ready;
   func_t o_q_inval;
@@ -88,6 +89,7 @@ module tb_rst_err;
       .i_fetch_idle           (i_fetch_idle),
       .i_credit_idle          (i_credit_idle),
       .i_db_idle              (i_db_idle),
+      .i_bar_wait             (i_bar_wait),
       .o_q_inval_valid        (o_q_inval_valid),
       .i_q_inval_ready        (i_q_inval_ready),
       .o_q_inval              (o_q_inval),
@@ -314,8 +316,15 @@ module tb_rst_err;
         int f;
         f = int'(o_q_inval);
         if (!(i_tags_zero[f] && i_rd_idle[f] && i_wr_idle[f] && i_dma_idle[f] && i_fetch_idle[f]
-              && i_credit_idle[f] && i_db_idle[f]))
+              && i_credit_idle[f] && i_db_idle[f] && !i_bar_wait[f]))
           fail($sformatf("q_inval for %0d before the drain", f));
+      end
+      // BAR beats from before the start are handled ahead of the clear and the end
+      if ((o_intr_clear_valid && i_intr_clear_ready) || o_rst_done_valid) begin
+        int f;
+        f = int'(o_rst_done_valid ? o_rst_done.func : o_intr_clear.func);
+        checks++;
+        if (i_bar_wait[f]) fail($sformatf("function %0d cleared with BAR beats waiting", f));
       end
       if (o_rst_done_valid) begin
         int f;
@@ -503,6 +512,8 @@ module tb_rst_err;
           // credits and doorbells come last for some functions
           i_credit_idle[f] = cycle >= dr[f].lvl_due + (f % 4) * 4;
           i_db_idle[f] = cycle >= dr[f].lvl_due + (f % 5) * 5;
+          // beats held behind the host outlast every other level for some functions
+          i_bar_wait[f] = cycle < dr[f].lvl_due + (f % 6) * 9;
         end
       end
     end
@@ -735,6 +746,7 @@ module tb_rst_err;
     i_fetch_idle = '1;
     i_credit_idle = '1;
     i_db_idle = '1;
+    i_bar_wait = '0;
     model_reset();
     repeat (20) @(posedge clk);
     @(negedge clk);
