@@ -498,20 +498,22 @@ static void vec_reset(vec_t *v, int keep_table) {
 
 static void wport_reset(void);
 
-/* The word of a function's window when its latest CTL_FLR was accepted, kept
-   for the reads taken before that. */
+/* A function's window at the start of its latest controller reset or FLR
+   and right before its end, kept for the reads taken before each. */
 #define WINDOW_WORDS 8192
 typedef struct {
   long long taken, answered;
-  uint64_t *value, *dont_care;
-} flr_view_t;
-static flr_view_t flr_views[MAX_NF];
+  uint64_t *start, *start_dc, *end, *end_dc;
+} reset_view_t;
+static reset_view_t reset_views[MAX_NF];
+static void reset_view_start(long long cycle, int f);
+static void reset_view_end(long long cycle, int f);
 
 static void state_reset(void) {
   int f, q, i;
   wport_reset();
   memset(fns, 0, sizeof fns);
-  for (f = 0; f < MAX_NF; f++) flr_views[f].taken = -1;
+  for (f = 0; f < MAX_NF; f++) reset_views[f].taken = -1;
   for (f = 0; f < NF; f++) {
     fns[f].msix_en = 0;
     fns[f].func_mask = 0;
@@ -1444,6 +1446,7 @@ static void cc_write(long long cycle, int f, uint32_t value) {
 
   if ((old & CC_EN) && !(nw & CC_EN)) {
     note(cycle, "controller reset of func %d starts", f);
+    if (!fn->flr) reset_view_start(cycle, f);
     if (fn->rdy_pending) {
       /* the enable completes internally and RDY is never seen set, and whether its own event is sent is not specified */
       int i;
@@ -1643,47 +1646,64 @@ static void bar_expect(int f, unsigned offset, uint64_t *expect, uint64_t *dont_
   }
 }
 
-static void flr_view_take(long long cycle, int f) {
-  flr_view_t *v = &flr_views[f];
-  unsigned w;
-  uint64_t unknown;
-  if (!v->value) {
-    v->value = (uint64_t *)malloc(WINDOW_WORDS * sizeof *v->value);
-    v->dont_care = (uint64_t *)malloc(WINDOW_WORDS * sizeof *v->dont_care);
-    if (!v->value || !v->dont_care) {
-      fprintf(stderr, "model: out of memory\n");
-      exit(1);
-    }
+static uint64_t *window_alloc(uint64_t *words) {
+  if (!words) words = (uint64_t *)malloc(WINDOW_WORDS * sizeof *words);
+  if (!words) {
+    fprintf(stderr, "model: out of memory\n");
+    exit(1);
   }
-  unknown = timers_due(cycle, f) | mask_unknown(cycle, f);
-  for (w = 0; w < WINDOW_WORDS; w++) bar_expect(f, 8 * w, &v->value[w], &v->dont_care[w]);
-  v->dont_care[0xC000 / 8] |= unknown;
+  return words;
+}
+
+static void window_take(long long cycle, int f, uint64_t *value, uint64_t *dont_care) {
+  unsigned w;
+  uint64_t unknown = timers_due(cycle, f) | mask_unknown(cycle, f);
+  for (w = 0; w < WINDOW_WORDS; w++) bar_expect(f, 8 * w, &value[w], &dont_care[w]);
+  dont_care[0xC000 / 8] |= unknown;
+}
+
+static void reset_view_start(long long cycle, int f) {
+  reset_view_t *v = &reset_views[f];
+  v->start = window_alloc(v->start);
+  v->start_dc = window_alloc(v->start_dc);
+  window_take(cycle, f, v->start, v->start_dc);
   v->taken = cycle;
   v->answered = -1;
 }
 
+static void reset_view_end(long long cycle, int f) {
+  reset_view_t *v = &reset_views[f];
+  if (v->taken < 0) return;
+  v->end = window_alloc(v->end);
+  v->end_dc = window_alloc(v->end_dc);
+  window_take(cycle, f, v->end, v->end_dc);
+  v->answered = cycle;
+}
+
 /* The values a read answered at cycle may return, one or two. A read taken
-   before CTL_FLR's acceptance is handled as before the FLR, one taken in the
-   8 cycles after it either way. One taken in the drain reads zero, or the
-   values after the FLR when it fell past the drain's internal end, which the
-   ports do not show. */
+   before the handshake of CTL_FLR or of the CC write that starts a controller
+   reset is handled as before the start, one taken in the 8 cycles after it
+   either way. One taken in the drain and answered after the end reads as in
+   the drain, or as after the end when it fell past the drain's internal end,
+   which the ports do not show. */
 static int bar_views(long long cycle, long long ar_cycle, int f, unsigned offset, uint64_t expect[2],
                      uint64_t dont_care[2]) {
-  flr_view_t *v = f < NF ? &flr_views[f] : NULL;
+  reset_view_t *v = f < NF ? &reset_views[f] : NULL;
   uint64_t unknown = 0;
   int n = 0;
+  int ended = v && v->taken >= 0 && v->answered >= 0 && cycle >= v->answered && ar_cycle < v->answered;
   if (v && v->taken >= 0 && cycle >= v->taken && ar_cycle < v->taken + DRAIN_START_CYCLES) {
-    expect[n] = v->value[offset / 8];
-    dont_care[n++] = v->dont_care[offset / 8];
+    expect[n] = v->start[offset / 8];
+    dont_care[n++] = v->start_dc[offset / 8];
     if (ar_cycle < v->taken) return n;
-    expect[n] = 0;
-    dont_care[n++] = 0;
-    return n;
-  }
-  if (v && v->taken >= 0 && ar_cycle >= v->taken && v->answered >= 0 && ar_cycle < v->answered &&
-      cycle >= v->answered) {
-    expect[n] = 0;
-    dont_care[n++] = 0;
+    if (ended) {
+      expect[n] = v->end[offset / 8];
+      dont_care[n++] = v->end_dc[offset / 8];
+      return n;
+    }
+  } else if (ended && ar_cycle >= v->taken) {
+    expect[n] = v->end[offset / 8];
+    dont_care[n++] = v->end_dc[offset / 8];
   }
   /* settling the timers and masks can set pending bits, so it comes first */
   if (offset == 0xC000 && f < NF && !fns[f].flr) unknown = timers_due(cycle, f) | mask_unknown(cycle, f);
@@ -2009,7 +2029,7 @@ void ocn_model_ctl_req(long long cycle, const uint32_t *req) {
         rc = RC(CR_BUSY);
       else {
         int already = fn->crst;
-        flr_view_take(cycle, f);
+        reset_view_start(cycle, f);
         fn->flr = 1;
         if (!already) func_drain_start(cycle, f);
         if (already) {
@@ -2109,8 +2129,8 @@ void ocn_model_ctl_rsp(long long cycle, const uint32_t *rsp) {
       break;
     }
     case OP_FLR:
+      reset_view_end(cycle, f);
       flr_end(cycle, f);
-      flr_views[f].answered = cycle;
       break;
     case OP_VEC_COAL:
       if (index < fns[f].vcount && fns[f].vbase + index < NV)
@@ -2766,6 +2786,7 @@ void ocn_model_evt(long long cycle, const uint32_t *msg) {
   }
   if (etype == EVT_RESET_DONE && fns[f].crst) {
     int flr = fns[f].flr;
+    if (!flr) reset_view_end(cycle, f);
     crst_end(cycle, f);
     if (flr) func_drain_start(cycle, f);
   }
