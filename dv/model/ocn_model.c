@@ -506,10 +506,22 @@ static void vec_reset(vec_t *v, int keep_table) {
 
 static void wport_reset(void);
 
+/* A function's window at the start of its latest controller reset or FLR
+   and right before its end, kept for the reads taken before each. */
+#define WINDOW_WORDS 8192
+typedef struct {
+  long long taken, answered;
+  uint64_t *start, *start_dc, *end, *end_dc;
+} reset_view_t;
+static reset_view_t reset_views[MAX_NF];
+static void reset_view_start(long long cycle, int f);
+static void reset_view_end(long long cycle, int f);
+
 static void state_reset(void) {
   int f, q, i;
   wport_reset();
   memset(fns, 0, sizeof fns);
+  for (f = 0; f < MAX_NF; f++) reset_views[f].taken = -1;
   for (f = 0; f < NF; f++) {
     fns[f].msix_en = 0;
     fns[f].func_mask = 0;
@@ -1522,6 +1534,7 @@ static void cc_write(long long cycle, int f, uint32_t value) {
 
   if ((old & CC_EN) && !(nw & CC_EN)) {
     note(cycle, "controller reset of func %d starts", f);
+    if (!fn->flr) reset_view_start(cycle, f);
     if (fn->rdy_pending) {
       /* the enable completes internally and RDY is never seen set, and whether its own event is sent is not specified */
       int i;
@@ -1721,17 +1734,89 @@ static void bar_expect(int f, unsigned offset, uint64_t *expect, uint64_t *dont_
   }
 }
 
-void ocn_model_bar_read(long long cycle, int addr, long long data) {
+static uint64_t *window_alloc(uint64_t *words) {
+  if (!words) words = (uint64_t *)malloc(WINDOW_WORDS * sizeof *words);
+  if (!words) {
+    fprintf(stderr, "model: out of memory\n");
+    exit(1);
+  }
+  return words;
+}
+
+static void window_take(long long cycle, int f, uint64_t *value, uint64_t *dont_care) {
+  unsigned w;
+  uint64_t unknown = timers_due(cycle, f) | mask_unknown(cycle, f);
+  for (w = 0; w < WINDOW_WORDS; w++) bar_expect(f, 8 * w, &value[w], &dont_care[w]);
+  dont_care[0xC000 / 8] |= unknown;
+}
+
+static void reset_view_start(long long cycle, int f) {
+  reset_view_t *v = &reset_views[f];
+  v->start = window_alloc(v->start);
+  v->start_dc = window_alloc(v->start_dc);
+  window_take(cycle, f, v->start, v->start_dc);
+  v->taken = cycle;
+  v->answered = -1;
+}
+
+static void reset_view_end(long long cycle, int f) {
+  reset_view_t *v = &reset_views[f];
+  if (v->taken < 0) return;
+  v->end = window_alloc(v->end);
+  v->end_dc = window_alloc(v->end_dc);
+  window_take(cycle, f, v->end, v->end_dc);
+  v->answered = cycle;
+}
+
+/* The values a read answered at cycle may return, one or two. A read taken
+   before the handshake of CTL_FLR or of the CC write that starts a controller
+   reset is handled as before the start, one taken in the 8 cycles after it
+   either way. One taken in the drain and answered after the end reads as in
+   the drain, or as after the end when it fell past the drain's internal end,
+   which the ports do not show. */
+static int bar_views(long long cycle, long long ar_cycle, int f, unsigned offset, uint64_t expect[2],
+                     uint64_t dont_care[2]) {
+  reset_view_t *v = f < NF ? &reset_views[f] : NULL;
+  uint64_t unknown = 0;
+  int n = 0;
+  int ended = v && v->taken >= 0 && v->answered >= 0 && cycle >= v->answered && ar_cycle < v->answered;
+  if (v && v->taken >= 0 && cycle >= v->taken && ar_cycle < v->taken + DRAIN_START_CYCLES) {
+    expect[n] = v->start[offset / 8];
+    dont_care[n++] = v->start_dc[offset / 8];
+    if (ar_cycle < v->taken) return n;
+    if (ended) {
+      expect[n] = v->end[offset / 8];
+      dont_care[n++] = v->end_dc[offset / 8];
+      return n;
+    }
+  } else if (ended && ar_cycle >= v->taken) {
+    expect[n] = v->end[offset / 8];
+    dont_care[n++] = v->end_dc[offset / 8];
+  }
+  /* settling the timers and masks can set pending bits, so it comes first */
+  if (offset == 0xC000 && f < NF && !fns[f].flr) unknown = timers_due(cycle, f) | mask_unknown(cycle, f);
+  bar_expect(f, offset, &expect[n], &dont_care[n]);
+  dont_care[n] |= unknown;
+  return n + 1;
+}
+
+void ocn_model_bar_read_at(long long cycle, long long ar_cycle, int addr, long long data) {
   int f = (addr >> 16) & ((1 << func_w) - 1);
   unsigned offset = (unsigned)addr & 0xFFF8u;
-  uint64_t expect, dont_care;
-  uint64_t unknown = 0;
-  if (offset == 0xC000 && f < NF && !fns[f].flr) unknown = timers_due(cycle, f) | mask_unknown(cycle, f);
-  bar_expect(f, offset, &expect, &dont_care);
-  dont_care |= unknown;
-  if (((uint64_t)data & ~dont_care) != (expect & ~dont_care)) {
-    fail(cycle, "bar read func %d offset 0x%04x returned 0x%016llx, expected 0x%016llx (mask 0x%016llx)", f, offset,
-         (unsigned long long)data, (unsigned long long)expect, (unsigned long long)~dont_care);
+  uint64_t expect[2], dont_care[2];
+  int n = bar_views(cycle, ar_cycle, f, offset, expect, dont_care), i;
+  for (i = 0; i < n; i++)
+    if (((uint64_t)data & ~dont_care[i]) == (expect[i] & ~dont_care[i])) break;
+  if (i == n) {
+    if (n == 1)
+      fail(cycle, "bar read func %d offset 0x%04x returned 0x%016llx, expected 0x%016llx (mask 0x%016llx)", f, offset,
+           (unsigned long long)data, (unsigned long long)expect[0], (unsigned long long)~dont_care[0]);
+    else
+      fail(cycle,
+           "bar read func %d offset 0x%04x taken at cycle %lld returned 0x%016llx, expected 0x%016llx (mask "
+           "0x%016llx) or 0x%016llx (mask 0x%016llx)",
+           f, offset, ar_cycle, (unsigned long long)data, (unsigned long long)expect[0],
+           (unsigned long long)~dont_care[0], (unsigned long long)expect[1], (unsigned long long)~dont_care[1]);
     return;
   }
   /* a read of RDY set settles the enable */
@@ -1741,15 +1826,21 @@ void ocn_model_bar_read(long long cycle, int addr, long long data) {
   }
 }
 
-/* the read data expected now and its don't-care bits, without a check */
-void ocn_model_bar_peek(long long cycle, int addr, long long *data, long long *dont_care) {
+void ocn_model_bar_read(long long cycle, int addr, long long data) { ocn_model_bar_read_at(cycle, cycle, addr, data); }
+
+/* the read data expected now and its don't-care bits, without a check; bits
+   on which two allowed values differ are don't-care */
+void ocn_model_bar_peek_at(long long cycle, long long ar_cycle, int addr, long long *data, long long *dont_care) {
   int f = (addr >> 16) & ((1 << func_w) - 1);
   unsigned offset = (unsigned)addr & 0xFFF8u;
-  uint64_t expect, mask, unknown = 0;
-  if (offset == 0xC000 && f < NF && !fns[f].flr) unknown = timers_due(cycle, f) | mask_unknown(cycle, f);
-  bar_expect(f, offset, &expect, &mask);
-  *data = (long long)expect;
-  *dont_care = (long long)(mask | unknown);
+  uint64_t expect[2], mask[2];
+  int n = bar_views(cycle, ar_cycle, f, offset, expect, mask);
+  *data = (long long)expect[0];
+  *dont_care = (long long)(n == 1 ? mask[0] : mask[0] | mask[1] | (expect[0] ^ expect[1]));
+}
+
+void ocn_model_bar_peek(long long cycle, int addr, long long *data, long long *dont_care) {
+  ocn_model_bar_peek_at(cycle, cycle, addr, data, dont_care);
 }
 
 void ocn_model_levels(long long cycle, long long msix_en, long long func_mask) {
@@ -2026,6 +2117,7 @@ void ocn_model_ctl_req(long long cycle, const uint32_t *req) {
         rc = RC(CR_BUSY);
       else {
         int already = fn->crst;
+        reset_view_start(cycle, f);
         fn->flr = 1;
         if (!already) func_drain_start(cycle, f);
         if (already) {
@@ -2125,6 +2217,7 @@ void ocn_model_ctl_rsp(long long cycle, const uint32_t *rsp) {
       break;
     }
     case OP_FLR:
+      reset_view_end(cycle, f);
       flr_end(cycle, f);
       break;
     case OP_VEC_COAL:
@@ -2781,6 +2874,7 @@ void ocn_model_evt(long long cycle, const uint32_t *msg) {
   }
   if (etype == EVT_RESET_DONE && fns[f].crst) {
     int flr = fns[f].flr;
+    if (!flr) reset_view_end(cycle, f);
     crst_end(cycle, f);
     if (flr) func_drain_start(cycle, f);
   }
