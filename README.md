@@ -130,6 +130,7 @@ function is used.
 | i_rst_n driven low between clock edges, with no ready or valid changing before the next edge | top_reset_between_edges |
 | Weighted round robin with urgent at a fetch weight of 8, with no SQE read of another SQ while the urgent SQ has entries | top_wrr_urgent |
 | MSI-X writes answered late with many owed: PBA set at each CQE of a masked vector, one write after its unmask, and no write of a vector masked while its write was owed | top_msix_mask_backlog |
+| Owed MSI-X writes withdrawn to the PBA bit by i_func_mask or i_msix_en, held for 300 cycles or for one cycle, with one write after the level falls | top_msix_func_mask_owed, top_msix_enable_owed, top_msix_mask_pulse |
 | PRP list read error and chain pointer with a page offset, with the bytes ahead of the error moved in both directions | top_prp_error_ahead |
 | SGL segment looping through a zero-length data block and a bit bucket, failing at the 16th Segment descriptor | top_sgl_bucket_count |
 | Reduced build: the tests above that fit its 4 functions, 8 queues, 16 vectors and 8 namespaces, among them enable, admin and I/O queues, PRP page, list and chain, CQ wrap and shared CQ, MSI-X, coalescing, controller reset, FLR, abort, SGL, PI and random traffic on three seeds (49 tests, all passing) | small/TEST in dv/tb/tests.list |
@@ -152,7 +153,9 @@ With two or more functions:
 | FLR offered around the end of a controller reset, and a BAR write in the first cycle after an FLR response followed by a controller reset | top_reset_edges |
 | Firmware holding its event port while 63 functions raise doorbell events, BAR0 and transfers of another function going on, and one event per function and type afterwards | top_evt_hold_bar |
 | Firmware holding its done queue while the back end moves data, and the back end holding its done queue while firmware moves data | top_done_hold_sources |
+| One source holding its done queue over 12 transfers that have ended while the other source's transfers move and end, and the source's own queue held back at 256 dones owed | top_done_hold_fw_full, top_done_hold_be_full, top_done_hold_fw_long, top_done_hold_owed_limit, lean/top_done_hold_one_func |
 | BAR reads and MSI-X Message Data writes taken in the cycles around the acceptance of CTL_FLR | top_flr_bar_edge |
+| BAR reads and writes taken before CTL_FLR's acceptance and held behind RREADY or BREADY across the FLR, handled as before it | top_flr_bar_rready, top_flr_bar_bready_unmask, top_flr_bar_bready_cc |
 | FLR of one function while the host holds AWREADY, or holds its B responses, with that function's data, CQE and MSI-X writes waiting and two other functions running: at most 2 data or CQE writes after the start, MSI-X writes only for CQEs written before it, every write answered before the FLR response | top_flr_aw_hold, top_flr_b_hold |
 | Coalescing threshold and timer of a vector while the host holds the CQE write responses, or holds AWREADY over the timer's window | top_coalescing_b_hold, top_coalescing_aw_hold |
 | All 4,096 tags held over 64 functions, the next I/O and admin command refused by their credits, then every command released at once | top_tag_full_depth |
@@ -710,32 +713,30 @@ or measured, or a weakness found by a test or by reading the RTL.
   the virtual clock's fixed latency cannot follow the clock tree from the
   slow to the fast corner (see Synthesis). Hold between units would be
   checked only by a layout of the units together.
-- A BAR beat taken before an FLR but held in the register unit past the
-  whole FLR drain, because the host holds B or R ready low that long, is
-  applied after the FLR ends. Each beat records only whether its function
-  was in FLR at its handshake, and an FLR count per function would be
-  needed.
-- The data mover sends the transfer ends of both sources on one queue. A
-  source that holds its done queue while one of its own transfers is still
-  moving holds that end at the head of the queue, and the other source's
-  ends wait behind it. top_done_hold_sources does not reach this, because
-  every transfer of the held source has ended before the other source
-  starts.
 - While firmware holds its event port, the tag pool takes no completion of
   either source, because a completion can raise an event and needs room in
   the event queue. The event hub takes that queue's events at once, so the
   wait lasts only while the queue is refilled, but no test measures it.
-- A vector masked through i_func_mask or i_msix_en keeps its owed MSI-X
-  writes until the interrupt unit next reaches it with a send, the sweep or
-  a CQE, and a withdrawn write sets its PBA bit only from the head of the
-  send queue. A mask that is lifted before the unit reaches the vector
-  lets the owed writes go out instead of one write after the PBA bit, and
-  a PBA read can show the bit clear for as long as a write ahead of it
-  waits on AWREADY. The specification gives no cycle bound for either.
-- The reference model judges a mask against an owed MSI-X write by
-  windows: 16 cycles from the table write's handshake, and 2,064 cycles
-  for a mask by the configuration levels, inside which either outcome is
-  accepted.
+- The interrupt unit stamps each owing vector with a 14-bit epoch of its
+  function's mask level. That the epoch cannot wrap between two visits of an
+  owing vector rests on an estimate of the steps between them in
+  doc/microarchitecture.rst, not on a proof, and the check that a level
+  mask withdraws every owed write is proved only in the bounded
+  intr_order_bmc.
+- By reading ocn_intr, a table write that unmasks a vector whose withdrawn
+  write still waits in the send queue, before that write has set the PBA
+  bit, can let the vector send two MSI-X writes where the interface
+  specification (Interrupts) owes one. No test reaches the case.
+- Once the block owes a source 256 dones (the tag count in the reduced
+  build), it holds back that source's transfer and completion queue.
+  top_done_hold_owed_limit checks this at the default and lean sizes only,
+  because the reduced build's 64 tags cannot give 64 transfers waiting
+  for dones alongside the test's other commands.
+- The reference model judges a mask by a table write against an owed MSI-X
+  write by a window of 16 cycles from the table write's handshake, inside
+  which either outcome is accepted. Against a mask by i_func_mask or
+  i_msix_en it accepts only the first two host AW handshakes after the
+  level is sampled, and either value of the PBA bit for 2,064 cycles.
 - The reference model does not merge an event raised after a rearm that
   firmware sent before taking the waiting event of that type, as
   doc/interface.rst (Events) states. The testbench firmware rearms only
