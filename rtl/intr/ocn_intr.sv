@@ -129,6 +129,7 @@ module ocn_intr
   logic        [         VEC_W:0] clear_next_r;
   logic        [         VEC_W:0] clear_end_r;
   logic                           clear_valid;
+  logic                           clear_go;
   intr_op_t                       clear_op;
 
   // issue
@@ -495,6 +496,11 @@ module ocn_intr
   assign cqe_go = cqe_valid && !cqe_func_rst && owe_room;
   assign send_go = cand_valid_r && send_room;
 
+  // A clear waits behind every BAR access already taken, which may be a table
+  // write of its function from before the reset. A write held for owed room
+  // still goes, because sends free the room and need none of it.
+  assign clear_go = clear_valid && !acc_valid && !bar_valid_r;
+
   always_comb begin
     pick_sweep = 1'b0;
     pick_bar   = 1'b0;
@@ -508,7 +514,7 @@ module ocn_intr
       pick_bar = 1'b1;
     end else if (cfg_valid_r) begin
       pick_cfg = 1'b1;
-    end else if (clear_valid) begin
+    end else if (clear_go) begin
       pick_clear = 1'b1;
     end else if (send_go && (!cqe_go || send_turn_r)) begin
       pick_send = 1'b1;
@@ -1255,6 +1261,8 @@ module ocn_intr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_intr_clear_valid && o_intr_clear_ready |-> 32'(i_intr_clear.func) < FUNCS)
   else $error("ocn_intr: clear for an unknown function");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_clear |-> !acc_valid && !bar_valid_r)
+  else $error("ocn_intr: clear issued ahead of a waiting BAR access");
 `endif
 
 endmodule

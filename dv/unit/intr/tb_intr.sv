@@ -1147,6 +1147,46 @@ module tb_intr;
     intr_clear(3, 1'b1);
   endtask
 
+  // With 255 writes owed and the host port holding them, a table write of
+  // function 1 waits for owed room when its FLR clear arrives. The write is
+  // applied first, so the FLR masks the vector again and keeps its new data.
+  task automatic phase_clear_owed();
+    int saved_aw;
+    int v;
+    $display("phase clear_owed at cycle %0d", cycle);
+    set_tick(100000);
+    for (int e = 0; e < HEAVY_VECTORS; e++) begin
+      program_entry(5, e, 1'b1);
+      set_coal(5, e, 0, 0, 1'b0);
+    end
+    program_entry(1, 3, 1'b0);
+    drain(10000);
+
+    // owed total at its limit
+    saved_aw = aw_rate;
+    aw_rate  = 0;
+    for (int i = 0; i < 300; i++) cqe(5, i % HEAVY_VECTORS, 1'b0);
+    repeat (2000) @(posedge clk);
+    if (cqe_q.size() == 0) fail("owed writes never reached their limit");
+
+    // unmask with new data, taken before the FLR
+    v = gvec(1, 3);
+    bar_write(1, 3, 1'b1, {31'd0, 1'b0, 32'h5eed_0000 + 32'(v)}, 8'hff);
+    drain_accesses(1000);
+    repeat (20) @(posedge clk);
+    fork
+      intr_clear(1, 1'b1);
+      begin
+        repeat (300) @(posedge clk);
+        aw_rate = saved_aw;
+      end
+    join
+
+    bar_read(1, 3, 1'b1);
+    drain(20000);
+    check_no_pending("clear behind owed writes");
+  endtask
+
   // write errors raise EVT_MSIX_ERROR with the local vector
   task automatic phase_errors();
     $display("phase errors at cycle %0d", cycle);
@@ -1224,6 +1264,7 @@ module tb_intr;
     phase_mask_lifted();
     phase_light();
     phase_clear();
+    phase_clear_owed();
     phase_errors();
     phase_reset();
     phase_immediate();
