@@ -215,6 +215,8 @@ always_comb begin
     assert (dut.u_xfer_fifo.running_r == running_r && dut.u_cpl_fifo.running_r == running_r);
     assert (dut.u_fw_done_fifo.running_r == running_r);
     assert (dut.u_be_done_fifo.running_r == running_r);
+    assert (dut.u_fw_done_out.running_r == running_r);
+    assert (dut.u_be_done_out.running_r == running_r);
     assert (dut.u_evt_fifo.running_r == running_r);
     if (!running_r) begin
       assert (!dut.p4_xfer_r && !dut.p4_done_r && !dut.p4_cpl_r && !dut.p4_evt_r);

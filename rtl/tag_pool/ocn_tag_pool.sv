@@ -215,6 +215,12 @@ module ocn_tag_pool
   logic                           xfer_in_ready;
   logic                           fw_done_in_ready;
   logic                           be_done_in_ready;
+  logic                           fw_done_q_valid;
+  logic                           fw_done_q_ready;
+  xfer_done_t                     fw_done_q;
+  logic                           be_done_q_valid;
+  logic                           be_done_q_ready;
+  xfer_done_t                     be_done_q;
   logic                           cpl_in_ready;
   logic                           evt_in_ready;
 
@@ -610,10 +616,26 @@ module ocn_tag_pool
       .i_in_valid (p4_done_r && p4_done_fw_r),
       .o_in_ready (fw_done_in_ready),
       .i_in_data  (p4_done_data_r),
+      .o_out_valid(fw_done_q_valid),
+      .i_out_ready(fw_done_q_ready),
+      .o_out_data (fw_done_q),
+      .o_count    (fw_done_count)
+  );
+
+  // The done ports leave through skids. In a folded RAM queue the pop decides
+  // whether a push bypasses the RAM, so a ready input straight into the queue
+  // would reach every write mask pin in the same cycle.
+  ocn_skid #(
+      .WIDTH($bits(xfer_done_t))
+  ) u_fw_done_out (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_in_valid (fw_done_q_valid),
+      .o_in_ready (fw_done_q_ready),
+      .i_in_data  (fw_done_q),
       .o_out_valid(o_fw_done_valid),
       .i_out_ready(i_fw_done_ready),
-      .o_out_data (o_fw_done),
-      .o_count    (fw_done_count)
+      .o_out_data (o_fw_done)
   );
 
   ocn_fifo_ram #(
@@ -625,10 +647,23 @@ module ocn_tag_pool
       .i_in_valid (p4_done_r && !p4_done_fw_r),
       .o_in_ready (be_done_in_ready),
       .i_in_data  (p4_done_data_r),
+      .o_out_valid(be_done_q_valid),
+      .i_out_ready(be_done_q_ready),
+      .o_out_data (be_done_q),
+      .o_count    (be_done_count)
+  );
+
+  ocn_skid #(
+      .WIDTH($bits(xfer_done_t))
+  ) u_be_done_out (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_in_valid (be_done_q_valid),
+      .o_in_ready (be_done_q_ready),
+      .i_in_data  (be_done_q),
       .o_out_valid(o_be_done_valid),
       .i_out_ready(i_be_done_ready),
-      .o_out_data (o_be_done),
-      .o_count    (be_done_count)
+      .o_out_data (o_be_done)
   );
 
   ocn_fifo #(
