@@ -231,23 +231,23 @@ data byte and interrupt of them is checked against the reference model.
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Unloaded doorbell-to-dispatch latency, host latency 533 cycles | at most 581 cycles | 569 cycles | make test (top_latency) |
-| Host data bytes of a PRP function against a one-byte-SGL function at equal weight, 30,000 cycles | the share in doc/interface.rst (Transfers) | 450,560 against 1,664 bytes (99.6%) | make test (top_sgl_fairness) |
-| Host data bytes of a PRP function at four times the quantum of a 128-byte-SGL function, 30,000 cycles | at least the bound that the charge in doc/interface.rst (Transfers) gives for the SGL function's bytes, 546,304 in this run | 734,400 against 95,360 bytes | make test (top_sgl_fairness) |
+| Host data bytes of a PRP function against a one-byte-SGL function at equal weight, 30,000 cycles | the share in doc/interface.rst (Transfers) | 453,120 against 1,668 bytes (99.6%) | make test (top_sgl_fairness) |
+| Host data bytes of a PRP function at four times the quantum of a 128-byte-SGL function, 30,000 cycles | at least the bound that the charge in doc/interface.rst (Transfers) gives for the SGL function's bytes, 639,488 in this run | 715,296 against 107,008 bytes | make test (top_sgl_fairness) |
 | 4 KB random reads, one function, 64 SQs at depth 32: host W channel busy | at least 90% | 100.0% | make test (top_throughput) |
 | the same: cycles per completed command | at most 142 | 129.9 | make test (top_throughput) |
-| Light function doorbell to dispatch, 99.9th percentile, another function saturating reads with interrupts on every CQ | at most the latency of the command's own SQE read plus 600 cycles | 702 cycles, 291 over its SQE read | make test (top_light_latency_reads) |
-| the same, completion message to the CQE's AW | at most 1,133 cycles | 106 cycles | make test (top_light_latency_reads) |
-| the same, the CQE's B to the MSI-X write's AW | at most 1,133 cycles | 285 cycles | make test (top_light_latency_reads) |
-| Light function doorbell to dispatch, 99.9th percentile, another function saturating writes with interrupts on every CQ | at most the latency of the command's own SQE read plus 600 cycles | 857 cycles, 284 over its SQE read | make test (top_light_latency_writes) |
-| the same, completion message to the CQE's AW | at most 1,133 cycles | 17 cycles | make test (top_light_latency_writes) |
-| the same, the CQE's B to the MSI-X write's AW | at most 1,133 cycles | 242 cycles | make test (top_light_latency_writes) |
-| Light function doorbell to dispatch, 99.9th percentile, the light function issuing one 4 KB read at a time while another function saturates reads with interrupts on every CQ | at most the latency of the command's own SQE read plus 600 cycles | 698 cycles, 274 over its SQE read | make test (top_light_latency_read_data) |
-| the same, completion message to the CQE's AW | at most 1,133 cycles | 72 cycles | make test (top_light_latency_read_data) |
-| the same, the CQE's B to the MSI-X write's AW | at most 1,133 cycles | 264 cycles | make test (top_light_latency_read_data) |
-| Light function doorbell to dispatch during an FLR of another function, worst of 16 samples | at most 1,133 cycles | 780 cycles | make test (top_flr) |
-| Host data bytes per function, eight functions at equal DMA weight, four with 4 KB and four with 128 KB reads, 200,000 cycles | 12.5% plus or minus 1.5% each | 12.2% to 12.7% | make test (top_fairness) |
+| Light function doorbell to dispatch, 99.9th percentile, another function saturating reads with interrupts on every CQ | at most the latency of the command's own SQE read plus 600 cycles | 701 cycles, 236 over its SQE read | make test (top_light_latency_reads) |
+| the same, completion message to the CQE's AW | at most 1,133 cycles | 101 cycles | make test (top_light_latency_reads) |
+| the same, the CQE's B to the MSI-X write's AW | at most 1,133 cycles | 260 cycles | make test (top_light_latency_reads) |
+| Light function doorbell to dispatch, 99.9th percentile, another function saturating writes with interrupts on every CQ | at most the latency of the command's own SQE read plus 600 cycles | 843 cycles, 282 over its SQE read | make test (top_light_latency_writes) |
+| the same, completion message to the CQE's AW | at most 1,133 cycles | 15 cycles | make test (top_light_latency_writes) |
+| the same, the CQE's B to the MSI-X write's AW | at most 1,133 cycles | 268 cycles | make test (top_light_latency_writes) |
+| Light function doorbell to dispatch, 99.9th percentile, the light function issuing one 4 KB read at a time while another function saturates reads with interrupts on every CQ | at most the latency of the command's own SQE read plus 600 cycles | 702 cycles, 214 over its SQE read | make test (top_light_latency_read_data) |
+| the same, completion message to the CQE's AW | at most 1,133 cycles | 58 cycles | make test (top_light_latency_read_data) |
+| the same, the CQE's B to the MSI-X write's AW | at most 1,133 cycles | 243 cycles | make test (top_light_latency_read_data) |
+| Light function doorbell to dispatch during an FLR of another function, worst of 16 samples | at most 1,133 cycles | 776 cycles | make test (top_flr) |
+| Host data bytes per function, eight functions at equal DMA weight, four with 4 KB and four with 128 KB reads, 200,000 cycles | 12.5% plus or minus 1.5% each | 12.3% to 12.7% | make test (top_fairness) |
 | Weighted round robin classes over 20,000 SQEs, weights 4, 2 and 1, share over weight share | 0.98 to 1.02 | high 1.000, medium 1.000, low 1.001 | make test (top_wrr) |
-| Line and branch coverage of rtl/, over every test that passed | at least 90% of each | 97.8% of lines (1,313 of 1,342), 98.5% of branches (2,119 of 2,152) | make coverage |
+| Line and branch coverage of rtl/, over every test that passed | at least 90% of each | 97.9% of lines (1,327 of 1,356), 98.6% of branches (2,182 of 2,214) | make coverage |
 | Cover points of doc/test_plan.rst hit, same run | all 114 | 114 | make coverage |
 
 The throughput window is 40,000 cycles after 10,000 of warm-up. The
@@ -314,50 +314,56 @@ details are written to `$(BUILD)/synth/timing.rpt`.
 
 ### Full-size run
 
-make synth of commit 2052af7, this tree less its later README and document
-edits, took 37 minutes beside layouts and a .ci/run, 29 of them in Yosys,
-with a peak of 5.3 GB. It meets 533 MHz at the slow corner before placement.
+make synth of commit e7afc35, this tree less its later README edits, took
+33 minutes beside layouts and a .ci/run, 31 of them in Yosys, with a peak of
+5.2 GB. It meets 533 MHz at the slow corner before placement.
 
 | make synth, full-size default build | Figure |
 |---|---|
-| cells | 1,497,528 |
-| area | 434,527.8 um2 |
-| macros | 881 |
-| worst setup slack, reg2reg, as synthesized and resized | +66.6 ps, +66.6 ps |
-| worst setup slack, in2reg, as synthesized and resized | +376.3 ps, +555.7 ps |
-| worst setup slack, reg2out, as synthesized and resized | +173.8 ps, +173.8 ps |
+| cells | 1,475,842 |
+| area | 434,445.1 um2 |
+| macros | 891 |
+| worst setup slack, reg2reg, as synthesized and resized | +87.4 ps, +87.4 ps |
+| worst setup slack, in2reg, as synthesized and resized | +376.3 ps, +547.7 ps |
+| worst setup slack, reg2out, as synthesized and resized | +167.0 ps, +167.0 ps |
 | in2out | no paths |
 | failing endpoints after resizing | 0 |
 
 | Unit | Instance | Cells | Area (um2) | Macros |
 |---|---|---|---|---|
-| ocn_dma | u_dma | 446,818 | 123,585.3 | 236 |
-| ocn_fetch_arb | u_fetch_arb | 228,643 | 31,341.7 | 12 |
-| ocn_tag_pool | u_tag_pool | 117,563 | 100,936.3 | 315 |
-| ocn_regs | u_regs | 83,550 | 11,313.5 | 2 |
-| ocn_intr | u_intr | 82,577 | 17,310.7 | 24 |
-| ocn_qctx | u_qctx | 72,990 | 27,778.1 | 68 |
-| ocn_prp | u_prp | 72,837 | 11,113.5 | 7 |
-| ocn_host_rd | u_host_rd | 63,908 | 25,681.5 | 64 |
-| ocn_fw_if | u_fw_if | 59,627 | 11,046.9 | 11 |
-| ocn_cpl | u_cpl | 56,587 | 31,108.4 | 87 |
-| ocn_cmd_parse | u_cmd_parse | 48,030 | 9,422.9 | 9 |
-| ocn_sgl | g_sgl.u_sgl | 40,135 | 11,423.9 | 23 |
-| ocn_rst_err | u_rst_err | 39,790 | 4,737.9 | 0 |
-| ocn_sqe_fetch | u_sqe_fetch | 30,617 | 6,337.0 | 8 |
-| ocn_host_wr | u_host_wr | 24,408 | 3,175.3 | 0 |
-| ocn_buf_axi | u_buf_axi | 13,603 | 3,379.0 | 5 |
+| ocn_dma | u_dma | 447,301 | 123,504.3 | 236 |
+| ocn_fetch_arb | u_fetch_arb | 228,409 | 31,314.1 | 12 |
+| ocn_intr | u_intr | 88,321 | 20,388.6 | 32 |
+| ocn_tag_pool | u_tag_pool | 88,293 | 97,649.7 | 317 |
+| ocn_regs | u_regs | 85,771 | 11,670.4 | 2 |
+| ocn_qctx | u_qctx | 74,451 | 27,910.3 | 68 |
+| ocn_prp | u_prp | 72,231 | 11,083.3 | 7 |
+| ocn_host_rd | u_host_rd | 60,666 | 25,392.0 | 64 |
+| ocn_fw_if | u_fw_if | 60,126 | 11,058.1 | 11 |
+| ocn_cpl | u_cpl | 56,630 | 31,080.3 | 87 |
+| ocn_cmd_parse | u_cmd_parse | 48,867 | 9,488.5 | 9 |
+| ocn_sgl | g_sgl.u_sgl | 40,392 | 11,440.5 | 23 |
+| ocn_rst_err | u_rst_err | 40,197 | 4,771.5 | 0 |
+| ocn_sqe_fetch | u_sqe_fetch | 30,394 | 6,321.1 | 8 |
+| ocn_host_wr | u_host_wr | 24,103 | 3,153.7 | 0 |
+| ocn_buf_axi | u_buf_axi | 13,886 | 3,389.5 | 5 |
 | ocn_be_if | u_be_if | 7,683 | 3,883.6 | 10 |
-| ocn_rst_db_track | u_db_track | 5,640 | 732.6 | 0 |
-| ocn_top's own cells | | 2,522 | 219.8 | 0 |
+| ocn_rst_db_track | u_db_track | 5,600 | 725.8 | 0 |
+| ocn_top's own cells | | 2,521 | 219.7 | 0 |
 
-The worst reg2reg path runs from a register file macro of the CQ metadata
-RAM of ocn_qctx, through the update of the CQ's bound-SQ count, into the
-write mask of the same RAM, whose last gate drives 23 mask pins (115 fF,
-750 ps). Because the flow builds no
-buffer tree before placement, that net must be split or buffered before
-ocn_qctx is laid out at full size. The write of the pending event info in ocn_fw_if, which
-drove 32 macro mask pins from one gate, now leaves from registers.
+The worst reg2reg path runs from a register of the B2H pipe's descriptor
+queue in ocn_dma, through its align shifter's lane count, into the pipe's
+write credit count. The tag pool is about 29,000 cells smaller than on the
+tree before. Its source lookup of transfer ends, with a one-bit owner RAM
+of 4,096 entries kept as flops, was removed, and its two done queues of 256
+entries are RAM macros (2 more). The interrupt unit's coalescing word grew to hold
+the mask epoch, which added 8 macros. The write mask of the CQ metadata RAM
+of ocn_qctx, which ended the worst path (+66.6 ps) in the run of the tree
+before, is not among the five worst paths printed here, but its last gate
+still drives 23 mask pins, and because the flow builds no buffer tree
+before placement, that net must be split or buffered before ocn_qctx is
+laid out at full size. The write of the pending event info in ocn_fw_if,
+which drove 32 macro mask pins from one gate, leaves from registers.
 
 ### Unit runs
 
@@ -456,34 +462,36 @@ the repair steps of clock tree synthesis and global routing insert up to
 60%. No layout here uses an ECO or a metal change, so the tree keeps no
 such scripts.
 
-Every unit that had been laid out before was laid out again on commit
-980201b (ocn_rst_db_track, ocn_rst_err, ocn_be_if, ocn_buf_axi and
-ocn_host_wr) or 2052af7 (ocn_sqe_fetch), both with this tree's RTL and SDC
-for these units, and each passed at its run below. ocn_fetch_arb, ocn_intr,
-ocn_regs, ocn_host_rd, ocn_qctx and ocn_cpl were laid out for the first
-time, on commit 2052af7, whose RTL is this tree's. The first five passed at
-their first attempt (a first run of ocn_qctx was stopped in detailed
-routing to leave memory for ocn_host_rd, and the one in the table ran with
-5 threads instead of 2). A first layout of ocn_fw_if (42,273 cells after
-synthesis) stopped in clock tree synthesis: hold repair inserted 17,331
-buffers, most of them at register file data pins of its admin command
-queue, setup repair left -26.2 ps at o_rst_err_ctl, and detailed placement
-then failed to place the buffers.
-ocn_cpl routed every net with no DRC violation and met setup at both
-corners, but missed hold at BC by 4.4 ps at a data pin of the register
-file that holds its completion words.
+ocn_rst_err and ocn_regs were laid out again on commit d9873eb, and
+ocn_intr on commit e7afc35, whose RTL of these units is this tree's, after
+their changes for BAR accesses held across a reset and for the mask by the
+configuration levels. Each passed at its first attempt. ocn_intr also
+passed on commit 27a22e3, before its interrupt clear was held behind BAR
+accesses already taken. The other units were laid out on commit 980201b
+(ocn_rst_db_track, ocn_be_if, ocn_buf_axi and ocn_host_wr) or 2052af7
+(ocn_sqe_fetch, ocn_fetch_arb, ocn_host_rd, ocn_qctx and ocn_cpl), both
+with this tree's RTL and SDC for these units (a first run of ocn_qctx was
+stopped in detailed routing to leave memory for ocn_host_rd, and the one in
+the table ran with 5 threads instead of 2). A first layout of ocn_fw_if
+(42,273 cells after synthesis) stopped in clock tree synthesis: hold repair
+inserted 17,331 buffers, most of them at register file data pins of its
+admin command queue, setup repair left -26.2 ps at o_rst_err_ctl, and
+detailed placement then failed to place the buffers. ocn_cpl routed every
+net with no DRC violation and met setup at both corners, but missed hold at
+BC by 4.4 ps at a data pin of the register file that holds its completion
+words.
 
 | make pnr TOP= | Cells after synthesis | Signal nets, unrouted | Router DRC | WC setup, hold | BC setup, hold | Detailed route, peak memory | Result |
 |---|---|---|---|---|---|---|---|
 | ocn_rst_db_track | 932 | 946, 0 | 0 | +564.3 ps, +104.1 ps | +714.3 ps, +18.9 ps | 2.5 min, 1.3 GB | pass |
-| ocn_rst_err | 2,103 | 2,310, 0 | 0 | +408.4 ps, +83.6 ps | +636.2 ps, +29.7 ps | 6.1 min, 1.7 GB | pass |
+| ocn_rst_err | 2,141 | 2,368, 0 | 0 | +410.7 ps, +85.3 ps | +648.1 ps, +29.2 ps | 5.5 min, 1.3 GB | pass |
 | ocn_be_if | 9,034 | 16,678, 0 | 0 | +305.2 ps, +66.5 ps | +552.1 ps, +25.2 ps | 36 min, 6.3 GB | pass |
 | ocn_host_wr | 9,844 | 11,962, 0 | 0 | +219.8 ps, +42.4 ps | +547.1 ps, +43.5 ps | 25 min, 4.2 GB | pass |
 | ocn_buf_axi | 13,891 | 20,812, 0 | 0 | +65.9 ps, +76.2 ps | +400.2 ps, +5.5 ps | 42 min, 7.4 GB | pass |
 | ocn_sqe_fetch | 18,942 | 21,354, 0 | 0 | +69.7 ps, +52.4 ps | +439.5 ps, +1.1 ps | 26 min, 7.4 GB | pass |
 | ocn_fetch_arb | 18,342 | 18,062, 0 | 0 | +267.1 ps, +56.7 ps | +552.5 ps, +38.1 ps | 25 min, 6.2 GB | pass |
-| ocn_intr | 26,178 | 26,204, 0 | 0 | +286.0 ps, +70.6 ps | +564.2 ps, +32.3 ps | 49 min, 9.5 GB | pass |
-| ocn_regs | 22,046 | 22,848, 0 | 0 | +64.1 ps, +65.4 ps | +422.0 ps, +31.7 ps | 36 min, 8.1 GB | pass |
+| ocn_intr | 28,254 | 28,383, 0 | 0 | +270.9 ps, +69.7 ps | +546.7 ps, +34.7 ps | 28 min, 10.2 GB | pass |
+| ocn_regs | 22,665 | 23,319, 0 | 0 | +68.4 ps, +57.5 ps | +435.4 ps, +24.8 ps | 26 min, 8.4 GB | pass |
 | ocn_host_rd | 26,343 | 37,853, 0 | 0 | +52.3 ps, +73.4 ps | +396.0 ps, +27.8 ps | 47 min, 14.9 GB | pass |
 | ocn_qctx | 25,050 | 25,659, 0 | 0 | +210.8 ps, +69.0 ps | +519.5 ps, +33.0 ps | 12 min, 9.6 GB | pass |
 | ocn_cpl | 29,571 | 31,325, 0 | 0 | +46.0 ps, +60.3 ps | +401.5 ps, -4.4 ps | 49 min, 10.9 GB | fail (BC hold) |
@@ -809,14 +817,21 @@ or measured, or a weakness found by a test or by reading the RTL.
   on the ocn_dma netlist (its Icarus compile was stopped at 3.0 GB after 18
   minutes on an earlier tree). All 18 netlists would need about 15 GB in
   Verilator, and no traffic test has run on netlists.
-- The full-size make synth meets 533 MHz at the slow corner with +66.6 ps
+- The full-size make synth meets 533 MHz at the slow corner with +87.4 ps
   (reg2reg) and no failing endpoint, but before placement the flow builds
   no buffer tree, so the figures are without wire load and without
-  buffering of nets into macro pins. Its worst path ends at the write mask
-  of the CQ metadata RAM of ocn_qctx, whose last gate drives 23 mask pins
-  (115 fF, 750 ps), and must be split or registered before that unit is
-  laid out at full size. The layout of ocn_qctx is of the reduced sizes,
-  where that RAM holds far fewer queues.
+  buffering of nets into macro pins. The write mask of the CQ metadata RAM
+  of ocn_qctx is driven by one gate with 23 mask pins (115 fF, 750 ps in
+  the run of the tree before, where it ended the worst path) and must be
+  split or registered before that unit is laid out at full size. The layout
+  of ocn_qctx is of the reduced sizes, where that RAM holds far fewer
+  queues.
+- make synth TOP=ocn_cpl OCN_LIST=rtl/ocn_small.f, run for make gate's
+  netlist, fails by -10.1 ps on one reg2out path, from the valid of its
+  queue broadcast input skid (u_qb_in) through the pick of its context
+  lookup to o_cq_ctx_rd_qidx. The RTL of ocn_cpl is that of the layout
+  below, which met setup at both corners after repair. The path was not
+  changed.
 - The reduced build has not been synthesized whole since its data mover
   depths were sized to the slot counts. About 49,000 cells of the data
   mover would go at these sizes if its segment queues were kept as RAM
@@ -824,8 +839,10 @@ or measured, or a weakness found by a test or by reading the RTL.
 - The data mover's byte deficit round robin puts a transfer back at the
   tail of its function's list after each chunk, so a function's transfers
   finish together and its turns then go to the other function.
-  top_dma_drr passes with shares of 0.3415 (reads) and 0.3495 (writes)
-  against 1/3 plus or minus 0.03. Putting a returning transfer at the head
+  top_dma_drr passes with shares of 0.3631 (reads) and 0.3524 (writes)
+  against 1/3 plus or minus 0.03, so its read share is 0.0002 inside the
+  bound. It was 0.3415 on the tree before the owed-done count, whose
+  transfer ends reach the tag pool one cycle sooner. Putting a returning transfer at the head
   of its list gave 0.3285 to 0.3355 over seeds 1 to 3 but made
   top_random_full_3 fail on a transfer done status (0x4006 against 0x4004
   for tag 166), whose cause was not found, so it is not merged.
