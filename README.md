@@ -370,8 +370,9 @@ which drove 32 macro mask pins from one gate, leaves from registers.
 make synth TOP=<unit> was run on every unit except ocn_rst_db_track, whose
 full-size netlist is about 5,500 cells. The units whose RTL has not changed
 since commit 0d3b025 were run on that commit, and the others on this tree's
-RTL. These runs used the SDC before the io_clk latency was added, which
-does not change synthesis figures, because the two latencies cancel with
+RTL. The runs of ocn_intr, ocn_tag_pool, ocn_regs and ocn_rst_err used
+this tree's SDC, and the others the SDC before the io_clk latency was added,
+which does not change synthesis figures, because the two latencies cancel with
 ideal clocks (make synth TOP=ocn_be_if gives the same slack with both, to
 0.1 ps). Slack is resized, in ps, per path group.
 
@@ -379,9 +380,9 @@ ideal clocks (make synth TOP=ocn_be_if gives the same slack with both, to
 |---|---|---|---|---|---|---|---|
 | ocn_dma | this tree | 444,885 | +130.9 | +372.4 | +281.6 | no paths | 0 |
 | ocn_fetch_arb | this tree | 229,782 | +266.4 | +288.5 | +336.4 | no paths | 0 |
-| ocn_tag_pool | this tree | 116,433 | +633.3 | +367.1 | +242.7 | no paths | 0 |
-| ocn_regs | 0d3b025 | 82,393 | +848.5 | +539.8 | +141.2 | no paths | 0 |
-| ocn_intr | this tree | 82,080 | +312.2 | +101.1 | +410.1 | no paths | 0 |
+| ocn_intr | this tree | 88,854 | +144.9 | +115.0 | +414.2 | no paths | 0 |
+| ocn_tag_pool | this tree | 88,462 | +449.4 | +315.0 | +242.7 | no paths | 0 |
+| ocn_regs | this tree | 84,033 | +841.2 | +560.5 | +142.2 | no paths | 0 |
 | ocn_qctx | 0d3b025 | 74,326 | +58.0 | +52.2 | +59.7 | no paths | 0 |
 | ocn_prp | 0d3b025 | 72,466 | +170.0 | +533.3 | +285.5 | no paths | 0 |
 | ocn_host_rd | 0d3b025 | 60,269 | +364.1 | +268.0 | +271.1 | no paths | 0 |
@@ -389,7 +390,7 @@ ideal clocks (make synth TOP=ocn_be_if gives the same slack with both, to
 | ocn_cpl | this tree | 56,695 | +442.2 | +173.4 | +109.3 | no paths | 0 |
 | ocn_cmd_parse | 0d3b025 | 48,343 | +915.4 | +727.8 | +206.4 | no paths | 0 |
 | ocn_sgl | 0d3b025 | 40,262 | +1,034.6 | +764.2 | +212.8 | no paths | 0 |
-| ocn_rst_err | 0d3b025 | 39,941 | +823.9 | +468.3 | +391.0 | no paths | 0 |
+| ocn_rst_err | this tree | 40,196 | +789.5 | +311.4 | +383.0 | no paths | 0 |
 | ocn_sqe_fetch | this tree | 30,549 | +858.6 | +454.4 | +254.8 | no paths | 0 |
 | ocn_host_wr | this tree | 23,226 | +748.6 | +289.5 | +389.9 | no paths | 0 |
 | ocn_buf_axi | 0d3b025 | 13,891 | +920.8 | +631.1 | +330.9 | no paths | 0 |
@@ -540,26 +541,27 @@ logic of ocn_top stays RTL. The testbench's assertions and cover points that
 are bound inside the units, or that read signals inside them, are left out,
 because the netlists do not have those signals. The C++ is compiled at -O0.
 
-The twelve units laid out above were checked on commit 2052af7, whose RTL
-is this tree's, with `make gate UNITS=<units>` and GATE_NETLISTS set to the
-same twelve.
+The twelve units laid out above were checked on commit e7afc35, whose RTL
+of these units is this tree's, with `make gate UNITS=<units>` and
+GATE_NETLISTS set to the same twelve. The other units ran as RTL of that
+commit, whose tag pool lacks the skids on its done ports.
 
 | Netlist | Cells | Ports | Control outputs checked | Reset check |
 |---|---|---|---|---|
 | ocn_rst_db_track | 932 | 8 | 2 | pass |
-| ocn_rst_err | 2,103 | 50 | 12 | pass |
+| ocn_rst_err | 2,141 | 51 | 12 | pass |
 | ocn_be_if | 9,034 | 21 | 7 | pass |
 | ocn_host_wr | 9,844 | 49 | 13 | pass |
 | ocn_buf_axi | 13,891 | 46 | 10 | pass |
 | ocn_sqe_fetch | 18,942 | 47 | 14 | pass |
 | ocn_fetch_arb | 18,342 | 34 | 9 | pass |
-| ocn_intr | 26,178 | 39 | 11 | pass |
-| ocn_regs | 22,046 | 72 | 16 | pass |
+| ocn_intr | 28,254 | 39 | 11 | pass |
+| ocn_regs | 22,665 | 73 | 16 | pass |
 | ocn_cpl | 29,571 | 49 | 15 | pass |
 | ocn_host_rd | 26,343 | 50 | 14 | pass |
 | ocn_qctx | 25,050 | 45 | 11 | pass |
 
-small/top_enable with the twelve netlists (202,276 cells) passes against
+small/top_enable with the twelve netlists (205,009 cells) passes against
 the reference model. The netlist checks of the other units were run on earlier
 RTL and have not been repeated on this tree. No traffic test has run on
 netlists, and make gate's reset check has not run to the end on the
@@ -813,7 +815,7 @@ or measured, or a weakness found by a test or by reading the RTL.
   low bits of the host read ID. ocn_top checks both at elaboration.
 - make gate has been run on this tree's RTL only for the twelve units that
   have been laid out, and its top-level check only with their netlists
-  (202,276 cells) and top_enable. Its reset check has not run to the end
+  (205,009 cells) and top_enable. Its reset check has not run to the end
   on the ocn_dma netlist (its Icarus compile was stopped at 3.0 GB after 18
   minutes on an earlier tree). All 18 netlists would need about 15 GB in
   Verilator, and no traffic test has run on netlists.
