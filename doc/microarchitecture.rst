@@ -539,7 +539,7 @@ only the events that can push it.
 Each done queue is 256 entries deep (``DONE_DEPTH``, or ``NUM_TAG`` when
 that is smaller) and sits behind the RAM wrapper. The pool counts the dones
 it owes each source. The count rises when a transfer request of that source
-reaches stage 1 and falls when a done leaves its queue. Every transfer
+reaches stage 1 and falls when a done leaves the pool. Every transfer
 request yields exactly one done, either at once (reject, abort or recorded
 error) or at the end of its transfer, and the done goes to the source that
 sent the request. A request is admitted only while the count of its source,
@@ -556,6 +556,11 @@ buffers in the pool input and in ``ocn_fw_if`` or ``ocn_be_if`` hold up to
 four requests of a source, and the interface unit up to two of its dones,
 so at the ports a source can have up to six more dones owed than the pool
 counts.
+
+Each done queue leaves the pool through a skid buffer. The queue's pop
+decides whether a push bypasses its RAM, so a ready taken straight from the
+port would reach every write mask pin of the folded register file in the
+same cycle.
 
 ================================  ==========================================
 Event                             Needs room in
