@@ -231,21 +231,21 @@ data byte and interrupt of them is checked against the reference model.
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Unloaded doorbell-to-dispatch latency, host latency 533 cycles | at most 581 cycles | 569 cycles | make test (top_latency) |
-| Host data bytes of a PRP function against a one-byte-SGL function at equal weight, 30,000 cycles | the share in doc/interface.rst (Transfers) | 453,120 against 1,668 bytes (99.6%) | make test (top_sgl_fairness) |
-| Host data bytes of a PRP function at four times the quantum of a 128-byte-SGL function, 30,000 cycles | at least the bound that the charge in doc/interface.rst (Transfers) gives for the SGL function's bytes, 639,488 in this run | 715,296 against 107,008 bytes | make test (top_sgl_fairness) |
+| Host data bytes of a PRP function against a one-byte-SGL function at equal weight, 30,000 cycles | the share in doc/interface.rst (Transfers) | 450,560 against 1,664 bytes (99.6%) | make test (top_sgl_fairness) |
+| Host data bytes of a PRP function at four times the quantum of a 128-byte-SGL function, 30,000 cycles | at least the bound that the charge in doc/interface.rst (Transfers) gives for the SGL function's bytes, 546,304 in this run | 734,400 against 95,360 bytes | make test (top_sgl_fairness) |
 | 4 KB random reads, one function, 64 SQs at depth 32: host W channel busy | at least 90% | 100.0% | make test (top_throughput) |
 | the same: cycles per completed command | at most 142 | 129.9 | make test (top_throughput) |
-| Light function doorbell to dispatch, 99.9th percentile, another function saturating reads with interrupts on every CQ | at most the latency of the command's own SQE read plus 600 cycles | 701 cycles, 236 over its SQE read | make test (top_light_latency_reads) |
-| the same, completion message to the CQE's AW | at most 1,133 cycles | 101 cycles | make test (top_light_latency_reads) |
-| the same, the CQE's B to the MSI-X write's AW | at most 1,133 cycles | 260 cycles | make test (top_light_latency_reads) |
-| Light function doorbell to dispatch, 99.9th percentile, another function saturating writes with interrupts on every CQ | at most the latency of the command's own SQE read plus 600 cycles | 843 cycles, 282 over its SQE read | make test (top_light_latency_writes) |
+| Light function doorbell to dispatch, 99.9th percentile, another function saturating reads with interrupts on every CQ | at most the latency of the command's own SQE read plus 600 cycles | 702 cycles, 274 over its SQE read | make test (top_light_latency_reads) |
+| the same, completion message to the CQE's AW | at most 1,133 cycles | 85 cycles | make test (top_light_latency_reads) |
+| the same, the CQE's B to the MSI-X write's AW | at most 1,133 cycles | 263 cycles | make test (top_light_latency_reads) |
+| Light function doorbell to dispatch, 99.9th percentile, another function saturating writes with interrupts on every CQ | at most the latency of the command's own SQE read plus 600 cycles | 841 cycles, 313 over its SQE read | make test (top_light_latency_writes) |
 | the same, completion message to the CQE's AW | at most 1,133 cycles | 15 cycles | make test (top_light_latency_writes) |
-| the same, the CQE's B to the MSI-X write's AW | at most 1,133 cycles | 268 cycles | make test (top_light_latency_writes) |
-| Light function doorbell to dispatch, 99.9th percentile, the light function issuing one 4 KB read at a time while another function saturates reads with interrupts on every CQ | at most the latency of the command's own SQE read plus 600 cycles | 702 cycles, 214 over its SQE read | make test (top_light_latency_read_data) |
-| the same, completion message to the CQE's AW | at most 1,133 cycles | 58 cycles | make test (top_light_latency_read_data) |
-| the same, the CQE's B to the MSI-X write's AW | at most 1,133 cycles | 243 cycles | make test (top_light_latency_read_data) |
-| Light function doorbell to dispatch during an FLR of another function, worst of 16 samples | at most 1,133 cycles | 776 cycles | make test (top_flr) |
-| Host data bytes per function, eight functions at equal DMA weight, four with 4 KB and four with 128 KB reads, 200,000 cycles | 12.5% plus or minus 1.5% each | 12.3% to 12.7% | make test (top_fairness) |
+| the same, the CQE's B to the MSI-X write's AW | at most 1,133 cycles | 213 cycles | make test (top_light_latency_writes) |
+| Light function doorbell to dispatch, 99.9th percentile, the light function issuing one 4 KB read at a time while another function saturates reads with interrupts on every CQ | at most the latency of the command's own SQE read plus 600 cycles | 702 cycles, 252 over its SQE read | make test (top_light_latency_read_data) |
+| the same, completion message to the CQE's AW | at most 1,133 cycles | 62 cycles | make test (top_light_latency_read_data) |
+| the same, the CQE's B to the MSI-X write's AW | at most 1,133 cycles | 287 cycles | make test (top_light_latency_read_data) |
+| Light function doorbell to dispatch during an FLR of another function, worst of 16 samples | at most 1,133 cycles | 780 cycles | make test (top_flr) |
+| Host data bytes per function, eight functions at equal DMA weight, four with 4 KB and four with 128 KB reads, 200,000 cycles | 12.5% plus or minus 1.5% each | 12.2% to 12.7% | make test (top_fairness) |
 | Weighted round robin classes over 20,000 SQEs, weights 4, 2 and 1, share over weight share | 0.98 to 1.02 | high 1.000, medium 1.000, low 1.001 | make test (top_wrr) |
 | Line and branch coverage of rtl/, over every test that passed | at least 90% of each | 97.9% of lines (1,327 of 1,356), 98.6% of branches (2,182 of 2,214) | make coverage |
 | Cover points of doc/test_plan.rst hit, same run | all 114 | 114 | make coverage |
@@ -314,14 +314,14 @@ details are written to `$(BUILD)/synth/timing.rpt`.
 
 ### Full-size run
 
-make synth of commit e7afc35, this tree less its later README edits, took
-33 minutes beside layouts and a .ci/run, 31 of them in Yosys, with a peak of
-5.2 GB. It meets 533 MHz at the slow corner before placement.
+make synth of commit 2fea886, this tree less its later README, document and
+mutant table edits, took 42 minutes beside a .ci/run, 34 of them in Yosys,
+with a peak of 5.2 GB. It meets 533 MHz at the slow corner before placement.
 
 | make synth, full-size default build | Figure |
 |---|---|
-| cells | 1,475,842 |
-| area | 434,445.1 um2 |
+| cells | 1,477,406 |
+| area | 434,569.0 um2 |
 | macros | 891 |
 | worst setup slack, reg2reg, as synthesized and resized | +87.4 ps, +87.4 ps |
 | worst setup slack, in2reg, as synthesized and resized | +376.3 ps, +547.7 ps |
@@ -331,25 +331,30 @@ make synth of commit e7afc35, this tree less its later README edits, took
 
 | Unit | Instance | Cells | Area (um2) | Macros |
 |---|---|---|---|---|
-| ocn_dma | u_dma | 447,301 | 123,504.3 | 236 |
-| ocn_fetch_arb | u_fetch_arb | 228,409 | 31,314.1 | 12 |
-| ocn_intr | u_intr | 88,321 | 20,388.6 | 32 |
-| ocn_tag_pool | u_tag_pool | 88,293 | 97,649.7 | 317 |
-| ocn_regs | u_regs | 85,771 | 11,670.4 | 2 |
+| ocn_dma | u_dma | 447,390 | 123,495.7 | 236 |
+| ocn_fetch_arb | u_fetch_arb | 228,287 | 31,288.5 | 12 |
+| ocn_tag_pool | u_tag_pool | 88,773 | 97,731.9 | 317 |
+| ocn_intr | u_intr | 88,414 | 20,398.8 | 32 |
+| ocn_regs | u_regs | 83,792 | 11,456.9 | 2 |
 | ocn_qctx | u_qctx | 74,451 | 27,910.3 | 68 |
 | ocn_prp | u_prp | 72,231 | 11,083.3 | 7 |
-| ocn_host_rd | u_host_rd | 60,666 | 25,392.0 | 64 |
-| ocn_fw_if | u_fw_if | 60,126 | 11,058.1 | 11 |
+| ocn_host_rd | u_host_rd | 63,806 | 25,672.7 | 64 |
+| ocn_fw_if | u_fw_if | 60,045 | 11,065.7 | 11 |
 | ocn_cpl | u_cpl | 56,630 | 31,080.3 | 87 |
 | ocn_cmd_parse | u_cmd_parse | 48,867 | 9,488.5 | 9 |
-| ocn_sgl | g_sgl.u_sgl | 40,392 | 11,440.5 | 23 |
-| ocn_rst_err | u_rst_err | 40,197 | 4,771.5 | 0 |
+| ocn_sgl | g_sgl.u_sgl | 40,361 | 11,437.1 | 23 |
+| ocn_rst_err | u_rst_err | 40,117 | 4,761.6 | 0 |
 | ocn_sqe_fetch | u_sqe_fetch | 30,394 | 6,321.1 | 8 |
 | ocn_host_wr | u_host_wr | 24,103 | 3,153.7 | 0 |
-| ocn_buf_axi | u_buf_axi | 13,886 | 3,389.5 | 5 |
+| ocn_buf_axi | u_buf_axi | 13,941 | 3,393.6 | 5 |
 | ocn_be_if | u_be_if | 7,683 | 3,883.6 | 10 |
 | ocn_rst_db_track | u_db_track | 5,600 | 725.8 | 0 |
 | ocn_top's own cells | | 2,521 | 219.7 | 0 |
+
+A run of commit e7afc35, before the skids on the tag pool's done ports, gave
+1,475,842 cells and the same slack. Its counts for units whose RTL is the
+same in both commits differ by up to 5% (ocn_host_rd 60,666, ocn_regs
+85,771), so unit counts from one run to the next are not exact.
 
 The worst reg2reg path runs from a register of the B2H pipe's descriptor
 queue in ocn_dma, through its align shifter's lane count, into the pipe's
@@ -623,20 +628,19 @@ time) stays as a backstop. It was 600 s until top_cq_wrap reached it in a
 two-core run.
 
 .ci/run prints the wall and CPU time of each target. The figures below are
-from one .ci/run of commit d07d535, this tree less its later README edits,
-on a fresh clone with an empty HOME, on the eight-core machine with JOBS=4,
-while a unit layout, make gate and a make test-seeds run ran beside it at
-low priority.
+from one .ci/run of commit 5bac559, this tree less its later README and
+document edits, on a fresh clone with an empty HOME, on the eight-core
+machine with JOBS=4, while make synth of the full-size design ran beside it.
 
 | Target | Wall time | CPU time (user and system) |
 |---|---|---|
-| make lint | 17 s | 29 s |
-| make test (170 passed, none listed as known issues) | 1,187 s | 5,121 s |
-| make elab | 38 s | 78 s |
-| make coverage | 11 s | 10 s |
-| make formal (33 proofs) | 197 s | 488 s |
-| make mutants-ci (48 killed, 2 proved equivalent, 2 waived) | 386 s | 1,515 s |
-| whole .ci/run, closing with 262 passed, 0 failed | 30.6 min | 120.7 min |
+| make lint | 19 s | 33 s |
+| make test (184 passed, none listed as known issues) | 1,373 s | 5,915 s |
+| make elab | 54 s | 115 s |
+| make coverage | 14 s | 14 s |
+| make formal (33 proofs) | 235 s | 629 s |
+| make mutants-ci (48 killed, 2 proved equivalent, 2 waived) | 468 s | 1,848 s |
+| whole .ci/run, closing with 276 passed, 0 failed | 36.1 min | 142.7 min |
 
 A .ci/run of commit 2052af7, this tree less its last testbench and model
 fixes and their three tests, on a fresh clone with an empty HOME, pinned to
@@ -841,15 +845,17 @@ or measured, or a weakness found by a test or by reading the RTL.
 - The data mover's byte deficit round robin puts a transfer back at the
   tail of its function's list after each chunk, so a function's transfers
   finish together and its turns then go to the other function.
-  top_dma_drr passes with shares of 0.3631 (reads) and 0.3524 (writes)
-  against 1/3 plus or minus 0.03, so its read share is 0.0002 inside the
-  bound. It was 0.3415 on the tree before the owed-done count, whose
-  transfer ends reach the tag pool one cycle sooner. Putting a returning transfer at the head
+  top_dma_drr passes with shares of 0.3593 (reads) and 0.3434 (writes)
+  against 1/3 plus or minus 0.03, so its read share is 0.004 inside the
+  bound. It was 0.3415 on the tree before the owed-done count, and 0.3631
+  with that count before the skids on the done ports. Putting a returning transfer at the head
   of its list gave 0.3285 to 0.3355 over seeds 1 to 3 but made
   top_random_full_3 fail on a transfer done status (0x4006 against 0x4004
   for tag 166), whose cause was not found, so it is not merged.
-- .ci/run takes 65.2 minutes pinned to two cores, inside the 120-minute
-  limit but above the half hour aimed at. make test takes 44 minutes of it.
+- .ci/run took 65.2 minutes pinned to two cores on commit 2052af7, inside
+  the 120-minute limit but above the half hour aimed at, and make test 44
+  minutes of it. It was not measured again on this tree, whose .ci/run
+  takes 142.7 minutes of CPU time against 124.5 there.
   A change that samples only the indexed entries in four property modules,
   instead of their whole arrays, cut top_cq_wrap from over 647 s to 411 s
   of processor time and top_random_full_1 from 183 s to 160 s on an
