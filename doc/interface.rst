@@ -2437,8 +2437,9 @@ running throughout, unaffected.
        raises none.
 
 The drain ends once every parked completion of f is released, f holds no
-tag, no transfer of f is queued or active, and no host read or write of f is
-outstanding. The drain cannot end while firmware or the back end holds a tag
+tag, no transfer of f is queued or active, no host read or write of f is
+outstanding, and every BAR access of f taken before the start has been
+handled. The drain cannot end while firmware or the back end holds a tag
 of f. At the end every SQ and CQ of f, admin queues included, is removed, and
 the coalescing count and timer of every vector of f are cleared. A timer
 that runs out during the drain may fire, and every MSI-X write of f has its
@@ -2451,8 +2452,7 @@ reset or FLR of f is handled as before the start, however long it then waits
 in the block (for a write, the handshake is the later of AW and W). A read
 returns the values from before the start. A write takes effect before the
 start, including MSI-X table writes and CC writes, and the reset then acts on
-it as below. Such an access holds the end of the drain until it has been
-handled. Because a full B or R queue stops the handling of every later
+it as below. Because a full B or R queue stops the handling of every later
 access, a host that holds ``i_bar_bready`` or ``i_bar_rready`` low delays the
 end, and with it ``EVT_RESET_DONE`` or the response to ``CTL_FLR``, until it
 accepts the responses queued ahead.
@@ -2545,9 +2545,14 @@ Where an order is called free, the model must accept either outcome.
      - Only the source the command was dispatched to is served. The other
        source's requests get ``XD_REJECT`` and its completions are stray.
    * - CQE event and unmask of one vector
-     - At least one MSI-X write follows both. Whether the event and the
-       pending bit give one write or two is free. Every MSI-X write follows
-       the B responses of the CQEs it signals.
+     - At least one MSI-X write follows both. Every MSI-X write follows the
+       B responses of the CQEs it signals. Any CQE whose event the interrupt
+       unit has not yet taken when the unmask takes effect may give an
+       MSI-X write of its own, and whether that event and the pending bit
+       give one write or two is free. No bound in cycles is given from a
+       CQE's B response to the take of its event, which waits behind the
+       responses of earlier CQE writes, behind MSI-X table accesses and
+       while 255 MSI-X writes are owed.
    * - MSI-X table write and a firing of that vector
      - The write uses the entry either before or after the table write.
    * - SQ delete and SQ tail doorbell
@@ -2578,7 +2583,11 @@ Where an order is called free, the model must accept either outcome.
        before the rearm request is accepted is handled as disarmed. Between
        the two the outcome is free. An invalid doorbell's event counts as
        raised at any cycle from the W handshake of its beat to 16 cycles
-       after the B response of its write. An event sent between the rearm's
+       after the B response of its write. An MSI-X write's error counts as
+       raised at any cycle from its B handshake to 132 cycles after the
+       latest B handshake of that write and of every earlier MSI-X write,
+       because the block passes the responses of MSI-X writes on in the
+       order of their AW handshakes. An event sent between the rearm's
        acceptance and its response disarms the type again until the next
        rearm.
    * - CC.EN cleared during the enable sequence
