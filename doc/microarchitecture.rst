@@ -873,7 +873,20 @@ bit turns at once into one owed write, which a send sends straight away.
 While a withdrawn write of the vector still waits in ``ocn_intr_send``, the
 bit is left for a later sweep instead, because the withdrawal will set it
 again and the two must give one write. The sweep likewise leaves a pending
-bit alone while a withdrawn write of its vector is queued.
+bit alone while a withdrawn write of its vector is queued. The one exception
+is the unmask by a table write below.
+
+A table write of the mask dword that leaves the entry unmasked does not
+wait. It takes the PBA bit, the stale owed writes and the withdrawn writes of
+the vector still in the queue together as one owed write and clears the PBA
+bit. Writes owed from the current epoch keep their count. In the same cycle
+``ocn_intr_send`` marks each withdrawn write of the vector as dropped, so it
+sets no PBA bit when it reaches the head. The writes of the vector that are
+not withdrawn stay queued. Should a withdrawn write of the vector leave the
+head in that cycle, the clear of the PBA bit wins over its set. The mark
+costs one vector compare per slot. It looks up the function levels by the
+function of the table write rather than the one in the coalescing word, to
+keep the RAM read out of its path.
 
 An epoch steps at most once per coalescing write of its function. An owing
 vector is written by the sweep at least once per 1,024 sweeps, and between
@@ -894,8 +907,8 @@ to 4 writes. A queued write is withdrawn, and sets the PBA bit of its
 vector, when a table write masks the vector or when ``i_func_mask`` or
 ``i_msix_en`` of its function masks it. The marks are taken in every cycle,
 but a marked write leaves only from the head of the queue, so its PBA bit
-is set once the writes ahead of it have gone. An FLR clear of the vector
-drops it without a PBA bit.
+is set once the writes ahead of it have gone. An FLR clear of the vector,
+or a table write that unmasks it as above, drops it without a PBA bit.
 
 ``ocn_host_wr`` takes an MSI-X request only as it enters its AW register,
 so a withdrawn write never reaches the host. The request valid from

@@ -212,6 +212,7 @@ module ocn_intr
   logic                           s1_stale;
   logic                           s1_revive;
   logic                           s1_check_pend;
+  logic                           s1_absorb;
   epoch_t                         s1_epoch;
   logic                           s1_epoch_step;
   owed_t                          owed_next;
@@ -758,7 +759,8 @@ module ocn_intr
           state_wr = 1'b1;
         end
         IOP_TABLE_WR: begin
-          s1_pending = flag_at(pba_r, s1_group_hot_r, s1_entry_hot_r) && table_wr_mask;
+          s1_pending = table_wr_mask && (flag_at(pba_r, s1_group_hot_r, s1_entry_hot_r) ||
+              s1_check_pend || s1_stale);
         end
         default: ;
       endcase
@@ -768,19 +770,28 @@ module ocn_intr
   // Writes owed across a rise of the function's mask level are stale, even
   // if the level has fallen again since. They become the pending bit, which
   // an unmasked vector turns straight into one write. While a withdrawn write
-  // of the vector still waits in the queue, the bit is left for a later
-  // visit, so the two cannot give a write each.
+  // of the vector still waits in the queue, the sweep and other visits leave
+  // the bit for a later visit, so the two cannot give a write each.
   assign s1_epoch = epoch_r[s1_fidx];
   assign s1_epoch_step = epoch_step[s1_fidx];
   assign s1_check_pend = send_check_pend;
   assign s1_visit = s1_valid_r && op_visits(s1_r.kind);
   assign s1_stale = s1_visit && state_ok && state.owed != '0 && state.epoch != s1_epoch;
 
+  // A table write that leaves the entry unmasked takes the PBA bit, the
+  // stale writes and every withdrawn write still queued as one owed write,
+  // and the queue drops those withdrawn writes. The levels are looked up by
+  // the function of the operation, the same as s1_func for a table write,
+  // to keep the coalescing RAM read out of the queue marks.
+  assign s1_absorb = table_wr_mask && !s1_r.wdata[32] && !i_func_mask[FIDX_W'(s1_r.func)] &&
+      i_msix_en[FIDX_W'(s1_r.func)];
+
   // A firing, or a pending bit of an unmasked vector, owes one write. A
   // masked vector turns the writes it owes into its pending bit.
   assign s1_owe = (s1_fire || s1_pending) && !s1_masked;
-  assign s1_drop_owed = s1_visit && state.owed != '0 && (s1_masked || (s1_stale && s1_check_pend));
-  assign s1_revive = s1_stale && !s1_masked && !s1_check_pend;
+  assign s1_drop_owed = s1_visit && state.owed != '0 &&
+      (s1_masked || (s1_stale && s1_check_pend && !s1_absorb));
+  assign s1_revive = s1_stale && !s1_masked && (!s1_check_pend || s1_absorb);
   assign s1_send = s1_valid_r && s1_r.kind == IOP_SEND && state.owed != '0 && !s1_drop_owed;
 
   // an owing vector is written at every visit to keep its epoch current
@@ -1024,6 +1035,7 @@ module ocn_intr
       .i_mask_valid   (s1_mask_event || s1_flr_event),
       .i_mask_vector  (s1_r.vector),
       .i_mask_drop    (s1_flr_event),
+      .i_unmask_valid (s1_absorb),
       .o_pend_valid   (send_pend_valid),
       .o_pend_vector  (send_pend_vector),
       .i_check_vector (s1_r.vector),

@@ -13,10 +13,12 @@ module ocn_intr_send
     input  msix_msg_t                       i_msg,
     output logic      [$clog2(DEPTH+1)-1:0] o_count,
 
-    // a vector masked, or cleared by an FLR, while a write of it waits here
+    // a vector masked, or cleared by an FLR, while a write of it waits here,
+    // or unmasked by a table write that takes its withdrawn writes
     input logic i_mask_valid,
     input vec_t i_mask_vector,
     input logic i_mask_drop,
+    input logic i_unmask_valid,
 
     // a write withdrawn because its vector was masked
     output logic o_pend_valid,
@@ -122,7 +124,22 @@ module ocn_intr_send
         marked.pend = 1'b1;
       end
     end
+    if (i_unmask_valid && i_mask_vector == slot.msg.vector && slot.pend) begin
+      marked.drop = 1'b1;
+    end
     return marked;
+  endfunction
+
+  function automatic logic pend_queued(vec_t vector);
+    logic found;
+    found = 1'b0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (COUNT_W'(i) < count_r && slot_r[i].pend && !slot_r[i].drop &&
+          slot_r[i].msg.vector == vector) begin
+        found = 1'b1;
+      end
+    end
+    return found;
   endfunction
 
   // queue of decided writes, the head at slot 0
@@ -165,15 +182,7 @@ module ocn_intr_send
   assign o_pend_valid  = head_valid && head.pend && !head.drop;
   assign o_pend_vector = head.msg.vector;
 
-  always_comb begin
-    o_check_pend = 1'b0;
-    for (int i = 0; i < DEPTH; i++) begin
-      if (COUNT_W'(i) < count_r && slot_r[i].pend && !slot_r[i].drop &&
-          slot_r[i].msg.vector == i_check_vector) begin
-        o_check_pend = 1'b1;
-      end
-    end
-  end
+  assign o_check_pend = pend_queued(i_check_vector);
 
   // aw, with the w beat queued behind it
   assign o_msix_aw_valid = head_valid && !head.pend && !head.drop && b_in_ready && w_in_ready;
@@ -315,6 +324,9 @@ module ocn_intr_send
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       head_valid |-> head.msg.addr[1:0] == 2'b00)
   else $error("ocn_intr_send: unaligned message address");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_unmask_valid |=> !pend_queued($past(i_mask_vector)))
+  else $error("ocn_intr_send: withdrawn write kept after the unmask that took it");
 
   logic [FUNCS-1:0] off_seen_r;
 
