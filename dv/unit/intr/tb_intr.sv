@@ -991,6 +991,59 @@ module tb_intr;
     end
   endtask
 
+  function automatic bit pend_write_queued(int v);
+    for (int i = 0; i < int'(dut.u_send.count_r); i++) begin
+      if (int'(dut.u_send.slot_r[i].msg.vector) == v && dut.u_send.slot_r[i].pend &&
+          !dut.u_send.slot_r[i].drop)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A vector is masked by a table write while its decided writes wait behind
+  // another vector's, with every response held, and unmasked by a table write
+  // before they reach the head. The unmask owes exactly one write and leaves
+  // the PBA bit clear.
+  task automatic phase_mask_absorb();
+    int vector_a, vector_b, writes_before;
+    $display("phase mask_absorb at cycle %0d", cycle);
+    set_tick(100000);
+    vector_a = gvec(0, 1);
+    vector_b = gvec(0, 2);
+    for (int e = 1; e < 3; e++) begin
+      program_entry(0, e, 1'b1);
+      set_coal(0, e, 0, 0, 1'b0);
+    end
+    drain(10000);
+
+    b_hold = 1'b1;
+    for (int i = 0; i < 30; i++) cqe(0, 1 + i % 2, 1'b0);
+    cqe_taken_within(400, "backlog of two vectors");
+    repeat (100) @(posedge clk);
+
+    bar_write(0, 2, 1'b1, {31'd0, 1'b1, 32'hda7a_0000 + 32'(vector_b)}, 8'hf0);
+    model_mask_owed(vector_b);
+    repeat (20) @(posedge clk);
+    pba_read(0, 0);
+    drain_accesses(1000);
+    if (!m_pba[vector_b]) fail("model lost the pending bit of the masked vector");
+    if (!pend_write_queued(vector_b)) fail("no withdrawn write queued at the unmask");
+
+    writes_before = writes[vector_b];
+    bar_write(0, 2, 1'b1, {31'd0, 1'b0, 32'hda7a_0000 + 32'(vector_b)}, 8'hf0);
+    pba_read(0, 0);
+    drain_accesses(1000);
+    b_hold = 1'b0;
+    repeat (SWEEP_BOUND + SLACK) @(posedge clk);
+    drain(40000);
+    check_no_pending("unmask with withdrawn writes queued");
+    if (writes[vector_b] - writes_before != 1)
+      fail($sformatf("%0d writes after the unmask, expected 1", writes[vector_b] - writes_before));
+    pba_read(0, 0);
+    drain(10000);
+    if (writes[vector_a] == 0) fail("no write of the unmasked vector");
+  endtask
+
   task automatic drain_accesses(int limit);
     while (acc_q.size() != 0 || rsp_exp.size() != 0) begin
       @(posedge clk);
@@ -1262,6 +1315,7 @@ module tb_intr;
     phase_mask();
     phase_mask_held();
     phase_mask_lifted();
+    phase_mask_absorb();
     phase_light();
     phase_clear();
     phase_clear_owed();
