@@ -58,7 +58,13 @@ Proofs
      - The MSI-X writes put on AW for the watched vector never outnumber
        the CQE events of that vector that have entered the vector pipeline.
        Every such write was queued by a send of the vector, and none is put
-       on AW while the vector's mask bit is set.
+       on AW while the vector's mask bit is set. The bounded proof adds that
+       after a mask of the watched vector, by a table write that sets its
+       mask bit or by a rise of the function levels, the vector queues at
+       most one write plus one for each firing of it since the mask, and
+       after a rise of the levels at most one write plus one for each write
+       it owes since. A write queued in the cycle of the mask was decided
+       before it and is not counted.
    * - ``tag_order``
      - ``ocn_tag_pool``
      - No completion request for the watched tag is presented while a
@@ -117,8 +123,10 @@ reaches.
        CQE written into the last free slot of the watched CQ
    * - ``intr_order``
      - an MSI-X write of the watched vector put on AW, a queued write of it
-       withdrawn, a write owed by the coalescing sweep, and a write owed by
-       a table write that unmasks the entry with its PBA bit set
+       withdrawn, a write owed by the coalescing sweep, a write owed by a
+       table write that unmasks the entry with its PBA bit set, and a table
+       write that unmasks the entry while a withdrawn write of it is still
+       queued
    * - ``tag_order``
      - a held completion released by the end of the tag's transfer, and a
        transfer end of the watched tag
@@ -167,17 +175,17 @@ from other jobs, from the runs named below the table.
      - smtbmc yices, k-induction
      - unbounded
      - pass
-     - 7 s
+     - 18 s
    * - ``intr_order_bmc``
      - abc bmc3
      - 22 cycles
      - pass
-     - 9 s
+     - 169 s
    * - ``intr_order_cover``
      - smtbmc yices
      - 22 cycles
      - pass
-     - 8 s
+     - 15 s
    * - ``tag_order``
      - smtbmc bitwuzla, k-induction over 1 cycle
      - unbounded
@@ -227,9 +235,10 @@ the admission rule of the step cut to a free signal, the one-cycle step was
 still undecided when it was stopped after 580 s. The three ``cpl_tail`` rows come from one run of
 ``bash scripts/formal.sh cpl_tail cpl_tail_bmc cpl_tail_cover`` with three
 jobs at a load average of about 33, after the CQ head check against the CQEs
-sent on W was added. The three ``intr_order`` rows come from one run of
-``bash scripts/formal.sh intr_order intr_order_bmc intr_order_cover`` with two
-jobs at a load average of about 13. The two ``dma_done`` rows come from
+sent on W was added. The ``intr_order`` and ``intr_order_bmc`` rows come
+from one run of ``bash scripts/formal.sh intr_order intr_order_bmc`` with two
+jobs, and the ``intr_order_cover`` row from a run of its own, both at a load
+average of about 6. The two ``dma_done`` rows come from
 separate runs on the same machine at a
 load average of about 8. At a load of 50 to 60 an earlier form of the proof
 took 504 s. The unbounded form of ``dma_done`` (in
@@ -784,6 +793,13 @@ or an undecided result fails, and so does a missing tool.
 Limits
 ------
 
+- The mask property of ``intr_order_bmc`` covers a withdrawn write that
+  meets an unmask by a table write only as far as 22 cycles from reset
+  allow. The table write that takes a queued withdrawn write is reached at
+  step 14 of the cover run, but a trace that goes on to queue a second write
+  for the vector needs more cycles than the bounded proof runs. That case
+  rests on the unit test of the interrupt unit and on the bind module, which
+  checks the same property at full size in every top-level test.
 - The bounded completion proof reaches a full CQ and a parked completion
   but not a tail wrap, a park list replay or a flush, which lie beyond 13
   cycles from reset. Those cases rest on the unbounded proof of

@@ -253,6 +253,39 @@ module ocn_formal_intr
       assert (allow_r != '0);
     end
   end
+
+  // After any mask of the vector, by a table write or a level, it queues one
+  // write for its pending bit and one more for each firing since the mask,
+  // however its withdrawn writes meet a later unmask.
+  logic watch_mask;
+  logic watch_fire;
+  logic fire_seen_r;
+  logic [CREDIT_W-1:0] fire_allow_r;
+
+  assign watch_mask = level_rise || (u_dut.s1_mask_event && u_dut.s1_r.vector == watch_r);
+  assign watch_fire = u_dut.s1_fire && u_dut.s1_r.vector == watch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fire_seen_r  <= 1'b0;
+      fire_allow_r <= '0;
+    end else begin
+      if (watch_mask) begin
+        fire_seen_r  <= 1'b1;
+        fire_allow_r <= CREDIT_W'(1);
+      end else if (watch_fire && !watch_queue && fire_allow_r != '1) begin
+        fire_allow_r <= fire_allow_r + 1'b1;
+      end else if (watch_queue && !watch_fire && fire_allow_r != '0) begin
+        fire_allow_r <= fire_allow_r - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && fire_seen_r && watch_queue && !watch_mask) begin
+      assert (fire_allow_r != '0);
+    end
+  end
 `endif
 
   // helper invariants for the unbounded proof
@@ -263,6 +296,7 @@ module ocn_formal_intr
   logic arch_ok;
   logic [CREDIT_W-1:0] writes_held;
   logic [2:0] queued_watch;
+  logic [2:0] queued_live;
 
   assign last_hit = u_dut.last_wr_valid_r && u_dut.last_wr_vector_r == watch_r;
   assign prev_hit = u_dut.prev_wr_valid_r && u_dut.prev_wr_vector_r == watch_r;
@@ -270,11 +304,14 @@ module ocn_formal_intr
   assign arch_state = arch_entry.state;
   assign arch_ok = last_hit || u_dut.state_ok_r[watch_r];
 
+  // a dropped write never reaches AW, so only the others are held
   always_comb begin
     queued_watch = '0;
+    queued_live  = '0;
     for (int i = 0; i < 4; i++) begin
       if (3'(i) < 3'(u_dut.u_send.count_r) && u_dut.u_send.slot_r[i].msg.vector == watch_r) begin
         queued_watch = queued_watch + 1'b1;
+        queued_live  = queued_live + 3'(!u_dut.u_send.slot_r[i].drop);
       end
     end
   end
@@ -282,7 +319,7 @@ module ocn_formal_intr
   assign writes_held = CREDIT_W'(u_dut.s1_valid_r && u_dut.s1_r.kind == IOP_CQE && u_dut.s1_r.vector == watch_r)
       + CREDIT_W'(u_dut.pba_r[watch_r]) + CREDIT_W'(arch_ok && arch_state.active)
       + (arch_ok ? CREDIT_W'(arch_state.owed) : '0) + CREDIT_W'(watch_queue)
-      + CREDIT_W'(queued_watch);
+      + CREDIT_W'(queued_live);
 
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
@@ -313,6 +350,7 @@ module ocn_formal_intr
       cover (watch_withdraw);
       cover (u_dut.s1_owe && u_dut.s1_r.kind == IOP_SWEEP && u_dut.s1_r.vector == watch_r);
       cover (u_dut.s1_owe && u_dut.s1_r.kind == IOP_TABLE_WR && u_dut.s1_r.vector == watch_r);
+      cover (u_dut.s1_absorb && u_dut.s1_check_pend && u_dut.s1_r.vector == watch_r);
     end
   end
 
