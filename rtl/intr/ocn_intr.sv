@@ -759,8 +759,8 @@ module ocn_intr
           state_wr = 1'b1;
         end
         IOP_TABLE_WR: begin
-          s1_pending = table_wr_mask && (flag_at(pba_r, s1_group_hot_r, s1_entry_hot_r) ||
-              s1_check_pend || s1_stale);
+          s1_pending = table_wr_mask &&
+              (flag_at(pba_r, s1_group_hot_r, s1_entry_hot_r) || s1_check_pend || s1_stale);
         end
         default: ;
       endcase

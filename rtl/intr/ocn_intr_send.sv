@@ -179,7 +179,7 @@ module ocn_intr_send
   end
 
   // a write withdrawn before its aw handshake sets the pending bit instead
-  assign o_pend_valid  = head_valid && head.pend && !head.drop;
+  assign o_pend_valid = head_valid && head.pend && !head.drop;
   assign o_pend_vector = head.msg.vector;
 
   assign o_check_pend = pend_queued(i_check_vector);
@@ -324,8 +324,9 @@ module ocn_intr_send
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       head_valid |-> head.msg.addr[1:0] == 2'b00)
   else $error("ocn_intr_send: unaligned message address");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_unmask_valid |=> !pend_queued($past(i_mask_vector)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_unmask_valid |=> !pend_queued(
+      $past(i_mask_vector)
+  ))
   else $error("ocn_intr_send: withdrawn write kept after the unmask that took it");
 
   logic [FUNCS-1:0] off_seen_r;
