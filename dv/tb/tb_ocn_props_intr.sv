@@ -23,6 +23,10 @@ module tb_ocn_props_intr
     input intr_evt_t                cqe,
     input logic                     s2_send_r,
     input intr_late_t               s2_r,
+    input logic                     s1_fire,
+    input logic                     s1_mask_event,
+    input vec_t                     s1_vector,
+    input func_t                    s1_func,
     input vec_t                     send_head_vector,
     input func_t                    send_head_func,
     input logic                     send_withdraw,
@@ -85,6 +89,95 @@ module tb_ocn_props_intr
     end
   end
 
+  // After a mask of a vector, by a table write or a rise of its function's
+  // level, the vector queues one write for its pending bit and one more per
+  // firing. A vector is brought up to date only at its own operations, from
+  // the rises of its function counted meanwhile, to keep the check to two
+  // vectors per cycle.
+  logic [FUNCS-1:0] func_off;
+  logic [FUNCS-1:0] func_off_r;
+  logic [FUNCS-1:0] rise;
+  int rise_count_r[FUNCS];
+  int rise_seen_r[NUM_VEC];
+  func_t rise_func_r[NUM_VEC];
+  bit mask_seen_r[NUM_VEC];
+  int fire_allow_r[NUM_VEC];
+  vec_t event_vector[2];
+  func_t event_func[2];
+  bit event_fire[2];
+  bit event_mask[2];
+  bit event_queue[2];
+  bit event_seen[2];
+  int event_allow[2];
+  bit mask_overrun;
+
+  assign func_off = i_func_mask | ~i_msix_en;
+  assign rise = func_off & ~func_off_r;
+
+  // a write queued by stage 2 is taken with a firing or mask of its vector in stage 1
+  always_comb begin
+    event_vector[0] = s1_vector;
+    event_func[0]   = s1_func;
+    event_fire[0]   = s1_fire;
+    event_mask[0]   = s1_mask_event;
+    event_queue[0]  = s2_send_r && s2_r.vector == s1_vector && (s1_fire || s1_mask_event);
+    event_vector[1] = s2_r.vector;
+    event_func[1]   = s2_r.func;
+    event_fire[1]   = 1'b0;
+    event_mask[1]   = 1'b0;
+    event_queue[1]  = s2_send_r && !(s2_r.vector == s1_vector && (s1_fire || s1_mask_event));
+    mask_overrun    = 1'b0;
+    for (int e = 0; e < 2; e++) begin
+      vec_t  v;
+      func_t f;
+      bit    known;
+      bit    rose;
+      v = event_vector[e];
+      f = event_func[e];
+      known = mask_seen_r[v] && rise_func_r[v] == f;
+      rose = rise_func_r[v] == f && rise_seen_r[v] != rise_count_r[FIDX_W'(f)];
+      event_seen[e] = known || rose;
+      event_allow[e] = rose ? 1 : known ? fire_allow_r[v] : 0;
+      if (event_queue[e] && !event_mask[e] && !rise[FIDX_W'(f)] && event_seen[e] &&
+          event_allow[e] == 0)
+        mask_overrun = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      func_off_r <= '0;
+      for (int f = 0; f < FUNCS; f++) rise_count_r[f] <= 0;
+      for (int v = 0; v < NUM_VEC; v++) begin
+        rise_seen_r[v]  <= 0;
+        rise_func_r[v]  <= '0;
+        mask_seen_r[v]  <= 1'b0;
+        fire_allow_r[v] <= 0;
+      end
+    end else begin
+      func_off_r <= func_off;
+      for (int f = 0; f < FUNCS; f++) rise_count_r[f] <= rise_count_r[f] + int'(rise[f]);
+      for (int e = 0; e < 2; e++) begin
+        if (event_fire[e] || event_mask[e] || event_queue[e]) begin
+          if (event_mask[e] || rise[FIDX_W'(event_func[e])]) begin
+            mask_seen_r[event_vector[e]]  <= 1'b1;
+            fire_allow_r[event_vector[e]] <= 1;
+          end else begin
+            mask_seen_r[event_vector[e]] <= event_seen[e];
+            fire_allow_r[event_vector[e]] <= event_allow[e] + int'(event_fire[e]) -
+                int'(event_queue[e] && event_allow[e] > 0);
+          end
+          rise_seen_r[event_vector[e]] <= rise_count_r[FIDX_W'(event_func[e])] +
+              int'(rise[FIDX_W'(event_func[e])]);
+          rise_func_r[event_vector[e]] <= event_func[e];
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !mask_overrun)
+  else $error("tb_ocn_props_intr: vector queued more writes than its masks and firings");
+
   // environment of the proof
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       evt_take |-> queued_r[FIDX_W'(i_intr_evt.func)] > 0 && 32'(i_intr_evt.func) < FUNCS)
@@ -126,6 +219,10 @@ bind ocn_intr tb_ocn_props_intr #(
     .cqe              (cqe),
     .s2_send_r        (s2_send_r),
     .s2_r             (s2_r),
+    .s1_fire          (s1_fire),
+    .s1_mask_event    (s1_mask_event),
+    .s1_vector        (s1_r.vector),
+    .s1_func          (s1_func),
     .send_head_vector (u_send.head.msg.vector),
     .send_head_func   (u_send.head.msg.func),
     .send_withdraw    (u_send.head_cancel),
