@@ -238,7 +238,7 @@ jobs at a load average of about 33, after the CQ head check against the CQEs
 sent on W was added. The ``intr_order`` and ``intr_order_bmc`` rows come
 from one run of ``bash scripts/formal.sh intr_order intr_order_bmc`` with two
 jobs, and the ``intr_order_cover`` row from a run of its own, both at a load
-average of about 6. The two ``dma_done`` rows come from
+average of 6 to 9. The two ``dma_done`` rows come from
 separate runs on the same machine at a
 load average of about 8. At a load of 50 to 60 an earlier form of the proof
 took 504 s. The unbounded form of ``dma_done`` (in
