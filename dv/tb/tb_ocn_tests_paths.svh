@@ -10,7 +10,8 @@ class tb_ocn_tests_paths extends tb_ocn_tests_reset;
   function bit owns_paths(string name);
     case (name)
       "top_wrr_urgent", "top_msix_mask_backlog", "top_prp_error_ahead", "top_sgl_bucket_count",
-          "top_msix_func_mask_owed", "top_msix_enable_owed", "top_msix_mask_pulse":
+          "top_msix_func_mask_owed", "top_msix_enable_owed", "top_msix_mask_pulse",
+          "top_msix_unmask_withdrawn":
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -23,6 +24,7 @@ class tb_ocn_tests_paths extends tb_ocn_tests_reset;
       "top_msix_func_mask_owed": t_msix_level_owed(1'b0);
       "top_msix_enable_owed": t_msix_level_owed(1'b1);
       "top_msix_mask_pulse": t_msix_mask_pulse();
+      "top_msix_unmask_withdrawn": t_msix_unmask_withdrawn();
       "top_prp_error_ahead": t_prp_error_ahead();
       "top_sgl_bucket_count": t_sgl_bucket_count();
       default: tb_fail($sformatf("unknown test \"%s\"", name));
@@ -477,6 +479,188 @@ class tb_ocn_tests_paths extends tb_ocn_tests_reset;
       env.cycles(100);
       if (failed()) return;
       level_mask_owed(phase == 1, 1);
+      if (failed()) return;
+    end
+    finish();
+  endtask
+
+  // table-write unmask of vectors whose withdrawn writes still wait
+
+  // host AW handshakes of function 0 after the given cycle that may have been
+  // in the AW register or its skid entry at that cycle
+  function void held_writes(longint after, ref bit held[int]);
+    int count = 0;
+    held.delete();
+    foreach (env.host.watch_aw[seq])
+    if (env.host.watch_aw[seq] > after && count < 2) begin
+      held[seq] = 1'b1;
+      count++;
+    end
+  endfunction
+
+  function int vector_writes(int vector, longint after, longint last, ref bit excluded[int]);
+    int n = 0;
+    foreach (env.host.watch_aw[seq])
+    if (env.host.watch_addr[seq] == msix_addr(
+            vector
+        ) && env.host.watch_aw[seq] > after && env.host.watch_aw[seq] <= last && !excluded.exists(
+            seq
+        ))
+      n++;
+    return n;
+  endfunction
+
+  task automatic wait_cqe_responses(int limit);
+    int n = 0;
+    bit open;
+    do begin
+      open = 1'b0;
+      foreach (env.host.watch_aw[seq])
+      if (!msix_write(seq) && !env.host.watch_b.exists(seq)) open = 1'b1;
+      if (!open) break;
+      @(posedge env.sys.clk);
+      if (++n > limit) begin
+        tb_fail($sformatf("CQE write responses still missing after %0d cycles", limit));
+        return;
+      end
+    end while (1);
+  endtask
+
+  // Vectors 1 to 8 each get eight CQEs while every MSI-X write waits
+  // 1,500 to 2,500 cycles for its B, so each owes writes when the even
+  // vectors are masked by table writes and unmasked gap cycles later.
+  task automatic unmask_withdrawn_round(int gap);
+    int even[$] = '{2, 4, 6, 8};
+    int odd[$] = '{1, 3, 5, 7};
+    int consumed[int];
+    int owed_at_mask[int];
+    longint masked_at[int];
+    longint unmasked_at[int];
+    bit held[int];
+    bit none[int];
+    longint start = env.cycle;
+    longint last_b = 0;
+    longint unsigned pba;
+    tb_bar_op op;
+
+    for (int q = 1; q <= 8; q++) consumed[q] = cq_of(0, q).consumed;
+    for (int round = 0; round < 8; round++) begin
+      for (int q = 1; q <= 8; q++) void'(flush_cmd(0, q));
+      env.cycles(10);
+    end
+    for (int q = 1; q <= 8; q++) wait_consumed(0, q, consumed[q] + 8, 60000);
+    wait_cqe_responses(20000);
+    env.cycles(100);
+    if (failed()) return;
+
+    // mask
+    foreach (even[i]) begin
+      int v = even[i];
+      owed_at_mask[v] = ocn_model_msix_expected(0, v) - ocn_model_msix_sent(0, v);
+      op = env.bar.write32(0, 32'h8000 + 16 * v + 12, 1);
+      env.wait_op(op);
+      masked_at[v] = op.aw_cycle > op.w_cycle ? op.aw_cycle : op.w_cycle;
+      if (op.b_cycle > last_b) last_b = op.b_cycle;
+    end
+    $display(
+        "tb: gap %0d, vectors 2, 4, 6 and 8 owe %0d, %0d, %0d and %0d MSI-X writes when masked",
+        gap, owed_at_mask[2], owed_at_mask[4], owed_at_mask[6], owed_at_mask[8]);
+    foreach (even[i])
+      check(owed_at_mask[even[i]] >= 2, $sformatf(
+            "vector %0d owes %0d MSI-X writes at its mask, expected at least 2 for the case to be reached",
+            even[i],
+            owed_at_mask[even[i]]
+            ));
+
+    // unmask
+    while (env.cycle < last_b + longint'(gap)) @(posedge env.sys.clk);
+    foreach (even[i]) begin
+      int v = even[i];
+      op = env.bar.write32(0, 32'h8000 + 16 * v + 12, 0);
+      env.wait_op(op);
+      unmasked_at[v] = op.aw_cycle > op.w_cycle ? op.aw_cycle : op.w_cycle;
+    end
+    $display(
+        "tb: gap %0d, vectors 2, 4, 6 and 8 masked at cycles %0d, %0d, %0d and %0d, unmasked at %0d, %0d, %0d and %0d",
+        gap, masked_at[2], masked_at[4], masked_at[6], masked_at[8], unmasked_at[2],
+        unmasked_at[4], unmasked_at[6], unmasked_at[8]);
+
+    // A table-write unmask clears the PBA bit at once, and the odd vectors
+    // were never masked.
+    op = env.bar.read(0, 32'hC000, 3);
+    env.wait_op(op);
+    check(op.rdata == 0, $sformatf(
+          "PBA reads 0x%016h at AR cycle %0d, %0d cycles after the last unmask, expected 0",
+          op.rdata,
+          op.ar_cycle,
+          op.ar_cycle - unmasked_at[8]
+          ));
+    env.wait_idle(400000);
+    if (failed()) return;
+
+    // writes per vector
+    foreach (even[i]) begin
+      int v = even[i];
+      int earlier = vector_writes(v, start, masked_at[v], none);
+      int masked;
+      int early;
+      int after;
+      held_writes(masked_at[v], held);
+      early = vector_writes(v, masked_at[v], unmasked_at[v], none) -
+          vector_writes(v, masked_at[v], unmasked_at[v], held);
+      masked = vector_writes(v, masked_at[v], unmasked_at[v], held);
+      after = vector_writes(v, unmasked_at[v], env.cycle, none);
+      $display(
+          "tb: gap %0d, vector %0d sent %0d before its mask, %0d held, %0d masked, %0d after its unmask",
+          gap, v, earlier, early, masked, after);
+      check(masked == 0, $sformatf(
+            "gap %0d, %0d MSI-X writes of vector %0d while masked from cycle %0d to %0d, expected none",
+            gap,
+            masked,
+            v,
+            masked_at[v],
+            unmasked_at[v]
+            ));
+      check(after == int'(owed_at_mask[v] > early), $sformatf(
+            "gap %0d, %0d MSI-X writes of vector %0d after its unmask at cycle %0d, expected %0d for its PBA bit (%0d owed at the mask, %0d held)",
+            gap,
+            after,
+            v,
+            unmasked_at[v],
+            int'(owed_at_mask[v] > early),
+            owed_at_mask[v],
+            early
+            ));
+    end
+    foreach (odd[i]) begin
+      int sent = vector_writes(odd[i], start, env.cycle, none);
+      check(sent == 8, $sformatf(
+            "gap %0d, %0d MSI-X writes of unmasked vector %0d for its 8 CQEs, expected 8",
+            gap,
+            sent,
+            odd[i]
+            ));
+    end
+    env.read64(0, 32'hC000, pba);
+    check(pba == 0, $sformatf("gap %0d, PBA reads 0x%016h once idle, expected 0", gap, pba));
+  endtask
+
+  task automatic t_msix_unmask_withdrawn();
+    int gaps[$] = '{20, 50, 170};
+    env.set_stall(0);
+    env.host.latency = 12;
+    env.host.jitter_pct = 60;
+    enable(0);
+    namespace(0);
+    for (int q = 1; q <= 8; q++) begin
+      msix_vector(0, q, 1'b0);
+      create_cq(0, q, 64, q);
+      create_sq(0, q, 64, q);
+    end
+    env.wait_idle();
+    slow_msix();
+    foreach (gaps[i]) begin
+      unmask_withdrawn_round(gaps[i]);
       if (failed()) return;
     end
     finish();
