@@ -189,6 +189,7 @@ module tb_ocn;
   `include "tb_ocn_tests_bar.svh"
   `include "tb_ocn_tests_ports.svh"
   `include "tb_ocn_tests_paths.svh"
+  `include "tb_ocn_tests_unmask.svh"
 
   tb_ocn_env env;
   tb_ocn_tests tests;
@@ -199,6 +200,7 @@ module tb_ocn;
   tb_ocn_tests_bar bar_tests;
   tb_ocn_tests_ports port_tests;
   tb_ocn_tests_paths paths_tests;
+  tb_ocn_tests_unmask unmask_tests;
   tb_ocn_tests_sgl_pi sgl_pi_tests;
   bit reported = 1'b0;
 
@@ -247,6 +249,8 @@ module tb_ocn;
     port_tests = new(env);
     port_tests.virt_en = VIRT_EN;
     paths_tests = new(env);
+    unmask_tests = new(env);
+    unmask_tests.virt_en = VIRT_EN;
     sgl_pi_tests = new(env);
     sgl_pi_tests.sgl_en = SGL_EN;
     sgl_pi_tests.pi_en = PI_EN;
@@ -266,6 +270,7 @@ module tb_ocn;
         else if (bar_tests.owns_bar(name)) bar_tests.run_bar(name);
         else if (port_tests.owns_ports(name)) port_tests.run_ports(name);
         else if (paths_tests.owns_paths(name)) paths_tests.run_paths(name);
+        else if (unmask_tests.owns_unmask(name)) unmask_tests.run_unmask(name);
         else tests.run(name);
       end
     end
