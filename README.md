@@ -131,6 +131,8 @@ function is used.
 | Weighted round robin with urgent at a fetch weight of 8, with no SQE read of another SQ while the urgent SQ has entries | top_wrr_urgent |
 | MSI-X writes answered late with many owed: PBA set at each CQE of a masked vector, one write after its unmask, and no write of a vector masked while its write was owed | top_msix_mask_backlog |
 | Owed MSI-X writes withdrawn to the PBA bit by i_func_mask or i_msix_en, held for 300 cycles or for one cycle, with one write after the level falls | top_msix_func_mask_owed, top_msix_enable_owed, top_msix_mask_pulse |
+| Vectors unmasked by table writes while their withdrawn MSI-X writes still wait in the block, after one mask, after a mask, unmask and mask again, and with a CQE right after the unmask: one write for the pending bit and the PBA bit clear at once | top_msix_unmask_withdrawn, top_msix_unmask_remask, top_msix_unmask_cqe (each also lean) |
+| Withdrawn MSI-X writes meeting the fall of i_func_mask or i_msix_en, with and without a table mask of the entries, and an FLR while they wait | top_msix_unmask_level, top_msix_unmask_level_enable, top_msix_unmask_level_mix, top_msix_unmask_level_mix_enable, top_msix_unmask_flr (each also lean) |
 | PRP list read error and chain pointer with a page offset, with the bytes ahead of the error moved in both directions | top_prp_error_ahead |
 | SGL segment looping through a zero-length data block and a bit bucket, failing at the 16th Segment descriptor | top_sgl_bucket_count |
 | Reduced build: the tests above that fit its 4 functions, 8 queues, 16 vectors and 8 namespaces, among them enable, admin and I/O queues, PRP page, list and chain, CQ wrap and shared CQ, MSI-X, coalescing, controller reset, FLR, abort, SGL, PI and random traffic on three seeds (49 tests, all passing) | small/TEST in dv/tb/tests.list |
@@ -737,10 +739,22 @@ or measured, or a weakness found by a test or by reading the RTL.
   doc/microarchitecture.rst, not on a proof, and the check that a level
   mask withdraws every owed write is proved only in the bounded
   intr_order_bmc.
-- By reading ocn_intr, a table write that unmasks a vector whose withdrawn
-  write still waits in the send queue, before that write has set the PBA
-  bit, can let the vector send two MSI-X writes where the interface
-  specification (Interrupts) owes one. No test reaches the case.
+- By reading ocn_intr and by a probe at its ports, a write withdrawn by
+  i_func_mask or i_msix_en sets the PBA bit only when it leaves the send
+  queue, which can be after the level has fallen, and a firing of the vector
+  that meets the bit gives one MSI-X write for both. So a CQE posted after
+  the level falls can owe no write of its own. doc/interface.rst (Ordering
+  and collisions) allows this, because the unmask by the levels has not yet
+  taken effect, and no top-level test checks the count in this case.
+- The reference model raises an MSI-X write's error event at the write's own
+  B handshake, while doc/interface.rst (Ordering and collisions) lets the
+  block raise it up to 132 cycles after the B handshakes of every earlier
+  MSI-X write. The model would therefore reject a rearm inside that window
+  that the block answers by sending the event. No test rearms inside it.
+- The 16-cycle window in which an invalid doorbell's event counts as raised
+  (Ordering and collisions) was not worked out for a loaded block, where the
+  event waits in a round robin over the functions' pending flags and then in
+  the event hub. No test has reached its end.
 - Once the block owes a source 256 dones (the tag count in the reduced
   build), it holds back that source's transfer and completion queue.
   top_done_hold_owed_limit checks this at the default and lean sizes only,
