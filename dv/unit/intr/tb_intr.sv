@@ -256,6 +256,8 @@ module tb_intr;
   int w_rate = 70;
   int b_delay = 20;
   bit b_hold = 1'b0;
+  // AW handshakes let through while aw_rate is 0
+  int aw_grants = 0;
   bit err_all = 1'b0;
   evt_t evt_exp[$];
   longint last_write[NUM_VEC];
@@ -302,6 +304,7 @@ module tb_intr;
         r.at = cycle;
         aw_q.push_back(r);
         checks++;
+        if (aw_grants > 0) aw_grants--;
       end
       if (w_valid && w_ready) begin
         aw_rec_t r;
@@ -331,7 +334,7 @@ module tb_intr;
           if (m_owner[b_q[i].v] == int'(clear_done))
             fail("clear done with an MSI-X write awaiting its response");
       end
-      aw_ready <= $urandom_range(0, 99) < aw_rate;
+      aw_ready <= $urandom_range(0, 99) < aw_rate || aw_grants > 0;
       w_ready  <= $urandom_range(0, 99) < w_rate;
       if (b_valid && !b_ready) begin
         b_valid <= 1'b1;
@@ -1044,6 +1047,93 @@ module tb_intr;
     if (writes[vector_a] == 0) fail("no write of the unmasked vector");
   endtask
 
+  function automatic bit queue_holds(int first, int second);
+    return int'(dut.u_send.count_r) == 2 && int'(dut.u_send.slot_r[0].msg.vector) == first &&
+        int'(dut.u_send.slot_r[1].msg.vector) == second;
+  endfunction
+
+  // With AW held, a vector is masked and unmasked by table writes while its
+  // only owed write waits, withdrawn, behind a write of another function.
+  // The unmask owes one write, and a CQE of the vector offered around the
+  // release of one AW owes another. The lead is how many cycles the CQE is
+  // offered before the release, negative for after it. A lead of 2 brings
+  // the CQE to its first stage in the cycle the withdrawn write leaves the
+  // queue head, and each cycle of lead more or less moves it by one.
+  task automatic phase_unmask_withdrawn();
+    int leads[7] = '{-20, -3, 0, 1, 2, 3, 4};
+    int blocker, vector, writes_before, blocker_before, saved_aw;
+    $display("phase unmask_withdrawn at cycle %0d", cycle);
+    set_tick(100000);
+    blocker = gvec(1, 1);
+    vector  = gvec(0, 2);
+    for (int f = 0; f < 2; f++) begin
+      for (int e = 0; e < 8; e++) begin
+        program_entry(f, e, 1'b1);
+        set_coal(f, e, 0, 0, 1'b0);
+      end
+    end
+    drain(10000);
+    saved_aw = aw_rate;
+
+    foreach (leads[round]) begin
+      string where = $sformatf("unmask with CQE lead %0d", leads[round]);
+
+      // blocker ahead of the vector in the queue
+      aw_rate = 0;
+      repeat (4) @(posedge clk);
+      cqe(1, 1, 1'b0);
+      cqe_taken_within(100, "blocker");
+      cqe(0, 2, 1'b0);
+      cqe_taken_within(100, "vector behind the blocker");
+      repeat (20) @(posedge clk);
+      if (!queue_holds(blocker, vector))
+        fail("queue does not hold the blocker and then the vector");
+
+      // mask withdraws the queued write
+      bar_write(0, 2, 1'b1, {31'd0, 1'b1, 32'hda7a_0000 + 32'(vector)}, 8'hf0);
+      model_mask_owed(vector);
+      drain_accesses(1000);
+      repeat (20) @(posedge clk);
+      if (!pend_write_queued(vector)) fail("no withdrawn write queued at the unmask");
+
+      // unmask by table write
+      writes_before  = writes[vector];
+      blocker_before = writes[blocker];
+      bar_write(0, 2, 1'b1, {31'd0, 1'b0, 32'hda7a_0000 + 32'(vector)}, 8'hf0);
+      drain_accesses(1000);
+      repeat (20) @(posedge clk);
+
+      // one aw handshake, and the CQE
+      @(posedge clk);
+      #1;
+      if (leads[round] < 0) begin
+        aw_grants = 1;
+        repeat (-leads[round]) @(posedge clk);
+        #1;
+        cqe(0, 2, 1'b0);
+      end else begin
+        cqe(0, 2, 1'b0);
+        repeat (leads[round]) @(posedge clk);
+        #1;
+        aw_grants = 1;
+      end
+      cqe_taken_within(100, where);
+      for (int i = 0; i < 100 && aw_grants != 0; i++) @(posedge clk);
+      if (aw_grants != 0) fail("blocker AW not taken");
+      if (writes[blocker] != blocker_before + 1) fail("the AW let through was not the blocker's");
+
+      aw_rate = saved_aw;
+      repeat (SWEEP_BOUND + SLACK) @(posedge clk);
+      drain(20000);
+      check_no_pending(where);
+      if (writes[vector] - writes_before != 2)
+        fail($sformatf(
+             "%s: %0d writes after the unmask, expected 2", where, writes[vector] - writes_before));
+      pba_read(0, 0);
+      drain(10000);
+    end
+  endtask
+
   task automatic drain_accesses(int limit);
     while (acc_q.size() != 0 || rsp_exp.size() != 0) begin
       @(posedge clk);
@@ -1316,6 +1406,7 @@ module tb_intr;
     phase_mask_held();
     phase_mask_lifted();
     phase_mask_absorb();
+    phase_unmask_withdrawn();
     phase_light();
     phase_clear();
     phase_clear_owed();
