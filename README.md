@@ -316,61 +316,58 @@ details are written to `$(BUILD)/synth/timing.rpt`.
 
 ### Full-size run
 
-make synth of commit 2fea886, this tree less its later README, document and
-mutant table edits, took 42 minutes beside a .ci/run, 34 of them in Yosys,
-with a peak of 5.2 GB. It meets 533 MHz at the slow corner before placement.
+make synth of commit 7dc637d, whose RTL is this tree's, took 59 minutes
+beside a layout and other builds, 47 of them in Yosys, with a peak of 5.0 GB.
+It meets 533 MHz at the slow corner before placement.
 
 | make synth, full-size default build | Figure |
 |---|---|
-| cells | 1,477,406 |
-| area | 434,569.0 um2 |
+| cells | 1,481,363 |
+| area | 435,014.2 um2 |
 | macros | 891 |
 | worst setup slack, reg2reg, as synthesized and resized | +87.4 ps, +87.4 ps |
-| worst setup slack, in2reg, as synthesized and resized | +376.3 ps, +547.7 ps |
-| worst setup slack, reg2out, as synthesized and resized | +167.0 ps, +167.0 ps |
+| worst setup slack, in2reg, as synthesized and resized | +376.3 ps, +422.8 ps |
+| worst setup slack, reg2out, as synthesized and resized | +173.8 ps, +173.8 ps |
 | in2out | no paths |
 | failing endpoints after resizing | 0 |
 
 | Unit | Instance | Cells | Area (um2) | Macros |
 |---|---|---|---|---|
-| ocn_dma | u_dma | 447,390 | 123,495.7 | 236 |
-| ocn_fetch_arb | u_fetch_arb | 228,287 | 31,288.5 | 12 |
-| ocn_tag_pool | u_tag_pool | 88,773 | 97,731.9 | 317 |
-| ocn_intr | u_intr | 88,414 | 20,398.8 | 32 |
-| ocn_regs | u_regs | 83,792 | 11,456.9 | 2 |
+| ocn_dma | u_dma | 447,269 | 123,491.8 | 236 |
+| ocn_fetch_arb | u_fetch_arb | 230,013 | 31,442.5 | 12 |
+| ocn_intr | u_intr | 89,163 | 20,476.4 | 32 |
+| ocn_tag_pool | u_tag_pool | 88,702 | 97,728.6 | 317 |
+| ocn_regs | u_regs | 85,872 | 11,696.2 | 2 |
 | ocn_qctx | u_qctx | 74,451 | 27,910.3 | 68 |
 | ocn_prp | u_prp | 72,231 | 11,083.3 | 7 |
-| ocn_host_rd | u_host_rd | 63,806 | 25,672.7 | 64 |
-| ocn_fw_if | u_fw_if | 60,045 | 11,065.7 | 11 |
+| ocn_host_rd | u_host_rd | 63,904 | 25,675.2 | 64 |
+| ocn_fw_if | u_fw_if | 59,856 | 11,062.7 | 11 |
 | ocn_cpl | u_cpl | 56,630 | 31,080.3 | 87 |
 | ocn_cmd_parse | u_cmd_parse | 48,867 | 9,488.5 | 9 |
-| ocn_sgl | g_sgl.u_sgl | 40,361 | 11,437.1 | 23 |
-| ocn_rst_err | u_rst_err | 40,117 | 4,761.6 | 0 |
-| ocn_sqe_fetch | u_sqe_fetch | 30,394 | 6,321.1 | 8 |
+| ocn_sgl | g_sgl.u_sgl | 40,384 | 11,443.7 | 23 |
+| ocn_rst_err | u_rst_err | 40,137 | 4,763.7 | 0 |
+| ocn_sqe_fetch | u_sqe_fetch | 30,029 | 6,292.1 | 8 |
 | ocn_host_wr | u_host_wr | 24,103 | 3,153.7 | 0 |
-| ocn_buf_axi | u_buf_axi | 13,941 | 3,393.6 | 5 |
+| ocn_buf_axi | u_buf_axi | 13,947 | 3,395.9 | 5 |
 | ocn_be_if | u_be_if | 7,683 | 3,883.6 | 10 |
 | ocn_rst_db_track | u_db_track | 5,600 | 725.8 | 0 |
-| ocn_top's own cells | | 2,521 | 219.7 | 0 |
+| ocn_top's own cells | | 2,522 | 219.8 | 0 |
 
-A run of commit e7afc35, before the skids on the tag pool's done ports, gave
-1,475,842 cells and the same slack. Its counts for units whose RTL is the
-same in both commits differ by up to 5% (ocn_host_rd 60,666, ocn_regs
-85,771), so unit counts from one run to the next are not exact.
+A run of commit 2fea886, whose RTL differs from this tree's only in the
+interrupt unit, gave 1,477,406 cells and the same reg2reg slack. The counts
+of a unit whose RTL is unchanged differ from one run to the next by up to 5%
+(ocn_regs 83,792 in that run, ocn_host_rd 60,666 in a run of commit
+e7afc35), so unit counts are not exact.
 
 The worst reg2reg path runs from a register of the B2H pipe's descriptor
 queue in ocn_dma, through its align shifter's lane count, into the pipe's
-write credit count. The tag pool is about 29,000 cells smaller than on the
-tree before. Its source lookup of transfer ends, with a one-bit owner RAM
-of 4,096 entries kept as flops, was removed, and its two done queues of 256
-entries are RAM macros (2 more). The interrupt unit's coalescing word grew to hold
-the mask epoch, which added 8 macros. The write mask of the CQ metadata RAM
-of ocn_qctx, which ended the worst path (+66.6 ps) in the run of the tree
-before, is not among the five worst paths printed here, but its last gate
-still drives 23 mask pins, and because the flow builds no buffer tree
-before placement, that net must be split or buffered before ocn_qctx is
-laid out at full size. The write of the pending event info in ocn_fw_if,
-which drove 32 macro mask pins from one gate, leaves from registers.
+write credit count. The tag pool's two done queues of 256 entries are RAM
+macros. The write mask of the CQ metadata RAM of ocn_qctx is not among the
+five worst paths printed here, but its last gate drives 23 mask pins, and
+because the flow builds no buffer tree before placement, that net must be
+split or buffered before ocn_qctx is laid out at full size. The write of the
+pending event info in ocn_fw_if, which would drive 32 macro mask pins from
+one gate, leaves from registers.
 
 ### Unit runs
 
@@ -381,13 +378,15 @@ RTL. The runs of ocn_intr, ocn_tag_pool, ocn_regs and ocn_rst_err used
 this tree's SDC, and the others the SDC before the io_clk latency was added,
 which does not change synthesis figures, because the two latencies cancel with
 ideal clocks (make synth TOP=ocn_be_if gives the same slack with both, to
-0.1 ps). Slack is resized, in ps, per path group.
+0.1 ps). Slack is resized, in ps, per path group. The worst in2reg path of
+ocn_intr runs from i_func_rst into its count of queued CQE events per
+function.
 
 | Unit | RTL of | Cells | reg2reg | in2reg | reg2out | in2out | Failing endpoints |
 |---|---|---|---|---|---|---|---|
 | ocn_dma | this tree | 444,885 | +130.9 | +372.4 | +281.6 | no paths | 0 |
 | ocn_fetch_arb | this tree | 229,782 | +266.4 | +288.5 | +336.4 | no paths | 0 |
-| ocn_intr | this tree | 88,854 | +144.9 | +115.0 | +414.2 | no paths | 0 |
+| ocn_intr | this tree | 89,328 | +102.7 | +35.9 | +409.4 | no paths | 0 |
 | ocn_tag_pool | this tree | 88,462 | +449.4 | +315.0 | +242.7 | no paths | 0 |
 | ocn_regs | this tree | 84,033 | +841.2 | +560.5 | +142.2 | no paths | 0 |
 | ocn_qctx | 0d3b025 | 74,326 | +58.0 | +52.2 | +59.7 | no paths | 0 |
