@@ -469,12 +469,9 @@ the repair steps of clock tree synthesis and global routing insert up to
 60%. No layout here uses an ECO or a metal change, so the tree keeps no
 such scripts.
 
-ocn_rst_err and ocn_regs were laid out again on commit d9873eb, and
-ocn_intr on commit e7afc35, whose RTL of these units is this tree's, after
-their changes for BAR accesses held across a reset and for the mask by the
-configuration levels. Each passed at its first attempt. ocn_intr also
-passed on commit 27a22e3, before its interrupt clear was held behind BAR
-accesses already taken. The other units were laid out on commit 980201b
+ocn_intr was laid out on commit 7dc637d, and ocn_rst_err and ocn_regs on
+commit d9873eb, whose RTL of these units is this tree's. Each passed at its
+first attempt. The other units were laid out on commit 980201b
 (ocn_rst_db_track, ocn_be_if, ocn_buf_axi and ocn_host_wr) or 2052af7
 (ocn_sqe_fetch, ocn_fetch_arb, ocn_host_rd, ocn_qctx and ocn_cpl), both
 with this tree's RTL and SDC for these units (a first run of ocn_qctx was
@@ -497,7 +494,7 @@ words.
 | ocn_buf_axi | 13,891 | 20,812, 0 | 0 | +65.9 ps, +76.2 ps | +400.2 ps, +5.5 ps | 42 min, 7.4 GB | pass |
 | ocn_sqe_fetch | 18,942 | 21,354, 0 | 0 | +69.7 ps, +52.4 ps | +439.5 ps, +1.1 ps | 26 min, 7.4 GB | pass |
 | ocn_fetch_arb | 18,342 | 18,062, 0 | 0 | +267.1 ps, +56.7 ps | +552.5 ps, +38.1 ps | 25 min, 6.2 GB | pass |
-| ocn_intr | 28,254 | 28,383, 0 | 0 | +270.9 ps, +69.7 ps | +546.7 ps, +34.7 ps | 28 min, 10.2 GB | pass |
+| ocn_intr | 28,746 | 28,887, 0 | 0 | +182.2 ps, +66.9 ps | +549.1 ps, +32.2 ps | 47 min, 10.5 GB | pass |
 | ocn_regs | 22,665 | 23,319, 0 | 0 | +68.4 ps, +57.5 ps | +435.4 ps, +24.8 ps | 26 min, 8.4 GB | pass |
 | ocn_host_rd | 26,343 | 37,853, 0 | 0 | +52.3 ps, +73.4 ps | +396.0 ps, +27.8 ps | 47 min, 14.9 GB | pass |
 | ocn_qctx | 25,050 | 25,659, 0 | 0 | +210.8 ps, +69.0 ps | +519.5 ps, +33.0 ps | 12 min, 9.6 GB | pass |
@@ -547,10 +544,9 @@ logic of ocn_top stays RTL. The testbench's assertions and cover points that
 are bound inside the units, or that read signals inside them, are left out,
 because the netlists do not have those signals. The C++ is compiled at -O0.
 
-The twelve units laid out above were checked on commit e7afc35, whose RTL
-of these units is this tree's, with `make gate UNITS=<units>` and
-GATE_NETLISTS set to the same twelve. The other units ran as RTL of that
-commit, whose tag pool lacks the skids on its done ports.
+The twelve units laid out above were checked on commit 7dc637d, whose RTL
+is this tree's, with `make gate UNITS=<units>` and GATE_NETLISTS set to the
+same twelve. The other units ran as RTL.
 
 | Netlist | Cells | Ports | Control outputs checked | Reset check |
 |---|---|---|---|---|
@@ -561,13 +557,13 @@ commit, whose tag pool lacks the skids on its done ports.
 | ocn_buf_axi | 13,891 | 46 | 10 | pass |
 | ocn_sqe_fetch | 18,942 | 47 | 14 | pass |
 | ocn_fetch_arb | 18,342 | 34 | 9 | pass |
-| ocn_intr | 28,254 | 39 | 11 | pass |
+| ocn_intr | 28,746 | 39 | 11 | pass |
 | ocn_regs | 22,665 | 73 | 16 | pass |
 | ocn_cpl | 29,571 | 49 | 15 | pass |
 | ocn_host_rd | 26,343 | 50 | 14 | pass |
 | ocn_qctx | 25,050 | 45 | 11 | pass |
 
-small/top_enable with the twelve netlists (205,009 cells) passes against
+small/top_enable with the twelve netlists (205,501 cells) passes against
 the reference model. The netlist checks of the other units were run on earlier
 RTL and have not been repeated on this tree. No traffic test has run on
 netlists, and make gate's reset check has not run to the end on the
