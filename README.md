@@ -544,9 +544,11 @@ logic of ocn_top stays RTL. The testbench's assertions and cover points that
 are bound inside the units, or that read signals inside them, are left out,
 because the netlists do not have those signals. The C++ is compiled at -O0.
 
-The twelve units laid out above were checked on commit 7dc637d, whose RTL
-is this tree's, with `make gate UNITS=<units>` and GATE_NETLISTS set to the
-same twelve. The other units ran as RTL.
+The twelve units laid out above were checked with `make gate
+UNITS=<units>` on commit 7dc637d, whose RTL is this tree's, and GATE_NETLISTS
+set to the same twelve. The netlist of ocn_intr was synthesized from that
+commit and the others from commit 5d0464f, whose RTL of those units is the
+same. The other units ran as RTL.
 
 | Netlist | Cells | Ports | Control outputs checked | Reset check |
 |---|---|---|---|---|
