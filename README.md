@@ -249,7 +249,7 @@ data byte and interrupt of them is checked against the reference model.
 | Light function doorbell to dispatch during an FLR of another function, worst of 16 samples | at most 1,133 cycles | 780 cycles | make test (top_flr) |
 | Host data bytes per function, eight functions at equal DMA weight, four with 4 KB and four with 128 KB reads, 200,000 cycles | 12.5% plus or minus 1.5% each | 12.2% to 12.7% | make test (top_fairness) |
 | Weighted round robin classes over 20,000 SQEs, weights 4, 2 and 1, share over weight share | 0.98 to 1.02 | high 1.000, medium 1.000, low 1.001 | make test (top_wrr) |
-| Line and branch coverage of rtl/, over every test that passed | at least 90% of each | 97.9% of lines (1,327 of 1,356), 98.6% of branches (2,182 of 2,214) | make coverage |
+| Line and branch coverage of rtl/, over every test that passed | at least 90% of each | 97.9% of lines (1,327 of 1,356), 98.6% of branches (2,184 of 2,216) | make coverage |
 | Cover points of doc/test_plan.rst hit, same run | all 114 | 114 | make coverage |
 
 The throughput window is 40,000 cycles after 10,000 of warm-up. The
@@ -627,19 +627,20 @@ time) stays as a backstop. It was 600 s until top_cq_wrap reached it in a
 two-core run.
 
 .ci/run prints the wall and CPU time of each target. The figures below are
-from one .ci/run of commit 5bac559, this tree less its later README and
-document edits, on a fresh clone with an empty HOME, on the eight-core
-machine with JOBS=4, while make synth of the full-size design ran beside it.
+from one .ci/run of commit f1ce2b2, this tree less its later README
+edits, on a fresh clone with an empty HOME, with JOBS=4 pinned to six of the
+machine's eight cores, while a second .ci/run pinned to the other two cores
+and a netlist build of make gate ran beside it.
 
 | Target | Wall time | CPU time (user and system) |
 |---|---|---|
-| make lint | 19 s | 33 s |
-| make test (184 passed, none listed as known issues) | 1,373 s | 5,915 s |
-| make elab | 54 s | 115 s |
-| make coverage | 14 s | 14 s |
-| make formal (33 proofs) | 235 s | 629 s |
-| make mutants-ci (48 killed, 2 proved equivalent, 2 waived) | 468 s | 1,848 s |
-| whole .ci/run, closing with 276 passed, 0 failed | 36.1 min | 142.7 min |
+| make lint | 25 s | 42 s |
+| make test (200 passed, none listed as known issues) | 2,051 s | 8,533 s |
+| make elab | 85 s | 175 s |
+| make coverage | 27 s | 27 s |
+| make formal (33 proofs) | 412 s | 1,210 s |
+| make mutants-ci (48 killed, 2 proved equivalent, 2 waived) | 689 s | 2,708 s |
+| whole .ci/run, closing with 292 passed, 0 failed | 54.8 min | 211.6 min |
 
 A .ci/run of commit 2052af7, this tree less its last testbench and model
 fixes and their three tests, on a fresh clone with an empty HOME, pinned to
