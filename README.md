@@ -642,12 +642,11 @@ and a netlist build of make gate ran beside it.
 | make mutants-ci (48 killed, 2 proved equivalent, 2 waived) | 689 s | 2,708 s |
 | whole .ci/run, closing with 292 passed, 0 failed | 54.8 min | 211.6 min |
 
-A .ci/run of commit 2052af7, this tree less its last testbench and model
-fixes and their three tests, on a fresh clone with an empty HOME, pinned to
-two cores with JOBS=2 while layouts and other builds ran on the machine and
-shared those cores at low priority, closed with 259 passed, 0 failed in
-65.2 minutes of wall time (make test 2,637 s, make mutants-ci 893 s, make
-formal 307 s) and 124.5 minutes of CPU time.
+The second .ci/run of commit f1ce2b2, on its own fresh clone with an empty
+HOME, pinned to two cores with JOBS=2, closed with 292 passed, 0 failed in
+100.5 minutes of wall time (make test 4,167 s, make mutants-ci 1,074 s, make
+formal 641 s) and 194.2 minutes of CPU time. For its first 55 minutes the
+run above and make gate shared the machine with it.
 Building the unit testbenches that run for under ten seconds at -O0 was
 measured on two cores of the shared machine at a load of 21 to 34, against
 the CI run before it:
@@ -864,10 +863,13 @@ or measured, or a weakness found by a test or by reading the RTL.
   of its list gave 0.3285 to 0.3355 over seeds 1 to 3 but made
   top_random_full_3 fail on a transfer done status (0x4006 against 0x4004
   for tag 166), whose cause was not found, so it is not merged.
-- .ci/run took 65.2 minutes pinned to two cores on commit 2052af7, inside
-  the 120-minute limit but above the half hour aimed at, and make test 44
-  minutes of it. It was not measured again on this tree, whose .ci/run
-  takes 142.7 minutes of CPU time against 124.5 there.
+- .ci/run took 100.5 minutes pinned to two cores on commit f1ce2b2, inside
+  the 120-minute limit but not well inside it, and 54.8 minutes with JOBS=4
+  on six cores beside it, both above the half hour aimed at. make test took
+  69 minutes of the two-core run. Both runs shared the machine for 55
+  minutes, and their make test took about 40% more CPU time than that of
+  the tree before, which 16 short tests do not account for, so the two-core
+  figure alone has not been measured on this tree.
   A change that samples only the indexed entries in four property modules,
   instead of their whole arrays, cut top_cq_wrap from over 647 s to 411 s
   of processor time and top_random_full_1 from 183 s to 160 s on an
