@@ -47,8 +47,13 @@ module ocn_ram_1r1w #(
   endfunction
 
 `ifdef OCN_RAM_MACROS
+  // The read multiplexer of a flop array grows with its depth, so deep arrays
+  // go to macros from a quarter of the flop limit.
   localparam int FLOP_BITS_MAX = 4096;
-  localparam bit USE_MACROS = WIDTH * DEPTH > FLOP_BITS_MAX;
+  localparam int DEEP_BITS_MAX = 1024;
+  localparam int DEEP_DEPTH = 32;
+  localparam bit USE_MACROS = WIDTH * DEPTH > FLOP_BITS_MAX ||
+      (WIDTH * DEPTH > DEEP_BITS_MAX && DEPTH >= DEEP_DEPTH);
 `else
   localparam bit USE_MACROS = 1'b0;
 `endif

@@ -1,6 +1,6 @@
 module tb_lib_ram_macro;
 
-  localparam int CASES = 10;
+  localparam int CASES = 11;
   localparam int WATCHDOG_CYCLES = 200_000;
 
   logic             clk;
@@ -107,6 +107,16 @@ module tb_lib_ram_macro;
       .o_errors(errors[9])
   );
 
+  // a deep array under the flop limit
+  tb_lib_ram_1r1w_harness #(
+      .WIDTH(23),
+      .DEPTH(64)
+  ) u_case10 (
+      .i_clk   (clk),
+      .o_done  (done[10]),
+      .o_errors(errors[10])
+  );
+
   // macro, banks, slices and fold chosen for each shape
   // A case that fell back to flops has no g_macro scope and does not build.
   task automatic check_shape(string name, int kind, int kind_want, int banks, int banks_want,
@@ -140,6 +150,8 @@ module tb_lib_ram_macro;
                 u_case8.u_dut.g_macro.SLICES, 1, u_case8.u_dut.g_macro.FOLD, 1);
     check_shape("u_case9", u_case9.u_dut.g_macro.KIND, 0, u_case9.u_dut.g_macro.BANKS, 16,
                 u_case9.u_dut.g_macro.SLICES, 1, u_case9.u_dut.g_macro.FOLD, 4);
+    check_shape("u_case10", u_case10.u_dut.g_macro.KIND, 0, u_case10.u_dut.g_macro.BANKS, 1,
+                u_case10.u_dut.g_macro.SLICES, 1, u_case10.u_dut.g_macro.FOLD, 2);
   end
 
   always @(posedge clk) begin
