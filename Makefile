@@ -59,9 +59,10 @@ TOP ?= ocn_top
 synth:
 	@bash scripts/synth.sh $(TOP)
 
-# place and route of the reduced build for ASAP7, outside CI; TOP=<module> for one unit
+# place and route for ASAP7 at reduced sizes, unit by unit from syn/pnr_units.txt, outside CI;
+# TOP=<layout or module> for one, PNR_JOBS=<n> for several at a time
 pnr:
-	@bash scripts/pnr.sh $(TOP)
+	@bash scripts/pnr.sh $(if $(filter command line environment,$(origin TOP)),$(TOP))
 
 # unit netlists of the reduced build from unknown state in Icarus, then a top-level test in Verilator with the
 # netlists of GATE_NETLISTS, outside CI; UNITS=<module> for some, GATE_TEST=<test> for another test
