@@ -498,7 +498,7 @@ words.
 | ocn_regs | 22,665 | 23,319, 0 | 0 | +68.4 ps, +57.5 ps | +435.4 ps, +24.8 ps | 26 min, 8.4 GB | pass |
 | ocn_host_rd | 26,343 | 37,853, 0 | 0 | +52.3 ps, +73.4 ps | +396.0 ps, +27.8 ps | 47 min, 14.9 GB | pass |
 | ocn_qctx | 25,050 | 25,659, 0 | 0 | +210.8 ps, +69.0 ps | +519.5 ps, +33.0 ps | 12 min, 9.6 GB | pass |
-| ocn_cpl | 29,571 | 31,325, 0 | 0 | +46.0 ps, +60.3 ps | +401.5 ps, -4.4 ps | 49 min, 10.9 GB | fail (BC hold) |
+| ocn_cpl | 29,571 | 31,683, 0 | 0 | +39.0 ps, +59.6 ps | +399.0 ps, +9.8 ps | 52 min, 10.8 GB | pass |
 
 Hold repair inserted 4,503 buffers in ocn_be_if and 5,111 in ocn_buf_axi,
 most of them on the paths from input ports to register file data pins. The
