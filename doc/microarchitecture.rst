@@ -375,6 +375,12 @@ pending one. An error type is dropped, a kept type replaces the pending
 info, and the type is disarmed in both cases. A local request enters the hub
 only while the local response queue has room for it.
 
+An event of a kept type (CC change, reset done) that meets a disarmed type
+is held for the rearm, and the latest CC value of each function is kept in
+a RAM of ``FUNCS`` words. Its write is registered for the same reason as
+the pending info, and a rearm in the cycle after the keep takes the value
+from that register.
+
 Fetch arbiter and SQE fetch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

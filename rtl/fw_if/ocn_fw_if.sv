@@ -231,6 +231,12 @@ module ocn_fw_if
   logic      [                  FUNCS-1:0]                    kept_cc_r;
   logic      [                  FUNCS-1:0]                    kept_done_r;
   logic      [                       31:0]                    kept_cc_info;
+  logic                                                       kept_wr_r;
+  logic      [                 FIDX_W-1:0]                    kept_wr_fidx_r;
+  logic      [                       31:0]                    kept_wr_info_r;
+  logic                                                       kept_fwd_r;
+  logic      [                       31:0]                    kept_fwd_info_r;
+  logic      [                       31:0]                    kept_ram_info;
   logic                                                       s1_send_r;
   logic                                                       s1_resend_r;
   evt_type_e                                                  s1_type_r;
@@ -581,18 +587,39 @@ module ocn_fw_if
   end
 
   // only the latest CC value of a held change is kept
+  // The write is registered, because the function of the pick would
+  // otherwise drive the write mask of a packed macro row in the same cycle.
+  // A resend in the cycle after the keep takes the registered value.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kept_wr_r  <= 1'b0;
+      kept_fwd_r <= 1'b0;
+    end else begin
+      kept_wr_r  <= op_keep && op_type == EVT_CC_CHANGE;
+      kept_fwd_r <= op_resend && kept_wr_r && kept_wr_fidx_r == op_fidx;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    kept_wr_fidx_r  <= op_fidx;
+    kept_wr_info_r  <= op_evt.info;
+    kept_fwd_info_r <= kept_wr_info_r;
+  end
+
   ocn_ram_1r1w #(
       .WIDTH(32),
       .DEPTH(FUNCS)
   ) u_kept_info (
       .i_clk    (i_clk),
-      .i_wr_en  (op_keep && op_type == EVT_CC_CHANGE),
-      .i_wr_addr(op_fidx),
-      .i_wr_data(op_evt.info),
+      .i_wr_en  (kept_wr_r),
+      .i_wr_addr(kept_wr_fidx_r),
+      .i_wr_data(kept_wr_info_r),
       .i_rd_en  (op_resend),
       .i_rd_addr(op_fidx),
-      .o_rd_data(kept_cc_info)
+      .o_rd_data(kept_ram_info)
   );
+
+  assign kept_cc_info = kept_fwd_r ? kept_fwd_info_r : kept_ram_info;
 
   // hub stage 1: make the event pending, and send the local answer
   always_ff @(posedge i_clk) begin
@@ -782,6 +809,19 @@ module ocn_fw_if
   );
 
 `ifndef SYNTHESIS
+  // a resent CC change carries the info of the latest keep
+  logic [31:0] kept_model[FUNCS];
+
+  always_ff @(posedge i_clk) begin
+    if (op_keep && op_type == EVT_CC_CHANGE) begin
+      kept_model[op_fidx] <= op_evt.info;
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_resend_r && s1_type_r == EVT_CC_CHANGE |-> kept_cc_info == kept_model[s1_fidx_r])
+  else $error("ocn_fw_if: resent CC change lost its kept info");
+
   // output streams hold until taken
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_fw_ctl_rsp_valid && !i_fw_ctl_rsp_ready |=> o_fw_ctl_rsp_valid && $stable(
