@@ -427,8 +427,10 @@ each SGL queue and 8,700 for each PRP queue.
 ### RAM macros
 
 With OCN_RAM_MACROS defined, as syn/config.mk does, the RAM wrappers build
-every array over 4,096 bits from the platform's macros and keep smaller
-arrays as flops. ocn_ram_1r1w uses the register files (128x64, 64x64 and
+every array over 4,096 bits, and every array over 1,024 bits with 32 or
+more words, from the platform's macros, and keep smaller arrays as flops.
+The read multiplexer of a flop array grows with its depth, so a deep array
+of 1 to 4 kbit took 5,000 to 17,000 cells as flops. ocn_ram_1r1w uses the register files (128x64, 64x64 and
 32x46) and ocn_ram_1rw the single-port SRAMs (256x32, 256x256, 2048x39 and
 128x64). ocn_ram_1rw takes one access per cycle. A read returns its word in
 the next cycle and holds it until the next read, and a write leaves the read
@@ -439,8 +441,8 @@ the bit mask. Every bank gets its own copy of the row address and the write
 mask, gated by its select, and every group of 8 banks its own copy of the
 write data, because nets into macro pins are not buffered before placement.
 Simulation models of these macros are in syn/models. The lib_ram_macro unit
-test runs the mapped wrappers at ten shapes against a plain array and checks
-the macro, bank, slice and packing chosen for each.
+test runs the mapped wrappers at eleven shapes against a plain array and
+checks the macro, bank, slice and packing chosen for each.
 
 ## Place and route
 
