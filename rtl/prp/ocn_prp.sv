@@ -33,11 +33,16 @@ module ocn_prp
   logic       [ PRP_SLOTS-1:0] slot_valid_r;
   logic       [ PRP_SLOTS-1:0] slot_busy_r;
   logic       [ PRP_SLOTS-1:0] slot_err_r;
-  prp_err_e                    slot_err_kind_r [PRP_SLOTS];
-  idx_t                        slot_err_index_r[PRP_SLOTS];
-  tag_t                        slot_tag_r      [PRP_SLOTS];
+  prp_err_e                    slot_err_kind_r   [PRP_SLOTS];
+  idx_t                        slot_err_index_r  [PRP_SLOTS];
+  tag_t                        slot_tag_r        [PRP_SLOTS];
+  logic       [           2:0] slot_mps_r        [PRP_SLOTS];
   // packed, so synthesis keeps the slots as registers rather than a RAM
-  slot_walk_t [ PRP_SLOTS-1:0] slot_walk_r;
+  idx_t       [ PRP_SLOTS-1:0] slot_pos_index_r;
+  idx_t       [ PRP_SLOTS-1:0] slot_buf_base_r;
+  idx_t       [ PRP_SLOTS-1:0] slot_need_last_r;
+  chunk_id_t  [ PRP_SLOTS-1:0] slot_chunk_r;
+  logic       [ PRP_SLOTS-1:0] slot_stepped_r;
 
   // intake stage a
   logic                        a_valid_r;
@@ -119,6 +124,26 @@ module ocn_prp
   logic                        walk_in_ready;
   logic                        gen_in_ready;
 
+  // slot writes
+  logic                        slot_wr;
+  logic                        slot_restart;
+  logic                        cursor_wr;
+  logic                        chain_wr;
+
+  // slot RAMs, read as the walker takes a slot
+  logic                        view_rd;
+  slot_plan_t                  plan_wr_data;
+  slot_plan_t                  plan_rd_data;
+  logic                        plan_bypass_hit_r;
+  slot_plan_t                  plan_bypass_r;
+  slot_plan_t                  plan_view;
+  logic                        jump_wr;
+  slot_t                       jump_wr_slot;
+  haddr_t                      jump_wr_addr;
+  haddr_t                      jump_rd_addr;
+  logic                        step_wr;
+  haddr_t                      step_rd_addr;
+
   // walker and list side
   slot_t                       walk_view_slot;
   slot_walk_t                  walk_view;
@@ -132,7 +157,6 @@ module ocn_prp
   slot_t                       werr_slot;
   prp_err_e                    werr_kind;
   slot_t                       proc_view_slot;
-  slot_walk_t                  proc_view;
   logic                        chain_valid;
   slot_t                       chain_slot;
   haddr_t                      chain_addr;
@@ -145,11 +169,11 @@ module ocn_prp
 
   // entry banks
   logic       [     BANKS-1:0] ent_wr_en;
-  logic       [ENT_ADDR_W-1:0] ent_wr_addr     [    BANKS];
-  haddr_t                      ent_wr_data     [    BANKS];
+  logic       [ENT_ADDR_W-1:0] ent_wr_addr       [    BANKS];
+  haddr_t                      ent_wr_data       [    BANKS];
   logic       [     BANKS-1:0] ent_rd_en;
   logic       [ENT_ADDR_W-1:0] ent_rd_addr;
-  haddr_t                      ent_rd_data     [    BANKS];
+  haddr_t                      ent_rd_data       [    BANKS];
 
   // info ram
   logic                        info_wr_en;
@@ -278,8 +302,8 @@ module ocn_prp
       for (int s = 0; s < PRP_SLOTS; s++) begin
         if (b_match_r[s]) begin
           c_match_slot_r <= slot_t'(s);
-          c_match_base_r <= slot_walk_r[s].buf_base;
-          c_match_pos_r  <= slot_walk_r[s].pos_index;
+          c_match_base_r <= slot_buf_base_r[s];
+          c_match_pos_r  <= slot_pos_index_r[s];
         end
       end
     end else if (alloc) begin
@@ -327,10 +351,10 @@ module ocn_prp
     gen_push_chunk = c_chunk_r.id;
     if (pdone_valid && !pdone_continue) begin
       gen_push = 1'b1;
-      gen_push_chunk = slot_walk_r[pdone_slot].chunk;
+      gen_push_chunk = slot_chunk_r[pdone_slot];
     end else if (werr_valid) begin
       gen_push = werr_ready;
-      gen_push_chunk = slot_walk_r[werr_slot].chunk;
+      gen_push_chunk = slot_chunk_r[werr_slot];
     end else if (c_go && c_to_gen) begin
       gen_push = 1'b1;
     end
@@ -438,30 +462,28 @@ module ocn_prp
     end
   end
 
+  // intake takes a slot ahead of the walker, and the walker ahead of the list side
+  assign slot_wr = c_go && c_list_r && !c_bad_prp2;
+  assign slot_restart = slot_wr && c_to_walk && c_restart;
+  assign cursor_wr = upd_valid && !(slot_wr && c_slot == upd.slot);
+  assign chain_wr = chain_valid && !(slot_wr && c_slot == chain_slot) &&
+      !(upd_valid && upd.slot == chain_slot);
+
   // slot contents
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < PRP_SLOTS; s++) begin
-      if (c_go && c_list_r && !c_bad_prp2 && c_slot == slot_t'(s)) begin
+      if (slot_wr && c_slot == slot_t'(s)) begin
         slot_tag_r[s] <= c_chunk_r.tag;
-        slot_walk_r[s].chunk <= c_chunk_r.id;
-        slot_walk_r[s].need_first <= c_first_r;
-        slot_walk_r[s].need_last <= c_last_r;
-        slot_walk_r[s].entries <= c_entries_r;
-        slot_walk_r[s].mps <= c_mps_r;
-        slot_walk_r[s].func <= c_chunk_r.func;
+        slot_chunk_r[s] <= c_chunk_r.id;
+        slot_need_last_r[s] <= c_last_r;
+        slot_mps_r[s] <= c_mps_r;
         if (c_to_walk && c_restart) begin
-          slot_walk_r[s].pos_addr  <= c_chunk_r.dptr[127:64];
-          slot_walk_r[s].pos_index <= '0;
-          slot_walk_r[s].buf_base  <= '0;
+          slot_pos_index_r[s] <= '0;
+          slot_buf_base_r[s]  <= '0;
         end
       end else if (upd_valid && upd.slot == slot_t'(s)) begin
-        slot_walk_r[s].pos_index <= upd.pos_index;
-        slot_walk_r[s].buf_base  <= upd.buf_base;
-        if (!upd.chain) begin
-          slot_walk_r[s].pos_addr <= upd.pos_addr;
-        end
-      end else if (chain_valid && chain_slot == slot_t'(s)) begin
-        slot_walk_r[s].pos_addr <= chain_addr;
+        slot_pos_index_r[s] <= upd.pos_index;
+        slot_buf_base_r[s]  <= upd.buf_base;
       end
       if (pdone_valid && pdone_err && pdone_slot == slot_t'(s)) begin
         slot_err_kind_r[s]  <= pdone_err_kind;
@@ -473,8 +495,109 @@ module ocn_prp
     end
   end
 
-  assign walk_view = slot_walk_r[walk_view_slot];
-  assign proc_view = slot_walk_r[proc_view_slot];
+  // list address source, set by a walk step and cleared by a restart or a chain
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_stepped_r <= '0;
+    end else begin
+      for (int s = 0; s < PRP_SLOTS; s++) begin
+        if (slot_restart && c_slot == slot_t'(s)) begin
+          slot_stepped_r[s] <= 1'b0;
+        end else if (step_wr && upd.slot == slot_t'(s)) begin
+          slot_stepped_r[s] <= 1'b1;
+        end else if (chain_wr && chain_slot == slot_t'(s)) begin
+          slot_stepped_r[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Fields the walker alone reads sit in RAMs, read as it pops the slot so
+  // that the word is there in its load cycle.
+  assign view_rd = walk_out_valid && walk_out_ready;
+
+  always_comb begin
+    plan_wr_data = '0;
+    plan_wr_data.entries = c_entries_r;
+    plan_wr_data.mps = c_mps_r;
+    plan_wr_data.need_first = c_first_r;
+    plan_wr_data.func = c_chunk_r.func;
+  end
+
+  ocn_ram_1r1w #(
+      .WIDTH($bits(slot_plan_t)),
+      .DEPTH(PRP_SLOTS)
+  ) u_plan (
+      .i_clk    (i_clk),
+      .i_wr_en  (slot_wr),
+      .i_wr_addr(c_slot),
+      .i_wr_data(plan_wr_data),
+      .i_rd_en  (view_rd),
+      .i_rd_addr(walk_out_slot),
+      .o_rd_data(plan_rd_data)
+  );
+
+  // A chunk that hits a queued slot can rewrite its plan in the cycle the walker
+  // reads it, and the RAM returns the old word, so the write is passed around.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      plan_bypass_hit_r <= 1'b0;
+    end else if (view_rd) begin
+      plan_bypass_hit_r <= slot_wr && c_slot == walk_out_slot;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (view_rd) begin
+      plan_bypass_r <= plan_wr_data;
+    end
+  end
+
+  assign plan_view = plan_bypass_hit_r ? plan_bypass_r : plan_rd_data;
+
+  // A restart and a chain both push the slot to the walk queue, so they never
+  // meet on the jump address RAM.
+  assign jump_wr = slot_restart || chain_wr;
+  assign jump_wr_slot = slot_restart ? c_slot : chain_slot;
+  assign jump_wr_addr = slot_restart ? c_chunk_r.dptr[127:64] : chain_addr;
+  assign step_wr = cursor_wr && !upd.chain;
+
+  ocn_ram_1r1w #(
+      .WIDTH(HADDR_W),
+      .DEPTH(PRP_SLOTS)
+  ) u_jump_addr (
+      .i_clk    (i_clk),
+      .i_wr_en  (jump_wr),
+      .i_wr_addr(jump_wr_slot),
+      .i_wr_data(jump_wr_addr),
+      .i_rd_en  (view_rd),
+      .i_rd_addr(walk_out_slot),
+      .o_rd_data(jump_rd_addr)
+  );
+
+  ocn_ram_1r1w #(
+      .WIDTH(HADDR_W),
+      .DEPTH(PRP_SLOTS)
+  ) u_step_addr (
+      .i_clk    (i_clk),
+      .i_wr_en  (step_wr),
+      .i_wr_addr(upd.slot),
+      .i_wr_data(upd.pos_addr),
+      .i_rd_en  (view_rd),
+      .i_rd_addr(walk_out_slot),
+      .o_rd_data(step_rd_addr)
+  );
+
+  always_comb begin
+    walk_view = '0;
+    walk_view.pos_addr = slot_stepped_r[walk_view_slot] ? step_rd_addr : jump_rd_addr;
+    walk_view.pos_index = slot_pos_index_r[walk_view_slot];
+    walk_view.buf_base = slot_buf_base_r[walk_view_slot];
+    walk_view.entries = plan_view.entries;
+    walk_view.mps = plan_view.mps;
+    walk_view.need_first = plan_view.need_first;
+    walk_view.func = plan_view.func;
+  end
 
   ocn_prp_walk #(
       .FUNCS(FUNCS)
@@ -503,7 +626,9 @@ module ocn_prp
       .o_prp_list_rdata_ready(o_prp_list_rdata_ready),
       .i_prp_list_rdata      (i_prp_list_rdata),
       .o_proc_view_slot      (proc_view_slot),
-      .i_proc_view           (proc_view),
+      .i_proc_mps            (slot_mps_r[proc_view_slot]),
+      .i_proc_need_last      (slot_need_last_r[proc_view_slot]),
+      .i_proc_pos_index      (slot_pos_index_r[proc_view_slot]),
       .o_chain_valid         (chain_valid),
       .o_chain_slot          (chain_slot),
       .o_chain_addr          (chain_addr),
@@ -579,6 +704,12 @@ module ocn_prp
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       gdone_valid |-> slot_busy_r[gdone_slot] || !slot_valid_r[gdone_slot])
   else $error("ocn_prp: done for an idle slot");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(slot_restart && chain_wr))
+  else $error("ocn_prp: restart and chain on the jump address RAM");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      view_rd |-> !(jump_wr && jump_wr_slot == walk_out_slot) &&
+      !(step_wr && upd.slot == walk_out_slot))
+  else $error("ocn_prp: list address written as the walker reads it");
 `endif
 
 endmodule

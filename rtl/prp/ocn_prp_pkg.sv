@@ -28,7 +28,15 @@ package ocn_prp_pkg;
     PE_OFFSET = 1'b1
   } prp_err_e;
 
-  // walk state of one cursor slot
+  // slot fields written only at intake, kept in a RAM for the walker
+  typedef struct packed {
+    idx_t entries;
+    logic [2:0] mps;
+    idx_t need_first;
+    func_t func;
+  } slot_plan_t;
+
+  // walk state of one cursor slot as the walker reads it
   typedef struct packed {
     haddr_t pos_addr;
     idx_t pos_index;
@@ -36,9 +44,7 @@ package ocn_prp_pkg;
     idx_t entries;
     logic [2:0] mps;
     idx_t need_first;
-    idx_t need_last;
     func_t func;
-    chunk_id_t chunk;
   } slot_walk_t;
 
   // chunk held between intake and the segment generator

@@ -36,8 +36,10 @@ module ocn_prp_walk
     output logic     o_prp_list_rdata_ready,
     input  rd_beat_t i_prp_list_rdata,
 
-    output slot_t      o_proc_view_slot,
-    input  slot_walk_t i_proc_view,
+    output slot_t       o_proc_view_slot,
+    input  logic  [2:0] i_proc_mps,
+    input  idx_t        i_proc_need_last,
+    input  idx_t        i_proc_pos_index,
 
     output logic   o_chain_valid,
     output slot_t  o_chain_slot,
@@ -139,14 +141,12 @@ module ocn_prp_walk
 
   assign view_func = FUNC_IDX_W'(view_r.func);
 
-  // the walker and the list side each look at part of a slot
+  // low and top bits of the read window arithmetic
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_bits;
-  assign unused_bits = ^{view_r.need_last, view_r.chunk, i_proc_view.pos_addr,
-                         i_proc_view.buf_base, i_proc_view.entries, i_proc_view.need_first,
-                         i_proc_view.func, i_proc_view.chunk, beat_span[4:0], read_off[POFF_W-1], window_end[POFF_W-1]};
+  assign unused_bits = ^{beat_span[4:0], read_off[POFF_W-1], window_end[POFF_W-1]};
   /* verilator lint_on UNUSEDSIGNAL */
-  assign func_full = outstanding_r[view_func] >= OUT_W'(LIST_RD_PER_FUNC);
+  assign func_full   = outstanding_r[view_func] >= OUT_W'(LIST_RD_PER_FUNC);
 
   // walker
   always_comb begin
@@ -362,15 +362,14 @@ module ocn_prp_walk
   end
 
   assign o_proc_view_slot = fin_slot_r;
-  assign fin_bad_chain = page_offset(fin_addr_r[POFF_W-2:0], i_proc_view.mps) != '0;
+  assign fin_bad_chain = page_offset(fin_addr_r[POFF_W-2:0], i_proc_mps) != '0;
 
   assign o_done_valid = fin_valid_r;
   assign o_done_slot = fin_slot_r;
   assign o_done_err = fin_err_r || (fin_chain_r && fin_bad_chain);
   assign o_done_err_kind = fin_err_r ? PE_XFER : PE_OFFSET;
   assign o_done_err_index = fin_index_r;
-  assign o_done_continue = !o_done_err &&
-      (fin_chain_r || i_proc_view.need_last >= i_proc_view.pos_index);
+  assign o_done_continue = !o_done_err && (fin_chain_r || i_proc_need_last >= i_proc_pos_index);
   assign o_chain_valid = fin_valid_r && fin_chain_r && !o_done_err;
   assign o_chain_slot = fin_slot_r;
   assign o_chain_addr = fin_addr_r;

@@ -534,14 +534,14 @@ module tb_prp;
     if (rst_n) begin
       for (int s = 0; s < ocn_prp_pkg::PRP_SLOTS; s++) begin
         if (u_dut.slot_valid_r[s] &&
-            (u_dut.slot_walk_r[s].pos_index < u_dut.slot_walk_r[s].buf_base ||
-             int'(u_dut.slot_walk_r[s].pos_index - u_dut.slot_walk_r[s].buf_base) >
+            (u_dut.slot_pos_index_r[s] < u_dut.slot_buf_base_r[s] ||
+             int'(u_dut.slot_pos_index_r[s] - u_dut.slot_buf_base_r[s]) >
              ocn_prp_pkg::WIN_ENTRIES)) begin
           fail($sformatf(
                "slot %0d caches entries %0d to %0d",
                s,
-               u_dut.slot_walk_r[s].buf_base,
-               u_dut.slot_walk_r[s].pos_index
+               u_dut.slot_buf_base_r[s],
+               u_dut.slot_pos_index_r[s]
                ));
         end
       end
