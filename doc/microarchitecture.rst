@@ -724,6 +724,23 @@ chunk's pages up to that entry, PRP1's page always among them, and ends the
 chunk with an error segment at the first page whose entry is at or past the
 index.
 
+The 32 slots keep in flops only the state that is read for several slots in
+the same cycle. These are the tag, the chunk id, the window bounds
+(``buf_base`` and ``pos_index``), the last entry needed, the MPS and the error
+marks, which the tag match, the hit check, the list side and the generator
+read independently. The fields that only the walker reads are held in three
+RAMs of 32 words. One holds the plan written at intake (entries, MPS, first
+entry needed and function), one the list address set by a restart from PRP2
+or by a chain pointer, and one the list address left by a walk step. A flag
+per slot selects the address RAM that holds the current address. The walker
+issues the three reads as it takes the slot from its queue, so the words are
+there in its load cycle. An intake write of the same slot's plan in that
+cycle is forwarded around the RAM, because the RAM returns the old word. No
+address RAM is written for the slot in that cycle, because a restart or a
+chain writes a slot as it enters the walk queue and a walk step writes the
+slot that the walker holds. An assertion checks this. With OCN_RAM_MACROS
+defined, the three RAMs map to register file macros at both sizes.
+
 SGL engine
 ~~~~~~~~~~
 

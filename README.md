@@ -316,8 +316,9 @@ details are written to `$(BUILD)/synth/timing.rpt`.
 
 ### Full-size run
 
-make synth of commit 7dc637d, whose RTL is this tree's, took 59 minutes
-beside a layout and other builds, 47 of them in Yosys, with a peak of 5.0 GB.
+make synth of commit 7dc637d, whose RTL is this tree's except for ocn_prp,
+took 59 minutes beside a layout and other builds, 47 of them in Yosys, with a
+peak of 5.0 GB.
 It meets 533 MHz at the slow corner before placement.
 
 | make synth, full-size default build | Figure |
@@ -354,10 +355,12 @@ It meets 533 MHz at the slow corner before placement.
 | ocn_top's own cells | | 2,522 | 219.8 | 0 |
 
 A run of commit 2fea886, whose RTL differs from this tree's only in the
-interrupt unit, gave 1,477,406 cells and the same reg2reg slack. The counts
-of a unit whose RTL is unchanged differ from one run to the next by up to 5%
-(ocn_regs 83,792 in that run, ocn_host_rd 60,666 in a run of commit
-e7afc35), so unit counts are not exact.
+interrupt unit and ocn_prp, gave 1,477,406 cells and the same reg2reg slack.
+ocn_prp now keeps the slot state that only its walker reads in register
+files, and its unit run below gives 39,514 cells in place of the 72,231 of
+this table. The counts of a unit whose RTL is unchanged differ from one run
+to the next by up to 5% (ocn_regs 83,792 in that run, ocn_host_rd 60,666 in
+a run of commit e7afc35), so unit counts are not exact.
 
 The worst reg2reg path runs from a register of the B2H pipe's descriptor
 queue in ocn_dma, through its align shifter's lane count, into the pipe's
@@ -374,11 +377,11 @@ one gate, leaves from registers.
 make synth TOP=<unit> was run on every unit except ocn_rst_db_track, whose
 full-size netlist is about 5,500 cells. The units whose RTL has not changed
 since commit 0d3b025 were run on that commit, and the others on this tree's
-RTL. The runs of ocn_intr, ocn_tag_pool, ocn_regs and ocn_rst_err used
-this tree's SDC, and the others the SDC before the io_clk latency was added,
-which does not change synthesis figures, because the two latencies cancel with
-ideal clocks (make synth TOP=ocn_be_if gives the same slack with both, to
-0.1 ps). Slack is resized, in ps, per path group. The worst in2reg path of
+RTL. The runs of ocn_intr, ocn_tag_pool, ocn_regs, ocn_rst_err and ocn_prp
+used this tree's SDC, and the others the SDC before the io_clk latency was
+added, which does not change synthesis figures, because the two latencies
+cancel with ideal clocks (make synth TOP=ocn_be_if gives the same slack with
+both, to 0.1 ps). Slack is resized, in ps, per path group. The worst in2reg path of
 ocn_intr runs from i_func_rst into its count of queued CQE events per
 function.
 
@@ -390,13 +393,13 @@ function.
 | ocn_tag_pool | this tree | 88,462 | +449.4 | +315.0 | +242.7 | no paths | 0 |
 | ocn_regs | this tree | 84,033 | +841.2 | +560.5 | +142.2 | no paths | 0 |
 | ocn_qctx | 0d3b025 | 74,326 | +58.0 | +52.2 | +59.7 | no paths | 0 |
-| ocn_prp | 0d3b025 | 72,466 | +170.0 | +533.3 | +285.5 | no paths | 0 |
 | ocn_host_rd | 0d3b025 | 60,269 | +364.1 | +268.0 | +271.1 | no paths | 0 |
 | ocn_fw_if | this tree | 60,251 | +164.8 | +682.6 | +298.8 | no paths | 0 |
 | ocn_cpl | this tree | 56,695 | +442.2 | +173.4 | +109.3 | no paths | 0 |
 | ocn_cmd_parse | 0d3b025 | 48,343 | +915.4 | +727.8 | +206.4 | no paths | 0 |
 | ocn_sgl | 0d3b025 | 40,262 | +1,034.6 | +764.2 | +212.8 | no paths | 0 |
 | ocn_rst_err | this tree | 40,196 | +789.5 | +311.4 | +383.0 | no paths | 0 |
+| ocn_prp | this tree | 39,514 | +327.8 | +595.1 | +251.4 | no paths | 0 |
 | ocn_sqe_fetch | this tree | 30,549 | +858.6 | +454.4 | +254.8 | no paths | 0 |
 | ocn_host_wr | this tree | 23,226 | +748.6 | +289.5 | +389.9 | no paths | 0 |
 | ocn_buf_axi | 0d3b025 | 13,891 | +920.8 | +631.1 | +330.9 | no paths | 0 |
@@ -422,7 +425,12 @@ OCN_LIST=rtl/ocn_small.f` gave 292,852 cells and 4 macros with +186.2 ps of
 reg2reg slack on a tree whose scheduler differed from this one in its list
 update only. The SGL and PRP segment queues fall below the 4,096-bit limit
 of the RAM wrappers at these sizes and are flops, about 19,000 cells for
-each SGL queue and 8,700 for each PRP queue.
+each SGL queue and 8,700 for each PRP queue. `make synth TOP=ocn_prp
+OCN_LIST=rtl/ocn_small.f` gives 35,808 cells and 10 macros with +317.7 ps of
+reg2reg slack and no failing endpoint. Of these cells 24,081 are in ocn_prp
+outside its instances, 7,768 in its walker and 3,039 in its segment
+generator. Its 32 cursor slots and their windows of 16 entries do not shrink
+with the sizes.
 
 ### RAM macros
 
