@@ -190,6 +190,7 @@ module tb_ocn;
   `include "tb_ocn_tests_ports.svh"
   `include "tb_ocn_tests_paths.svh"
   `include "tb_ocn_tests_unmask.svh"
+  `include "tb_ocn_tests_pressure.svh"
 
   tb_ocn_env env;
   tb_ocn_tests tests;
@@ -201,6 +202,7 @@ module tb_ocn;
   tb_ocn_tests_ports port_tests;
   tb_ocn_tests_paths paths_tests;
   tb_ocn_tests_unmask unmask_tests;
+  tb_ocn_tests_pressure pressure_tests;
   tb_ocn_tests_sgl_pi sgl_pi_tests;
   bit reported = 1'b0;
 
@@ -251,6 +253,8 @@ module tb_ocn;
     paths_tests = new(env);
     unmask_tests = new(env);
     unmask_tests.virt_en = VIRT_EN;
+    pressure_tests = new(env);
+    pressure_tests.virt_en = VIRT_EN;
     sgl_pi_tests = new(env);
     sgl_pi_tests.sgl_en = SGL_EN;
     sgl_pi_tests.pi_en = PI_EN;
@@ -271,6 +275,7 @@ module tb_ocn;
         else if (port_tests.owns_ports(name)) port_tests.run_ports(name);
         else if (paths_tests.owns_paths(name)) paths_tests.run_paths(name);
         else if (unmask_tests.owns_unmask(name)) unmask_tests.run_unmask(name);
+        else if (pressure_tests.owns_pressure(name)) pressure_tests.run_pressure(name);
         else tests.run(name);
       end
     end

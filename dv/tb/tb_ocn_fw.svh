@@ -4,7 +4,8 @@ class tb_fw;
   tb_axi_mem bufmem;
   int stall_pct;
   bit auto_rearm;
-  // done and event readies held low by the test
+  // admin, done and event readies held low by the test
+  bit adm_hold;
   bit done_hold;
   bit evt_hold;
 
@@ -67,6 +68,7 @@ class tb_fw;
     this.vif = vif;
     this.bufmem = bufmem;
     this.auto_rearm = 1'b1;
+    this.adm_hold = 1'b0;
     this.done_hold = 1'b0;
     this.evt_hold = 1'b0;
     this.buf_next = 32'h8000_0000;
@@ -468,7 +470,7 @@ class tb_fw;
     if (ctl_q.size() > 0) vif.ctl <= ctl_q[0];
     vif.xfer_valid <= xfer_q.size() > 0;
     if (xfer_q.size() > 0) vif.xfer <= xfer_q[0];
-    vif.adm_ready <= !chance(stall_pct);
+    vif.adm_ready <= !adm_hold && !chance(stall_pct);
     vif.ctl_rsp_ready <= !chance(stall_pct);
     vif.done_ready <= !done_hold && !chance(stall_pct);
     vif.evt_ready <= !evt_hold && !chance(stall_pct);
