@@ -422,6 +422,23 @@ module tb_ocn_cover
   cov_admin_flush_with_held: cover property (@(posedge i_clk) disable iff (!i_rst_n)
       adm_hs && o_fw_adm.kind == CM_FLUSH && admin_held[o_fw_adm.func] != 0);
 
+  // admin command waiting at the firmware port, and back-end transfers active together
+  int unsigned adm_wait_r;
+  int unsigned be_active_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      adm_wait_r  <= 0;
+      be_active_r <= 0;
+    end else begin
+      adm_wait_r  <= o_fw_adm_valid && !i_fw_adm_ready ? adm_wait_r + 1 : 0;
+      be_active_r <= be_active_r + int'(be_xfer_hs && i_be_xfer.kind == XM_XFER) - int'(be_done_hs);
+    end
+  end
+  cov_admin_ready_held_long: cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      adm_wait_r == 1000);
+  cov_be_xfers_active_32: cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      be_active_r == 32);
+
   // admin data of 12 KB moved in 4 KB transfers
   cov_admin_xfer_12k: cover property (@(posedge i_clk) disable iff (!i_rst_n)
       fw_xfer_hs && i_fw_xfer.kind == XM_XFER && i_fw_xfer.total_len == xlen_t'(12288)
