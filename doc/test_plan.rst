@@ -229,6 +229,39 @@ from the first W beat, and a write still without W beats already holds
 writes off. The host memory model reports these handshakes to the model in
 every cycle.
 
+Queue pressure
+--------------
+
+The admin queue to firmware and the PRP walk keep state for many commands
+at once. The tests below hold each of them full for long stretches, with the
+checks of the model and those named in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Case
+     - Cover point
+     - Tests
+   * - Admin commands of many functions fill the queue to firmware while
+       ``i_fw_adm_ready`` is held low, so the admin fetch stalls, then drain
+       in bursts and single cycles. Each command reaches firmware once, in
+       queue order and as fetched, no function has more than 6 admin SQEs
+       fetched, and I/O of a function without admin commands goes on. A
+       controller reset with the queue full gives one flush marker, with
+       only commands queued at the reset ahead of it, and the function
+       works again after its next enable.
+     - ``cov_admin_ready_held_long`` (an admin command offered for 1,000
+       cycles with the ready low)
+     - top_admin_backpressure, small/ and lean/ forms
+   * - PRP list commands of several functions and queues, with lists that
+       chain, nonzero PRP1 offsets and transfers ending mid-page, each
+       moved in up to six transfers in random order, the back end
+       completing out of order and the host latency changed over the run
+     - ``cov_be_xfers_active_32`` (32 back-end transfers admitted and not
+       yet done)
+     - top_prp_slots, small/ and lean/ forms
+
 Back-pressure
 -------------
 

@@ -100,6 +100,8 @@ function is used.
 | SQE fetch read and CQE write errors: CSTS.CFS and EVT_FATAL with the failing queue for that function only | top_fetch_error, top_cqe_error |
 | Controller reset of one of two functions with completions parked on a full CQ, commands held at the back end and data in flight, CSTS.RDY falling at the end, a CC write right after it, AQA, ASQ and ACQ kept | top_reset_parked |
 | Controller reset while firmware holds AERs, completed at the flush marker | top_reset_admin_held |
+| Admin queue to firmware held full by i_fw_adm_ready over many functions, drained in bursts and single cycles, and a controller reset with commands queued | top_admin_backpressure (also small and lean) |
+| PRP list commands of four functions keeping many transfers active, with chained lists, PRP1 offsets, out-of-order completions and varied host latency | top_prp_slots (also small, and lean as a known issue) |
 | Normal and abrupt shutdown with CSTS.SHST under traffic | top_shutdown |
 | Coalescing count cleared by an FLR | top_flr_coalescing |
 | FLR taking over a controller reset, one flush marker per queue | top_flr_in_crst |
