@@ -318,69 +318,67 @@ details are written to `$(BUILD)/synth/timing.rpt`.
 
 ### Full-size run
 
-make synth of commit 7dc637d, whose RTL is this tree's except for ocn_prp,
-took 59 minutes beside a layout and other builds, 47 of them in Yosys, with a
-peak of 5.0 GB.
-It meets 533 MHz at the slow corner before placement.
+make synth of commit fa65a77, whose RTL is this tree's except for ocn_prp,
+took 46 minutes beside two layouts and other builds, 39 of them in Yosys,
+with a peak of 3.6 GB. It meets 533 MHz at the slow corner before placement.
 
 | make synth, full-size default build | Figure |
 |---|---|
-| cells | 1,481,363 |
-| area | 435,014.2 um2 |
-| macros | 891 |
-| worst setup slack, reg2reg, as synthesized and resized | +87.4 ps, +87.4 ps |
-| worst setup slack, in2reg, as synthesized and resized | +376.3 ps, +422.8 ps |
-| worst setup slack, reg2out, as synthesized and resized | +173.8 ps, +173.8 ps |
+| cells | 1,359,578 |
+| area | 421,144.4 um2 |
+| macros | 903 |
+| worst setup slack, reg2reg, as synthesized and resized | +99.6 ps, +99.6 ps |
+| worst setup slack, in2reg, as synthesized and resized | +376.3 ps, +423.8 ps |
+| worst setup slack, reg2out, as synthesized and resized | +167.0 ps, +167.0 ps |
 | in2out | no paths |
 | failing endpoints after resizing | 0 |
 
 | Unit | Instance | Cells | Area (um2) | Macros |
 |---|---|---|---|---|
-| ocn_dma | u_dma | 447,269 | 123,491.8 | 236 |
-| ocn_fetch_arb | u_fetch_arb | 230,013 | 31,442.5 | 12 |
-| ocn_intr | u_intr | 89,163 | 20,476.4 | 32 |
-| ocn_tag_pool | u_tag_pool | 88,702 | 97,728.6 | 317 |
-| ocn_regs | u_regs | 85,872 | 11,696.2 | 2 |
+| ocn_dma | u_dma | 366,934 | 114,325.3 | 244 |
+| ocn_fetch_arb | u_fetch_arb | 229,337 | 31,377.6 | 12 |
+| ocn_intr | u_intr | 89,125 | 20,475.0 | 32 |
+| ocn_tag_pool | u_tag_pool | 88,061 | 97,756.4 | 317 |
 | ocn_qctx | u_qctx | 74,451 | 27,910.3 | 68 |
-| ocn_prp | u_prp | 72,231 | 11,083.3 | 7 |
+| ocn_prp | u_prp | 72,027 | 11,078.3 | 7 |
+| ocn_regs | u_regs | 64,987 | 9,244.8 | 4 |
 | ocn_host_rd | u_host_rd | 63,904 | 25,675.2 | 64 |
-| ocn_fw_if | u_fw_if | 59,856 | 11,062.7 | 11 |
-| ocn_cpl | u_cpl | 56,630 | 31,080.3 | 87 |
+| ocn_fw_if | u_fw_if | 49,146 | 9,760.7 | 12 |
 | ocn_cmd_parse | u_cmd_parse | 48,867 | 9,488.5 | 9 |
-| ocn_sgl | g_sgl.u_sgl | 40,384 | 11,443.7 | 23 |
-| ocn_rst_err | u_rst_err | 40,137 | 4,763.7 | 0 |
-| ocn_sqe_fetch | u_sqe_fetch | 30,029 | 6,292.1 | 8 |
+| ocn_cpl | u_cpl | 48,201 | 30,154.7 | 88 |
+| ocn_sgl | g_sgl.u_sgl | 40,169 | 11,430.3 | 23 |
+| ocn_rst_err | u_rst_err | 40,167 | 4,769.6 | 0 |
+| ocn_sqe_fetch | u_sqe_fetch | 30,394 | 6,321.1 | 8 |
 | ocn_host_wr | u_host_wr | 24,103 | 3,153.7 | 0 |
-| ocn_buf_axi | u_buf_axi | 13,947 | 3,395.9 | 5 |
+| ocn_buf_axi | u_buf_axi | 13,901 | 3,393.8 | 5 |
 | ocn_be_if | u_be_if | 7,683 | 3,883.6 | 10 |
 | ocn_rst_db_track | u_db_track | 5,600 | 725.8 | 0 |
-| ocn_top's own cells | | 2,522 | 219.8 | 0 |
+| ocn_top's own cells | | 2,521 | 219.7 | 0 |
 
-A run of commit 2fea886, whose RTL differs from this tree's only in the
-interrupt unit and ocn_prp, gave 1,477,406 cells and the same reg2reg slack.
 ocn_prp now keeps the slot state that only its walker reads in register
-files, and its unit run below gives 39,514 cells in place of the 72,231 of
+files, and its unit run below gives 39,514 cells in place of the 72,027 of
 this table. The counts of a unit whose RTL is unchanged differ from one run
-to the next by up to 5% (ocn_regs 83,792 in that run, ocn_host_rd 60,666 in
-a run of commit e7afc35), so unit counts are not exact.
+to the next by up to 5% (ocn_regs 83,792 and 85,872 in two runs of earlier
+trees, ocn_host_rd 60,666 and 63,904), so unit counts are not exact.
 
-The worst reg2reg path runs from a register of the B2H pipe's descriptor
-queue in ocn_dma, through its align shifter's lane count, into the pipe's
-write credit count. The tag pool's two done queues of 256 entries are RAM
-macros. The write mask of the CQ metadata RAM of ocn_qctx is not among the
+The worst reg2reg path runs in the event hub of ocn_fw_if, from the type of
+its stage 1 event into the pending flags. The tag pool's two done queues of
+256 entries are RAM macros. The write mask of the CQ metadata RAM of ocn_qctx is not among the
 five worst paths printed here, but its last gate drives 23 mask pins, and
 because the flow builds no buffer tree before placement, that net must be
 split or buffered before ocn_qctx is laid out at full size. The write of the
-pending event info in ocn_fw_if, which would drive 32 macro mask pins from
-one gate, leaves from registers.
+pending and the kept event info in ocn_fw_if, which would drive 32 macro mask
+pins from one gate, leave from registers.
 
 ### Unit runs
 
 make synth TOP=<unit> was run on every unit except ocn_rst_db_track, whose
 full-size netlist is about 5,500 cells. The units whose RTL has not changed
 since commit 0d3b025 were run on that commit, and the others on this tree's
-RTL. The runs of ocn_intr, ocn_tag_pool, ocn_regs, ocn_rst_err and ocn_prp
-used this tree's SDC, and the others the SDC before the io_clk latency was
+RTL. The mapping of deep arrays to macros changes the full-size netlists of
+ocn_dma, ocn_regs, ocn_fw_if and ocn_cpl only, and these four were run
+with it. The runs of ocn_intr, ocn_tag_pool, ocn_rst_err, ocn_prp and those
+four used this tree's SDC, and the others the SDC before the io_clk latency was
 added, which does not change synthesis figures, because the two latencies
 cancel with ideal clocks (make synth TOP=ocn_be_if gives the same slack with
 both, to 0.1 ps). Slack is resized, in ps, per path group. The worst in2reg path of
@@ -389,16 +387,16 @@ function.
 
 | Unit | RTL of | Cells | reg2reg | in2reg | reg2out | in2out | Failing endpoints |
 |---|---|---|---|---|---|---|---|
-| ocn_dma | this tree | 444,885 | +130.9 | +372.4 | +281.6 | no paths | 0 |
+| ocn_dma | this tree | 365,767 | +152.8 | +378.0 | +285.7 | no paths | 0 |
 | ocn_fetch_arb | this tree | 229,782 | +266.4 | +288.5 | +336.4 | no paths | 0 |
 | ocn_intr | this tree | 89,328 | +102.7 | +35.9 | +409.4 | no paths | 0 |
 | ocn_tag_pool | this tree | 88,462 | +449.4 | +315.0 | +242.7 | no paths | 0 |
-| ocn_regs | this tree | 84,033 | +841.2 | +560.5 | +142.2 | no paths | 0 |
 | ocn_qctx | 0d3b025 | 74,326 | +58.0 | +52.2 | +59.7 | no paths | 0 |
+| ocn_regs | this tree | 65,345 | +594.9 | +166.1 | +119.1 | no paths | 0 |
 | ocn_host_rd | 0d3b025 | 60,269 | +364.1 | +268.0 | +271.1 | no paths | 0 |
-| ocn_fw_if | this tree | 60,251 | +164.8 | +682.6 | +298.8 | no paths | 0 |
-| ocn_cpl | this tree | 56,695 | +442.2 | +173.4 | +109.3 | no paths | 0 |
 | ocn_cmd_parse | 0d3b025 | 48,343 | +915.4 | +727.8 | +206.4 | no paths | 0 |
+| ocn_fw_if | this tree | 48,034 | +159.9 | +682.6 | +286.7 | no paths | 0 |
+| ocn_cpl | this tree | 47,737 | +435.9 | +175.5 | +83.4 | no paths | 0 |
 | ocn_sgl | 0d3b025 | 40,262 | +1,034.6 | +764.2 | +212.8 | no paths | 0 |
 | ocn_rst_err | this tree | 40,196 | +789.5 | +311.4 | +383.0 | no paths | 0 |
 | ocn_prp | this tree | 39,514 | +327.8 | +595.1 | +251.4 | no paths | 0 |
