@@ -599,7 +599,7 @@ the targets below and closes with one line `N passed, N failed`.
 | make formal-open | the unbounded proofs in dv/formal/open, which have not closed, each under FORMAL_OPEN_TIMEOUT seconds (1,800 unless set), outside CI |
 | make model | the two Murphi models in dv/murphi (outside CI; needs the rumur package) |
 | make synth | synthesis of the full-size default build for ASAP7 in the stock OpenROAD flow, then OpenSTA at 533 MHz at the slow corner, failing on negative setup slack (outside CI; needs the flow in FLOW_HOME) |
-| make pnr | the stock OpenROAD flow for ASAP7 from synthesis to the final report on the reduced build, or on one unit at reduced sizes with TOP=<module>, then its routing, router DRC and slack figures at both corners (outside CI) |
+| make pnr | the stock OpenROAD flow for ASAP7 from synthesis to the final report on every layout of syn/pnr_units.txt at reduced sizes, one at a time unless PNR_JOBS is set, or on one with TOP=<name>, then the routing, router DRC and slack figures at both corners of each and a pass and fail count, failing also on a unit of ocn_top that is not laid out (outside CI) |
 | make gate | the reset check of every unit netlist of the reduced build from unknown state in Icarus (UNITS=<module> for some), then one top-level test (GATE_TEST, top_enable unless set) in Verilator with the netlists of GATE_NETLISTS in place of their RTL, outside CI |
 
 make test runs its builds and tests in one queue of JOBS slots (JOBS is the
@@ -712,7 +712,7 @@ now builds once with coverage, and make coverage only merges.
 | dv/mutants/ | mutant table, enabled units and waivers |
 | doc/ | specification and design documents (reStructuredText) |
 | sw/include/ | register header |
-| syn/ | flow config and SDC for synthesis and layout, timing and sign-off report scripts, and the simulation models of the platform's RAM macros |
+| syn/ | flow config and SDC for synthesis and layout, the list of layouts, timing and sign-off report scripts, and the simulation models of the platform's RAM macros |
 | scripts/ | the scripts behind the make targets |
 
 ## Known issues
@@ -720,18 +720,19 @@ now builds once with coverage, and make coverage only merges.
 Each line is a failing test, a feature not yet built, a target not yet met
 or measured, or a weakness found by a test or by reading the RTL.
 
-- Layouts pass on eleven units at reduced sizes (ocn_rst_db_track,
-  ocn_rst_err, ocn_be_if, ocn_host_wr, ocn_buf_axi, ocn_sqe_fetch,
-  ocn_fetch_arb, ocn_intr, ocn_regs, ocn_host_rd and ocn_qctx, see Place
-  and route). The first layout of ocn_cpl misses hold at BC by 4.4 ps at a
-  register file data pin (one attempt). The first layout of ocn_fw_if
-  stopped in clock tree synthesis after 17,331 hold buffers, when detailed
-  placement failed, with -26.2 ps of setup left at o_rst_err_ctl (one
-  attempt). ocn_sgl, ocn_cmd_parse, ocn_prp and ocn_tag_pool have not been
-  laid out, and ocn_dma, at about 293,000 cells at these sizes,
-  would need its submodules laid out one by one. ocn_buf_axi meets setup at
-  WC by +65.9 ps and ocn_sqe_fetch by +69.7 ps, and ocn_sqe_fetch meets
-  hold at BC by +1.1 ps.
+KNOWN_LAYOUT
+- lean/top_prp_slots fails the service bound of the data mover's bind
+  property in tb_ocn_props_dma: the one function of the lean build waits 9
+  cycles for a B2H pop against the bound of 8, while it repays the charge
+  of its own short bursts. The formal form of the bound (dma_service3)
+  leaves those cycles out and the simulation form counts them, so one of
+  the two is wrong, and the cause has not been settled. The test is listed
+  in dv/known_issues.txt.
+- A rearm of a CC change in the cycle after the hub keeps that change takes
+  the kept info from the registered RAM write in ocn_fw_if. An assertion
+  checks the resent info, but no test brings the two into adjacent cycles,
+  and a copy without the forward passes every test that was run on it (the
+  fw_if unit test).
 - Port hold is not summed across a unit boundary the way setup is, because
   the virtual clock's fixed latency cannot follow the clock tree from the
   slow to the fast corner (see Synthesis). Hold between units would be
