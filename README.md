@@ -456,76 +456,102 @@ checks the macro, bank, slice and packing chosen for each.
 
 make pnr runs the stock OpenROAD flow for ASAP7 from synthesis to its final
 report, with the config and SDC of make synth (syn/config.mk and
-syn/constraint.sdc, see Synthesis), on the reduced build unless OCN_LIST
-names another. The reset is timed here, because placement builds its
-buffer tree. Timing is checked at the WC and BC corners, and the RAM
-wrappers map their larger arrays to the platform's macros (OCN_RAM_MACROS).
-At the end of the final report syn/pnr_report.tcl writes the signal nets
-without a wire and the worst setup and hold slack of each corner.
-scripts/pnr.sh then prints these figures and the router's DRC count from the
-detailed-route log and 5_route_drc.rpt, and fails when a report or one of
-its lines is missing, when a net is unrouted, on any DRC violation, or on
-negative slack.
+syn/constraint.sdc, see Synthesis), unit by unit at the reduced sizes
+(rtl/ocn_small.f unless OCN_LIST names another build). The reset is timed
+here, because placement builds its buffer tree. Timing is checked at the WC
+and BC corners, and the RAM wrappers map their larger arrays to the
+platform's macros (OCN_RAM_MACROS). At the end of the final report
+syn/pnr_report.tcl writes the signal nets without a wire and the worst setup
+and hold slack of each corner. scripts/pnr.sh prints these figures and the
+router's DRC count from the detailed-route log and 5_route_drc.rpt, and a
+layout fails when a report or one of its lines is missing, when a net is
+unrouted, on any DRC violation, or on negative slack.
+
+The layouts are listed in syn/pnr_units.txt, one a line, by a name, the
+module and any parameter that differs from the module's default. Plain
+`make pnr` runs every layout of the list, PNR_JOBS at a time (1 unless
+set), then checks that every unit of ocn_top is laid out or is listed with
+the reason it is not, and closes with a line `N passed, N failed`. It fails
+when a layout fails or a unit is not laid out. `make pnr TOP=<name>` runs
+one layout, and a module that the list does not name is laid out with its
+default parameters. Each layout runs in `$(BUILD)/pnr/<name>`.
 
 The whole reduced build does not fit a layout on this machine. At commit
-4178226 `make synth OCN_LIST=rtl/ocn_small.f` gave it 774,741 cells, where
-about 60,000 cells already take 18 GB of the 24 GB, because the 256-bit data
-path and the fixed-depth FIFOs and reorder buffers do not shrink with the
-sizes. The layout is therefore run unit by unit at the reduced sizes (`make
-pnr TOP=<module>`), from the same config and SDC. Hold repair at the data
-pins of the RAM macros, whose hold time is 50 ps, needs more buffers than
-the flow's default cap of 20% of the instances, so syn/pnr_repair.tcl lets
-the repair steps of clock tree synthesis and global routing insert up to
-60%. No layout here uses an ECO or a metal change, so the tree keeps no
-such scripts.
+4178226 `make synth OCN_LIST=rtl/ocn_small.f` gave it 774,741 cells, and a
+layout of the whole reduced build of commit efcbd49 ran for 9.9 hours and
+stopped in global routing with 15.95% of its routing overflowed. The detailed router alone took 10.8 to 17.9 GB for
+units of 30,000 to 43,000 cells (ocn_cpl 10.8 GB, ocn_sgl 17.9 GB when it
+was stopped), so layouts must run one at a time on a machine of 24 GB. Two
+or three layouts side by side here had their detailed routing stopped by the
+kernel for lack of memory.
 
-ocn_intr was laid out on commit 7dc637d, and ocn_rst_err and ocn_regs on
-commit d9873eb, whose RTL of these units is this tree's. Each passed at its
-first attempt. The other units were laid out on commit 980201b
-(ocn_rst_db_track, ocn_be_if, ocn_buf_axi and ocn_host_wr) or 2052af7
-(ocn_sqe_fetch, ocn_fetch_arb, ocn_host_rd, ocn_qctx and ocn_cpl), both
-with this tree's RTL and SDC for these units (a first run of ocn_qctx was
-stopped in detailed routing to leave memory for ocn_host_rd, and the one in
-the table ran with 5 threads instead of 2). A first layout of ocn_fw_if
-(42,273 cells after synthesis) stopped in clock tree synthesis: hold repair
-inserted 17,331 buffers, most of them at register file data pins of its
-admin command queue, setup repair left -26.2 ps at o_rst_err_ctl, and
-detailed placement then failed to place the buffers. ocn_cpl routed every
-net with no DRC violation and met setup at both corners, but missed hold at
-BC by 4.4 ps at a data pin of the register file that holds its completion
-words.
+Hold repair runs with 25 ps of margin (HOLD_SLACK_MARGIN), because the hold
+slack of a register file data pin of ocn_cpl fell by 14.4 ps from global to
+detailed routing and left it 4.4 ps short with a margin of 10 ps. Hold
+repair at the data pins of the RAM macros, whose hold time is 50 ps, needs
+more buffers than the flow's default cap of 20% of the instances, so
+syn/pnr_repair.tcl lets the repair steps of clock tree synthesis and global
+routing insert up to 60%. No layout here uses an ECO or a metal change.
 
-| make pnr TOP= | Cells after synthesis | Signal nets, unrouted | Router DRC | WC setup, hold | BC setup, hold | Detailed route, peak memory | Result |
-|---|---|---|---|---|---|---|---|
-| ocn_rst_db_track | 932 | 946, 0 | 0 | +564.3 ps, +104.1 ps | +714.3 ps, +18.9 ps | 2.5 min, 1.3 GB | pass |
-| ocn_rst_err | 2,141 | 2,368, 0 | 0 | +410.7 ps, +85.3 ps | +648.1 ps, +29.2 ps | 5.5 min, 1.3 GB | pass |
-| ocn_be_if | 9,034 | 16,678, 0 | 0 | +305.2 ps, +66.5 ps | +552.1 ps, +25.2 ps | 36 min, 6.3 GB | pass |
-| ocn_host_wr | 9,844 | 11,962, 0 | 0 | +219.8 ps, +42.4 ps | +547.1 ps, +43.5 ps | 25 min, 4.2 GB | pass |
-| ocn_buf_axi | 13,891 | 20,812, 0 | 0 | +65.9 ps, +76.2 ps | +400.2 ps, +5.5 ps | 42 min, 7.4 GB | pass |
-| ocn_sqe_fetch | 18,942 | 21,354, 0 | 0 | +69.7 ps, +52.4 ps | +439.5 ps, +1.1 ps | 26 min, 7.4 GB | pass |
-| ocn_fetch_arb | 18,342 | 18,062, 0 | 0 | +267.1 ps, +56.7 ps | +552.5 ps, +38.1 ps | 25 min, 6.2 GB | pass |
-| ocn_intr | 28,746 | 28,887, 0 | 0 | +182.2 ps, +66.9 ps | +549.1 ps, +32.2 ps | 47 min, 10.5 GB | pass |
-| ocn_regs | 22,665 | 23,319, 0 | 0 | +68.4 ps, +57.5 ps | +435.4 ps, +24.8 ps | 26 min, 8.4 GB | pass |
-| ocn_host_rd | 26,343 | 37,853, 0 | 0 | +52.3 ps, +73.4 ps | +396.0 ps, +27.8 ps | 47 min, 14.9 GB | pass |
-| ocn_qctx | 25,050 | 25,659, 0 | 0 | +210.8 ps, +69.0 ps | +519.5 ps, +33.0 ps | 12 min, 9.6 GB | pass |
-| ocn_cpl | 29,571 | 31,683, 0 | 0 | +39.0 ps, +59.6 ps | +399.0 ps, +9.8 ps | 52 min, 10.8 GB | pass |
+The table gives the last layout of each unit, with the commit it ran on.
+The RTL of each unit on that commit is this tree's, except for ocn_fw_if
+(see below). The layouts on commits
+before fe84922 ran with a hold margin of 10 ps and have not been run again
+since the margin was raised to 25 ps. The mapping of deep arrays to macros
+does not change their netlists. ocn_cpl, ocn_prp, ocn_cmd_parse and
+ocn_tag_pool ran with this tree's config and SDC. Hold repair inserted 4,503
+buffers in ocn_be_if, 5,111 in ocn_buf_axi, 1,947 in ocn_cpl and 6,849 in
+ocn_prp, most of them on paths into register file data pins.
 
-Hold repair inserted 4,503 buffers in ocn_be_if and 5,111 in ocn_buf_axi,
-most of them on the paths from input ports to register file data pins. The
-present SDC was reached in two steps while these layouts ran. A layout of
-ocn_buf_axi with the SDC before the io_clk latency was stopped in global
-routing, where repair left -52 ps on its read data outputs, because their
-flops carried the whole 330 ps insertion delay of its tree. With both
-minimum delays at 5% of the period, clock tree synthesis of ocn_be_if
-stopped at the buffer cap with -179.4 ps of hold left at register file
-data pins written straight from input ports. The earlier layouts of
-ocn_host_wr (commit 6c99c43, -357.7 ps of WC setup on the MSI-X ready path
-that is now registered) and ocn_sqe_fetch (commit 33dd2bd, -5.1 ps of BC
-hold) failed.
+| make pnr TOP= | Commit | Cells after synthesis | Signal nets, unrouted | Router DRC | WC setup, hold | BC setup, hold | Detailed route, peak memory | Result |
+|---|---|---|---|---|---|---|---|---|
+| ocn_rst_db_track | 980201b | 932 | 946, 0 | 0 | +564.3 ps, +104.1 ps | +714.3 ps, +18.9 ps | 2.5 min, 1.3 GB | pass |
+| ocn_rst_err | d9873eb | 2,141 | 2,368, 0 | 0 | +410.7 ps, +85.3 ps | +648.1 ps, +29.2 ps | 5.5 min, 1.3 GB | pass |
+| ocn_be_if | 980201b | 9,034 | 16,678, 0 | 0 | +305.2 ps, +66.5 ps | +552.1 ps, +25.2 ps | 36 min, 6.3 GB | pass |
+| ocn_host_wr | 980201b | 9,844 | 11,962, 0 | 0 | +219.8 ps, +42.4 ps | +547.1 ps, +43.5 ps | 25 min, 4.2 GB | pass |
+| ocn_buf_axi | 980201b | 13,891 | 20,812, 0 | 0 | +65.9 ps, +76.2 ps | +400.2 ps, +5.5 ps | 42 min, 7.4 GB | pass |
+| ocn_sqe_fetch | 2052af7 | 18,942 | 21,354, 0 | 0 | +69.7 ps, +52.4 ps | +439.5 ps, +1.1 ps | 26 min, 7.4 GB | pass |
+| ocn_fetch_arb | 2052af7 | 18,342 | 18,062, 0 | 0 | +267.1 ps, +56.7 ps | +552.5 ps, +38.1 ps | 25 min, 6.2 GB | pass |
+| ocn_intr | 7dc637d | 28,746 | 28,887, 0 | 0 | +182.2 ps, +66.9 ps | +549.1 ps, +32.2 ps | 47 min, 10.5 GB | pass |
+| ocn_regs | d9873eb | 22,665 | 23,319, 0 | 0 | +68.4 ps, +57.5 ps | +435.4 ps, +24.8 ps | 26 min, 8.4 GB | pass |
+| ocn_host_rd | 2052af7 | 26,343 | 37,853, 0 | 0 | +52.3 ps, +73.4 ps | +396.0 ps, +27.8 ps | 47 min, 14.9 GB | pass |
+| ocn_qctx | 2052af7 | 25,050 | 25,659, 0 | 0 | +210.8 ps, +69.0 ps | +519.5 ps, +33.0 ps | 12 min, 9.6 GB | pass |
+| ocn_cpl | fe84922 | 29,571 | 31,683, 0 | 0 | +39.0 ps, +59.6 ps | +399.0 ps, +9.8 ps | 52 min, 10.8 GB | pass |
+| ocn_prp | 44950d6 | 35,808 | 43,157, 0 | 0 | +50.0 ps, +94.8 ps | +453.3 ps, +24.4 ps | 70 min, 14.7 GB | pass |
+| ocn_cmd_parse | fe84922 | 42,945 | ROW_CMD_PARSE |
+| ocn_tag_pool | fe84922 | 38,107 | ROW_TAG_POOL |
+| ocn_sgl | fe84922 | 32,758 | not routed | | | | stopped at 17.9 GB | no result |
+| ocn_fw_if | a variant, see below | 48,509 | not routed | | | | | fail (clock tree synthesis) |
 
-ocn_sgl, ocn_cmd_parse, ocn_prp and ocn_tag_pool have not been laid out,
-and ocn_dma, at about 293,000 cells at these sizes, would need its
-submodules laid out one by one.
+ocn_dma is not laid out, and plain make pnr reports it as failed.
+`make synth TOP=ocn_dma OCN_LIST=rtl/ocn_small.f` gives 228,604 cells and
+10 macros (its H2B pipe 85,259, its B2H pipe 72,822), about five times what
+the detailed router of one layout can hold here. Its parts cannot be laid
+out against the unit budgets either, because the handshakes between them
+are not registered and a path from an input straight to an output has no
+time under the SDC. A layout of ocn_dma_done with BUF_SIDE set failed WC
+setup by -189.2 ps on such a path (i_trk to o_err_q_tag), and make synth
+of ocn_dma_front and ocn_dma_pack at reduced sizes fails by -234.6 ps and
+-441.9 ps in the in2out group. Laying the data mover out needs either a
+machine with several times the memory or registered handshakes between its
+parts, which would change its timing at the ports of those parts.
+
+ocn_fw_if stops in clock tree synthesis. In its last layout (a version of
+the unit with its admin command registered ahead of the RAM queue, which
+is not in this tree) the tree reached the flops 361.5 ps after i_clk at BC
+and 508.7 ps at WC, against the 187.6 ps that the SDC allows for the tree
+of the neighbouring unit, so an input bit written straight into a flop had
+-272.1 ps of hold slack. Hold repair inserted 20,729 buffers for the more
+than 1,000 input bits of the unit, and detailed placement could not place
+17 of them. An earlier layout, with a hold margin of 10 ps and the RTL
+before this tree's kept-info write, stopped the same way after 17,331
+buffers. No layout of this tree's ocn_fw_if has been run. The variant
+was not kept, because it did not reach a layout and added two cycles to
+the admin path.
+
+The detailed routing of ocn_sgl was stopped by the kernel at 17.9 GB,
+59 minutes in, while two other layouts ran, and has not been run again.
+OCN_SGL_CMD_TAG
 
 make gate runs the netlists of the units of the reduced build, each
 synthesized on its own with `make synth TOP=<unit>
