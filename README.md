@@ -754,6 +754,10 @@ KNOWN_LAYOUT
   leaves those cycles out and the simulation form counts them, so one of
   the two is wrong, and the cause has not been settled. The test is listed
   in dv/known_issues.txt.
+- By reading ocn_prp, a chunk that hits a busy PRP slot of its tag still
+  rewrites that slot's tag, chunk id and first and last entries needed. That
+  would be unsafe if two chunks of one tag could be in the PRP engine at
+  once, and whether the data mover allows that has not been checked.
 - A rearm of a CC change in the cycle after the hub keeps that change takes
   the kept info from the registered RAM write in ocn_fw_if. An assertion
   checks the resent info, but no test brings the two into adjacent cycles,
