@@ -480,8 +480,8 @@ The whole reduced build does not fit a layout on this machine. At commit
 4178226 `make synth OCN_LIST=rtl/ocn_small.f` gave it 774,741 cells, and a
 layout of the whole reduced build of commit efcbd49 ran for 9.9 hours and
 stopped in global routing with 15.95% of its routing overflowed. The detailed router alone took 10.8 to 17.9 GB for
-units of 30,000 to 43,000 cells (ocn_cpl 10.8 GB, ocn_sgl 17.9 GB when it
-was stopped), so layouts must run one at a time on a machine of 24 GB. Two
+units of 30,000 to 43,000 cells (ocn_cpl 10.8 GB, ocn_cmd_parse 15.7 GB,
+ocn_sgl 17.9 GB when it was stopped), so layouts must run one at a time on a machine of 24 GB. Two
 or three layouts side by side here had their detailed routing stopped by the
 kernel for lack of memory.
 
@@ -500,8 +500,8 @@ before fe84922 ran with a hold margin of 10 ps and have not been run again
 since the margin was raised to 25 ps. The mapping of deep arrays to macros
 does not change their netlists. ocn_cpl, ocn_prp, ocn_cmd_parse and
 ocn_tag_pool ran with this tree's config and SDC. Hold repair inserted 4,503
-buffers in ocn_be_if, 5,111 in ocn_buf_axi, 1,947 in ocn_cpl and 6,849 in
-ocn_prp, most of them on paths into register file data pins.
+buffers in ocn_be_if, 5,111 in ocn_buf_axi, 1,947 in ocn_cpl, 6,849 in
+ocn_prp and 4,825 in ocn_cmd_parse, most of them on paths into register file data pins.
 
 | make pnr TOP= | Commit | Cells after synthesis | Signal nets, unrouted | Router DRC | WC setup, hold | BC setup, hold | Detailed route, peak memory | Result |
 |---|---|---|---|---|---|---|---|---|
@@ -518,7 +518,7 @@ ocn_prp, most of them on paths into register file data pins.
 | ocn_qctx | 2052af7 | 25,050 | 25,659, 0 | 0 | +210.8 ps, +69.0 ps | +519.5 ps, +33.0 ps | 12 min, 9.6 GB | pass |
 | ocn_cpl | fe84922 | 29,571 | 31,683, 0 | 0 | +39.0 ps, +59.6 ps | +399.0 ps, +9.8 ps | 52 min, 10.8 GB | pass |
 | ocn_prp | 44950d6 | 35,808 | 43,157, 0 | 0 | +50.0 ps, +94.8 ps | +453.3 ps, +24.4 ps | 70 min, 14.7 GB | pass |
-| ocn_cmd_parse | fe84922 | 42,945 | ROW_CMD_PARSE |
+| ocn_cmd_parse | fe84922 | 42,945 | 48,493, 0 | 0 | +101.0 ps, +79.0 ps | +464.3 ps, +40.4 ps | 57 min, 15.7 GB | pass |
 | ocn_tag_pool | fe84922 | 38,107 | ROW_TAG_POOL |
 | ocn_sgl | fe84922 | 32,758 | not routed | | | | stopped at 17.9 GB | no result |
 | ocn_fw_if | a variant, see below | 48,509 | not routed | | | | | fail (clock tree synthesis) |
@@ -602,11 +602,33 @@ same. The other units ran as RTL.
 | ocn_qctx | 25,050 | 45 | 11 | pass |
 
 small/top_enable with the twelve netlists (205,501 cells) passes against
-the reference model. The netlist checks of the other units were run on earlier
-RTL and have not been repeated on this tree. No traffic test has run on
-netlists, and make gate's reset check has not run to the end on the
-ocn_dma netlist (its Icarus compile was stopped at 3.0 GB after 18 minutes
-on an earlier tree).
+the reference model.
+
+ocn_sgl, ocn_cmd_parse, ocn_tag_pool and ocn_dma were checked on commit
+fe84922, whose RTL of these units is this tree's, with make gate and
+GATE_NETLISTS set to the first three. small/top_enable with those three
+netlists (113,810 cells) passes, and so do small/top_prp_page and
+small/top_sgl with them and the netlists of ocn_dma_align and ocn_pi, which
+have no parameters and stand in for both pipes. The check fails on copies
+of the ocn_sgl, ocn_cmd_parse and ocn_tag_pool netlists whose reset net is
+tied high, and on a copy of ocn_sgl with only the reset of its emitter tied
+high. The netlists of ocn_prp and ocn_fw_if were checked on the same commit,
+whose RTL of these two units is older than this tree's, so they are not in
+the table.
+
+| Netlist | Cells | Ports | Control outputs checked | Reset check |
+|---|---|---|---|---|
+| ocn_sgl | 32,758 | 15 | 4 | pass |
+| ocn_cmd_parse | 42,945 | 36 | 11 | pass |
+| ocn_tag_pool | 38,107 | 48 | 14 | pass |
+| ocn_dma | 228,604 | 61 | 20 | pass |
+
+The reset check of a part of ocn_dma is not a check of the unit, because
+the parts face logic inside ocn_dma rather than registers. ocn_dma_pack and
+ocn_pi pass it, and ocn_dma_sched, ocn_dma_align and ocn_dma_front fail it,
+with a ready output high in reset that follows from reset state
+combinationally or an output that follows an input the harness leaves
+unknown. The whole ocn_dma netlist passes.
 
 ## Build and test
 
