@@ -551,7 +551,7 @@ the admin path.
 
 The detailed routing of ocn_sgl was stopped by the kernel at 17.9 GB,
 59 minutes in, while two other layouts ran, and has not been run again.
-OCN_SGL_CMD_TAG
+TAG_POOL_TEXT
 
 make gate runs the netlists of the units of the reduced build, each
 synthesized on its own with `make synth TOP=<unit>
@@ -768,7 +768,24 @@ now builds once with coverage, and make coverage only merges.
 Each line is a failing test, a feature not yet built, a target not yet met
 or measured, or a weakness found by a test or by reading the RTL.
 
-KNOWN_LAYOUT
+- make pnr fails. Layouts pass on fourteen units at reduced sizes
+  (ocn_rst_db_track, ocn_rst_err, ocn_be_if, ocn_host_wr, ocn_buf_axi,
+  ocn_sqe_fetch, ocn_fetch_arb, ocn_intr, ocn_regs, ocn_host_rd, ocn_qctx,
+  ocn_cpl, ocn_prp and ocn_cmd_parse, see Place and route). ocn_dma
+  (228,604 cells at these sizes) is not laid out, because it is past the
+  memory of one layout on this machine and its parts have unregistered
+  paths between them that the unit budgets give no time. ocn_fw_if stops in
+  clock tree synthesis, because its tree is 361.5 ps deep at BC against the
+  SDC's 187.6 ps estimate and hold repair of its input paths takes more
+  buffers than detailed placement can place (two attempts, best 17,331
+  buffers, no layout of this tree's RTL). The detailed routing of ocn_sgl and of
+  ocn_tag_pool was stopped by the kernel for memory while other layouts
+  ran, and only ocn_tag_pool has been run again (see Place and route). The layouts of
+  eleven units ran with a hold margin of 10 ps and have not been run again
+  with the present 25 ps. ocn_buf_axi meets setup at WC by +65.9 ps and
+  ocn_sqe_fetch by +69.7 ps, and ocn_sqe_fetch meets hold at BC by +1.1 ps.
+  The logic of ocn_top between its units (2,521 cells at full size) is in
+  no layout, and the coverage check of make pnr counts units only.
 - lean/top_prp_slots fails the service bound of the data mover's bind
   property in tb_ocn_props_dma: the one function of the lean build waits 9
   cycles for a B2H pop against the bound of 8, while it repays the charge
@@ -891,13 +908,14 @@ KNOWN_LAYOUT
   check, and the list and fetch read slot counts must sit on boundaries of
   their own size, because the reorder RAM takes its bank address from the
   low bits of the host read ID. ocn_top checks both at elaboration.
-- make gate has been run on this tree's RTL only for the twelve units that
-  have been laid out, and its top-level check only with their netlists
-  (205,009 cells) and top_enable. Its reset check has not run to the end
-  on the ocn_dma netlist (its Icarus compile was stopped at 3.0 GB after 18
-  minutes on an earlier tree). All 18 netlists would need about 15 GB in
-  Verilator, and no traffic test has run on netlists.
-- The full-size make synth meets 533 MHz at the slow corner with +87.4 ps
+- make gate has been run on this tree's RTL for the twelve units laid out
+  before, ocn_sgl, ocn_cmd_parse, ocn_tag_pool and ocn_dma, but not for
+  this tree's ocn_prp and ocn_fw_if. Its top-level check has run with at
+  most twelve netlists at once, and the traffic tests on netlists are
+  small/top_prp_page, small/top_sgl and small/top_prp_chain (the last on
+  the older ocn_prp and ocn_fw_if). All 18 netlists would need about 15 GB
+  in Verilator.
+- The full-size make synth meets 533 MHz at the slow corner with +99.6 ps
   (reg2reg) and no failing endpoint, but before placement the flow builds
   no buffer tree, so the figures are without wire load and without
   buffering of nets into macro pins. The write mask of the CQ metadata RAM
