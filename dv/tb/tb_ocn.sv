@@ -253,8 +253,6 @@ module tb_ocn;
     paths_tests = new(env);
     unmask_tests = new(env);
     unmask_tests.virt_en = VIRT_EN;
-    pressure_tests = new(env);
-    pressure_tests.virt_en = VIRT_EN;
     sgl_pi_tests = new(env);
     sgl_pi_tests.sgl_en = SGL_EN;
     sgl_pi_tests.pi_en = PI_EN;
@@ -275,7 +273,12 @@ module tb_ocn;
         else if (port_tests.owns_ports(name)) port_tests.run_ports(name);
         else if (paths_tests.owns_paths(name)) paths_tests.run_paths(name);
         else if (unmask_tests.owns_unmask(name)) unmask_tests.run_unmask(name);
-        else if (pressure_tests.owns_pressure(name)) pressure_tests.run_pressure(name);
+        else if (tb_ocn_tests_pressure::owns_pressure(name)) begin
+          // built here, so that the random draws of the other tests stay as they were
+          pressure_tests = new(env);
+          pressure_tests.virt_en = VIRT_EN;
+          pressure_tests.run_pressure(name);
+        end
         else tests.run(name);
       end
     end

@@ -53,7 +53,7 @@ class tb_ocn_tests_pressure extends tb_ocn_tests_reset;
     rng = new(longint'($urandom()));
   endfunction
 
-  function bit owns_pressure(string name);
+  static function bit owns_pressure(string name);
     return name == "top_admin_backpressure" || name == "top_prp_slots";
   endfunction
 

@@ -786,6 +786,12 @@ or measured, or a weakness found by a test or by reading the RTL.
   ocn_sqe_fetch by +69.7 ps, and ocn_sqe_fetch meets hold at BC by +1.1 ps.
   The logic of ocn_top between its units (2,521 cells at full size) is in
   no layout, and the coverage check of make pnr counts units only.
+- With the random draws of the testbench shifted by one (a test object
+  that drew a seed when it was built), small/top_flr took 1,235 cycles for
+  the light function's dispatch during the FLR, against its limit of 1,133
+  cycles (host latency plus 600). The test keeps its own draws, so it
+  passes, but the limit was missed on another stimulus of the same test,
+  and the cause has not been looked into.
 - lean/top_prp_slots fails the service bound of the data mover's bind
   property in tb_ocn_props_dma: the one function of the lean build waits 9
   cycles for a B2H pop against the bound of 8, while it repays the charge
