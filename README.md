@@ -479,9 +479,9 @@ default parameters. Each layout runs in `$(BUILD)/pnr/<name>`.
 The whole reduced build does not fit a layout on this machine. At commit
 4178226 `make synth OCN_LIST=rtl/ocn_small.f` gave it 774,741 cells, and a
 layout of the whole reduced build of commit efcbd49 ran for 9.9 hours and
-stopped in global routing with 15.95% of its routing overflowed. The detailed router alone took 10.8 to 17.9 GB for
+stopped in global routing with 15.95% of its routing overflowed. The detailed router alone took 10.8 to 17.1 GB for
 units of 30,000 to 43,000 cells (ocn_cpl 10.8 GB, ocn_cmd_parse 15.7 GB,
-ocn_sgl 17.9 GB when it was stopped), so layouts must run one at a time on a machine of 24 GB. Two
+ocn_sgl 17.1 GB when it was stopped), so layouts must run one at a time on a machine of 24 GB. Two
 or three layouts side by side here had their detailed routing stopped by the
 kernel for lack of memory.
 
@@ -495,13 +495,13 @@ routing insert up to 60%. No layout here uses an ECO or a metal change.
 
 The table gives the last layout of each unit, with the commit it ran on.
 The RTL of each unit on that commit is this tree's, except for ocn_fw_if
-(see below). The layouts on commits
-before fe84922 ran with a hold margin of 10 ps and have not been run again
-since the margin was raised to 25 ps. The mapping of deep arrays to macros
-does not change their netlists. ocn_cpl, ocn_prp, ocn_cmd_parse and
-ocn_tag_pool ran with this tree's config and SDC. Hold repair inserted 4,503
-buffers in ocn_be_if, 5,111 in ocn_buf_axi, 1,947 in ocn_cpl, 6,849 in
-ocn_prp and 4,825 in ocn_cmd_parse, most of them on paths into register file data pins.
+(see below). The layouts on commits before fe84922 ran with a hold margin
+of 10 ps and have not been run again since the margin was raised to 25 ps.
+The mapping of deep arrays to macros does not change their netlists. The
+layouts of ocn_cpl, ocn_prp, ocn_cmd_parse, ocn_tag_pool and ocn_sgl used
+this tree's config and SDC. Hold repair inserted 4,503 buffers in
+ocn_be_if, 5,111 in ocn_buf_axi, 1,947 in ocn_cpl, 6,849 in ocn_prp and
+4,825 in ocn_cmd_parse, most of them on paths into register file data pins.
 
 | make pnr TOP= | Commit | Cells after synthesis | Signal nets, unrouted | Router DRC | WC setup, hold | BC setup, hold | Detailed route, peak memory | Result |
 |---|---|---|---|---|---|---|---|---|
@@ -519,8 +519,8 @@ ocn_prp and 4,825 in ocn_cmd_parse, most of them on paths into register file dat
 | ocn_cpl | fe84922 | 29,571 | 31,683, 0 | 0 | +39.0 ps, +59.6 ps | +399.0 ps, +9.8 ps | 52 min, 10.8 GB | pass |
 | ocn_prp | 44950d6 | 35,808 | 43,157, 0 | 0 | +50.0 ps, +94.8 ps | +453.3 ps, +24.4 ps | 70 min, 14.7 GB | pass |
 | ocn_cmd_parse | fe84922 | 42,945 | 48,493, 0 | 0 | +101.0 ps, +79.0 ps | +464.3 ps, +40.4 ps | 57 min, 15.7 GB | pass |
-| ocn_tag_pool | fe84922 | 38,107 | ROW_TAG_POOL |
-| ocn_sgl | fe84922 | 32,758 | not routed | | | | stopped at 17.9 GB | no result |
+| ocn_tag_pool | fe84922 | 38,107 | not routed | | | | stopped at 15.0 GB | no result |
+| ocn_sgl | fe84922 | 32,758 | not routed | | | | stopped at 17.1 GB | no result |
 | ocn_fw_if | a variant, see below | 48,509 | not routed | | | | | fail (clock tree synthesis) |
 
 ocn_dma is not laid out, and plain make pnr reports it as failed.
@@ -549,9 +549,12 @@ buffers. No layout of this tree's ocn_fw_if has been run. The variant
 was not kept, because it did not reach a layout and added two cycles to
 the admin path.
 
-The detailed routing of ocn_sgl was stopped by the kernel at 17.9 GB,
+The detailed routing of ocn_sgl was stopped by the kernel at 17.1 GB,
 59 minutes in, while two other layouts ran, and has not been run again.
-TAG_POOL_TEXT
+The detailed routing of ocn_tag_pool was stopped the same way twice, at
+12.2 GB beside two other layouts and at 15.0 GB in its second iteration
+beside a .ci/run, after its first iteration had brought the violations
+down to 634.
 
 make gate runs the netlists of the units of the reduced build, each
 synthesized on its own with `make synth TOP=<unit>
@@ -780,7 +783,7 @@ or measured, or a weakness found by a test or by reading the RTL.
   buffers than detailed placement can place (two attempts, best 17,331
   buffers, no layout of this tree's RTL). The detailed routing of ocn_sgl and of
   ocn_tag_pool was stopped by the kernel for memory while other layouts
-  ran, and only ocn_tag_pool has been run again (see Place and route). The layouts of
+  ran (ocn_tag_pool twice), see Place and route. The layouts of
   eleven units ran with a hold margin of 10 ps and have not been run again
   with the present 25 ps. ocn_buf_axi meets setup at WC by +65.9 ps and
   ocn_sqe_fetch by +69.7 ps, and ocn_sqe_fetch meets hold at BC by +1.1 ps.
