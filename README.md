@@ -479,10 +479,11 @@ default parameters. Each layout runs in `$(BUILD)/pnr/<name>`.
 The whole reduced build does not fit a layout on this machine. At commit
 4178226 `make synth OCN_LIST=rtl/ocn_small.f` gave it 774,741 cells, and a
 layout of the whole reduced build of commit efcbd49 ran for 9.9 hours and
-stopped in global routing with 15.95% of its routing overflowed. The detailed router alone took 10.8 to 17.1 GB for
-units of 30,000 to 43,000 cells (ocn_cpl 10.8 GB, ocn_cmd_parse 15.7 GB,
-ocn_sgl 17.1 GB when it was stopped), so layouts must run one at a time on a machine of 24 GB. Two
-or three layouts side by side here had their detailed routing stopped by the
+stopped in global routing with 15.95% of its routing overflowed. The
+detailed router alone took 10.8 to 17.1 GB for units of 30,000 to 43,000
+cells (ocn_cpl 10.8 GB, ocn_cmd_parse 15.7 GB, ocn_sgl 17.1 GB when it was
+stopped), so layouts must run one at a time on a machine of 24 GB. Two or
+three layouts side by side here had their detailed routing stopped by the
 kernel for lack of memory.
 
 Hold repair runs with 25 ps of margin (HOLD_SLACK_MARGIN), because the hold
