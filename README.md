@@ -775,21 +775,21 @@ or measured, or a weakness found by a test or by reading the RTL.
 - make pnr fails. Layouts pass on fourteen units at reduced sizes
   (ocn_rst_db_track, ocn_rst_err, ocn_be_if, ocn_host_wr, ocn_buf_axi,
   ocn_sqe_fetch, ocn_fetch_arb, ocn_intr, ocn_regs, ocn_host_rd, ocn_qctx,
-  ocn_cpl, ocn_prp and ocn_cmd_parse, see Place and route). ocn_dma
-  (228,604 cells at these sizes) is not laid out, because it is past the
-  memory of one layout on this machine and its parts have unregistered
-  paths between them that the unit budgets give no time. ocn_fw_if stops in
-  clock tree synthesis, because its tree is 361.5 ps deep at BC against the
-  SDC's 187.6 ps estimate and hold repair of its input paths takes more
-  buffers than detailed placement can place (two attempts, best 17,331
-  buffers, no layout of this tree's RTL). The detailed routing of ocn_sgl and of
-  ocn_tag_pool was stopped by the kernel for memory while other layouts
-  ran (ocn_tag_pool twice), see Place and route. The layouts of
-  eleven units ran with a hold margin of 10 ps and have not been run again
-  with the present 25 ps. ocn_buf_axi meets setup at WC by +65.9 ps and
-  ocn_sqe_fetch by +69.7 ps, and ocn_sqe_fetch meets hold at BC by +1.1 ps.
-  The logic of ocn_top between its units (2,521 cells at full size) is in
-  no layout, and the coverage check of make pnr counts units only.
+  ocn_cpl, ocn_prp and ocn_cmd_parse, see Place and route). ocn_dma (228,604
+  cells at these sizes) is not laid out, because it is past the memory of
+  one layout on this machine and its parts have unregistered paths between
+  them that the unit budgets give no time. ocn_fw_if stops in clock tree
+  synthesis, because its tree is 361.5 ps deep at BC against the SDC's 187.6
+  ps estimate and hold repair of its input paths takes more buffers than
+  detailed placement can place (two attempts, best 17,331 buffers, no layout
+  of this tree's RTL). The detailed routing of ocn_sgl and of ocn_tag_pool
+  was stopped by the kernel for memory while other layouts ran (ocn_tag_pool
+  twice), see Place and route. The layouts of eleven units ran with a hold
+  margin of 10 ps and have not been run again with the present 25 ps.
+  ocn_buf_axi meets setup at WC by +65.9 ps and ocn_sqe_fetch by +69.7 ps,
+  and ocn_sqe_fetch meets hold at BC by +1.1 ps. The logic of ocn_top
+  between its units (2,521 cells at full size) is in no layout, and the
+  coverage check of make pnr counts units only.
 - With the random draws of the testbench shifted by one (a test object
   that drew a seed when it was built), small/top_flr took 1,235 cycles for
   the light function's dispatch during the FLR, against its limit of 1,133
