@@ -783,8 +783,8 @@ or measured, or a weakness found by a test or by reading the RTL.
   ps estimate and hold repair of its input paths takes more buffers than
   detailed placement can place (two attempts, best 17,331 buffers, no layout
   of this tree's RTL). The detailed routing of ocn_sgl and of ocn_tag_pool
-  was stopped by the kernel for memory while other layouts ran (ocn_tag_pool
-  twice), see Place and route. The layouts of eleven units ran with a hold
+  was stopped by the kernel for memory beside other layouts or a .ci/run
+  (ocn_tag_pool twice), see Place and route. The layouts of eleven units ran with a hold
   margin of 10 ps and have not been run again with the present 25 ps.
   ocn_buf_axi meets setup at WC by +65.9 ps and ocn_sqe_fetch by +69.7 ps,
   and ocn_sqe_fetch meets hold at BC by +1.1 ps. The logic of ocn_top
