@@ -251,8 +251,8 @@ data byte and interrupt of them is checked against the reference model.
 | Light function doorbell to dispatch during an FLR of another function, worst of 16 samples | at most 1,133 cycles | 780 cycles | make test (top_flr) |
 | Host data bytes per function, eight functions at equal DMA weight, four with 4 KB and four with 128 KB reads, 200,000 cycles | 12.5% plus or minus 1.5% each | 12.2% to 12.7% | make test (top_fairness) |
 | Weighted round robin classes over 20,000 SQEs, weights 4, 2 and 1, share over weight share | 0.98 to 1.02 | high 1.000, medium 1.000, low 1.001 | make test (top_wrr) |
-| Line and branch coverage of rtl/, over every test that passed | at least 90% of each | 97.9% of lines (1,327 of 1,356), 98.6% of branches (2,184 of 2,216) | make coverage |
-| Cover points of doc/test_plan.rst hit, same run | all 114 | 114 | make coverage |
+| Line and branch coverage of rtl/, over every test that passed | at least 90% of each | 97.9% of lines (1,337 of 1,366), 98.6% of branches (2,203 of 2,234) | make coverage |
+| Cover points of doc/test_plan.rst hit, same run | all 116 | 116 | make coverage |
 
 The throughput window is 40,000 cycles after 10,000 of warm-up. The
 light-function figures come from 300 samples each, so their 99.9th
@@ -689,26 +689,26 @@ time) stays as a backstop. It was 600 s until top_cq_wrap reached it in a
 two-core run.
 
 .ci/run prints the wall and CPU time of each target. The figures below are
-from one .ci/run of commit f1ce2b2, this tree less its later README
-edits, on a fresh clone with an empty HOME, with JOBS=4 pinned to six of the
-machine's eight cores, while a second .ci/run pinned to the other two cores
-and a netlist build of make gate ran beside it.
+from one .ci/run of commit 608025c, this tree less its later README edits,
+on a fresh clone with an empty HOME, with JOBS=4 and no pinning, while a
+layout (detailed routing of ocn_tag_pool, 4 threads) ran beside it.
 
 | Target | Wall time | CPU time (user and system) |
 |---|---|---|
-| make lint | 25 s | 42 s |
-| make test (200 passed, none listed as known issues) | 2,051 s | 8,533 s |
-| make elab | 85 s | 175 s |
-| make coverage | 27 s | 27 s |
-| make formal (33 proofs) | 412 s | 1,210 s |
-| make mutants-ci (48 killed, 2 proved equivalent, 2 waived) | 689 s | 2,708 s |
-| whole .ci/run, closing with 292 passed, 0 failed | 54.8 min | 211.6 min |
+| make lint | 29 s | 54 s |
+| make test (205 passed, lean/top_prp_slots failing as listed) | 2,025 s | 8,733 s |
+| make elab | 72 s | 145 s |
+| make coverage | 24 s | 23 s |
+| make formal (33 proofs) | 307 s | 812 s |
+| make mutants-ci (48 killed, 2 proved equivalent, 2 waived) | 618 s | 2,386 s |
+| whole .ci/run, closing with 297 passed, 0 failed | 51.3 min | 202.6 min |
 
-The second .ci/run of commit f1ce2b2, on its own fresh clone with an empty
-HOME, pinned to two cores with JOBS=2, closed with 292 passed, 0 failed in
+The two-core figures are of commit f1ce2b2: pinned to two cores with
+JOBS=2 on its own fresh clone, it closed with 292 passed, 0 failed in
 100.5 minutes of wall time (make test 4,167 s, make mutants-ci 1,074 s, make
-formal 641 s) and 194.2 minutes of CPU time. For its first 55 minutes the
-run above and make gate shared the machine with it.
+formal 641 s) and 194.2 minutes of CPU time, while another .ci/run and make
+gate shared the machine for its first 55 minutes. It has not been repeated
+on this tree, whose CPU time is about the same.
 Building the unit testbenches that run for under ten seconds at -O0 was
 measured on two cores of the shared machine at a load of 21 to 34, against
 the CI run before it:
@@ -954,13 +954,10 @@ or measured, or a weakness found by a test or by reading the RTL.
   of its list gave 0.3285 to 0.3355 over seeds 1 to 3 but made
   top_random_full_3 fail on a transfer done status (0x4006 against 0x4004
   for tag 166), whose cause was not found, so it is not merged.
-- .ci/run took 100.5 minutes pinned to two cores on commit f1ce2b2, inside
-  the 120-minute limit but not well inside it, and 54.8 minutes with JOBS=4
-  on six cores beside it, both above the half hour aimed at. make test took
-  69 minutes of the two-core run. Both runs shared the machine for 55
-  minutes, and their make test took about 40% more CPU time than that of
-  the tree before, which 16 short tests do not account for, so the two-core
-  figure alone has not been measured on this tree.
+- .ci/run took 51.3 minutes with JOBS=4 on commit 608025c beside a layout,
+  above the half hour aimed at, and 100.5 minutes pinned to two cores on
+  commit f1ce2b2 beside another run, inside the 120-minute limit but not
+  well inside it. A clean two-core measurement has not been made.
   A change that samples only the indexed entries in four property modules,
   instead of their whole arrays, cut top_cq_wrap from over 647 s to 411 s
   of processor time and top_random_full_1 from 183 s to 160 s on an
