@@ -555,7 +555,8 @@ The detailed routing of ocn_sgl was stopped by the kernel at 17.1 GB,
 The detailed routing of ocn_tag_pool was stopped the same way twice, at
 12.2 GB beside two other layouts and at 15.0 GB in its second iteration
 beside a .ci/run, after its first iteration had brought the violations
-down to 634.
+down to 634. A third run, on its own, was still in detailed routing when
+this README was last changed, and its result is not recorded here.
 
 make gate runs the netlists of the units of the reduced build, each
 synthesized on its own with `make synth TOP=<unit>
