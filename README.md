@@ -481,10 +481,10 @@ The whole reduced build does not fit a layout on this machine. At commit
 layout of the whole reduced build of commit efcbd49 ran for 9.9 hours and
 stopped in global routing with 15.95% of its routing overflowed. The
 detailed router alone took 10.8 to 17.1 GB for units of 30,000 to 43,000
-cells (ocn_cpl 10.8 GB, ocn_cmd_parse 15.7 GB, ocn_sgl 17.1 GB when it was
-stopped), so layouts must run one at a time on a machine of 24 GB. Two or
-three layouts side by side here had their detailed routing stopped by the
-kernel for lack of memory.
+cells (ocn_cpl 10.8 GB, ocn_cmd_parse 15.7 GB, ocn_tag_pool 16.1 GB, ocn_sgl
+17.1 GB when it was stopped), so layouts must run one at a time on a machine
+of 24 GB. Two or three layouts side by side here had their detailed routing
+stopped by the kernel for lack of memory.
 
 Hold repair runs with 25 ps of margin (HOLD_SLACK_MARGIN), because the hold
 slack of a register file data pin of ocn_cpl fell by 14.4 ps from global to
@@ -494,15 +494,16 @@ more buffers than the flow's default cap of 20% of the instances, so
 syn/pnr_repair.tcl lets the repair steps of clock tree synthesis and global
 routing insert up to 60%. No layout here uses an ECO or a metal change.
 
-The table gives the last layout of each unit, with the commit it ran on.
-The RTL of each unit on that commit is this tree's, except for ocn_fw_if
-(see below). The layouts on commits before fe84922 ran with a hold margin
-of 10 ps and have not been run again since the margin was raised to 25 ps.
-The mapping of deep arrays to macros does not change their netlists. The
-layouts of ocn_cpl, ocn_prp, ocn_cmd_parse, ocn_tag_pool and ocn_sgl used
-this tree's config and SDC. Hold repair inserted 4,503 buffers in
-ocn_be_if, 5,111 in ocn_buf_axi, 1,947 in ocn_cpl, 6,849 in ocn_prp and
-4,825 in ocn_cmd_parse, most of them on paths into register file data pins.
+The table gives the last layout of each unit, with the commit it ran on. The
+RTL of each unit on that commit is this tree's, except for ocn_fw_if (see
+below). The layouts on commits before fe84922 ran with a hold margin of 10
+ps and have not been run again since the margin was raised to 25 ps. The
+mapping of deep arrays to macros does not change their netlists. The layouts
+of ocn_cpl, ocn_prp, ocn_cmd_parse, ocn_tag_pool and ocn_sgl used this
+tree's config and SDC. Hold repair inserted 4,503 buffers in ocn_be_if,
+5,111 in ocn_buf_axi, 1,947 in ocn_cpl, 6,849 in ocn_prp and 4,825 in
+ocn_cmd_parse and 10,237 in ocn_tag_pool, most of them on paths into
+register file data pins.
 
 | make pnr TOP= | Commit | Cells after synthesis | Signal nets, unrouted | Router DRC | WC setup, hold | BC setup, hold | Detailed route, peak memory | Result |
 |---|---|---|---|---|---|---|---|---|
@@ -520,7 +521,7 @@ ocn_be_if, 5,111 in ocn_buf_axi, 1,947 in ocn_cpl, 6,849 in ocn_prp and
 | ocn_cpl | fe84922 | 29,571 | 31,683, 0 | 0 | +39.0 ps, +59.6 ps | +399.0 ps, +9.8 ps | 52 min, 10.8 GB | pass |
 | ocn_prp | 44950d6 | 35,808 | 43,157, 0 | 0 | +50.0 ps, +94.8 ps | +453.3 ps, +24.4 ps | 70 min, 14.7 GB | pass |
 | ocn_cmd_parse | fe84922 | 42,945 | 48,493, 0 | 0 | +101.0 ps, +79.0 ps | +464.3 ps, +40.4 ps | 57 min, 15.7 GB | pass |
-| ocn_tag_pool | fe84922 | 38,107 | not routed | | | | stopped at 15.0 GB | no result |
+| ocn_tag_pool | fe84922 | 38,107 | 50,288, 0 | 0 | +41.2 ps, +54.9 ps | +393.1 ps, +24.0 ps | 61 min, 16.1 GB | pass |
 | ocn_sgl | fe84922 | 32,758 | not routed | | | | stopped at 17.1 GB | no result |
 | ocn_fw_if | a variant, see below | 48,509 | not routed | | | | | fail (clock tree synthesis) |
 
@@ -553,10 +554,8 @@ the admin path.
 The detailed routing of ocn_sgl was stopped by the kernel at 17.1 GB,
 59 minutes in, while two other layouts ran, and has not been run again.
 The detailed routing of ocn_tag_pool was stopped the same way twice, at
-12.2 GB beside two other layouts and at 15.0 GB in its second iteration
-beside a .ci/run, after its first iteration had brought the violations
-down to 634. A third run, on its own, was still in detailed routing when
-this README was last changed, and its result is not recorded here.
+12.2 GB beside two other layouts and at 15.0 GB beside a .ci/run, before
+the run in the table.
 
 make gate runs the netlists of the units of the reduced build, each
 synthesized on its own with `make synth TOP=<unit>
@@ -773,24 +772,24 @@ now builds once with coverage, and make coverage only merges.
 Each line is a failing test, a feature not yet built, a target not yet met
 or measured, or a weakness found by a test or by reading the RTL.
 
-- make pnr fails. Layouts pass on fourteen units at reduced sizes
+- make pnr fails. Layouts pass on fifteen units at reduced sizes
   (ocn_rst_db_track, ocn_rst_err, ocn_be_if, ocn_host_wr, ocn_buf_axi,
   ocn_sqe_fetch, ocn_fetch_arb, ocn_intr, ocn_regs, ocn_host_rd, ocn_qctx,
-  ocn_cpl, ocn_prp and ocn_cmd_parse, see Place and route). ocn_dma (228,604
-  cells at these sizes) is not laid out, because it is past the memory of
-  one layout on this machine and its parts have unregistered paths between
-  them that the unit budgets give no time. ocn_fw_if stops in clock tree
-  synthesis, because its tree is 361.5 ps deep at BC against the SDC's 187.6
-  ps estimate and hold repair of its input paths takes more buffers than
-  detailed placement can place (two attempts, best 17,331 buffers, no layout
-  of this tree's RTL). The detailed routing of ocn_sgl and of ocn_tag_pool
-  was stopped by the kernel for memory beside other layouts or a .ci/run
-  (ocn_tag_pool twice), see Place and route. The layouts of eleven units ran with a hold
-  margin of 10 ps and have not been run again with the present 25 ps.
-  ocn_buf_axi meets setup at WC by +65.9 ps and ocn_sqe_fetch by +69.7 ps,
-  and ocn_sqe_fetch meets hold at BC by +1.1 ps. The logic of ocn_top
-  between its units (2,521 cells at full size) is in no layout, and the
-  coverage check of make pnr counts units only.
+  ocn_cpl, ocn_prp, ocn_cmd_parse and ocn_tag_pool, see Place and route).
+  ocn_dma (228,604 cells at these sizes) is not laid out, because it is past
+  the memory of one layout on this machine and its parts have unregistered
+  paths between them that the unit budgets give no time. ocn_fw_if stops in
+  clock tree synthesis, because its tree is 361.5 ps deep at BC against the
+  SDC's 187.6 ps estimate and hold repair of its input paths takes more
+  buffers than detailed placement can place (two attempts, best 17,331
+  buffers, no layout of this tree's RTL). The detailed routing of ocn_sgl
+  was stopped by the kernel for memory beside other layouts and has not been
+  run again. The layouts of eleven units ran with a hold margin of 10 ps and
+  have not been run again with the present 25 ps. ocn_buf_axi meets setup at
+  WC by +65.9 ps and ocn_sqe_fetch by +69.7 ps, and ocn_sqe_fetch meets hold
+  at BC by +1.1 ps. The logic of ocn_top between its units (2,521 cells at
+  full size) is in no layout, and the coverage check of make pnr counts
+  units only.
 - With the random draws of the testbench shifted by one (a test object
   that drew a seed when it was built), small/top_flr took 1,235 cycles for
   the light function's dispatch during the FLR, against its limit of 1,133
