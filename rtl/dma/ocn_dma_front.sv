@@ -87,6 +87,7 @@ module ocn_dma_front
   bytes_t blen;
   logic skip_now;
   logic burst_fire;
+  logic chunk_burst_fire;
   logic seg_end;
   logic signed [CHARGE_W-1:0] charge_r;
 
@@ -193,7 +194,7 @@ module ocn_dma_front
       seg_last_r <= seg_in.last;
       seg_err_r <= seg_in.err;
       seg_status_r <= seg_in.status;
-    end else if (burst_fire) begin
+    end else if (chunk_burst_fire) begin
       skip_r <= seg_skip_r || i_func_rst[FIDX_W'(chunk_r.func)];
       left_r <= left_r - clen_t'(blen);
       if ({1'b0, lo_r} + blen == 10'd512) begin
@@ -210,6 +211,7 @@ module ocn_dma_front
   assign blen = burst_bytes(lo_r, left_r);
   assign seg_end = clen_t'(blen) == left_r;
   assign burst_fire = o_burst_valid && i_burst_ready;
+  assign chunk_burst_fire = burst_fire && state_r == FR_BURST;
 
   always_comb begin
     o_burst_valid = 1'b0;
@@ -242,7 +244,7 @@ module ocn_dma_front
   always_ff @(posedge i_clk) begin
     if (state_r == FR_INFO) begin
       charge_r <= -CHARGE_W'(i_ct_rd_data.refund);
-    end else if (burst_fire && !skip_now && blen < bytes_t'(MIN_BURST_CHARGE)) begin
+    end else if (chunk_burst_fire && !skip_now && blen < bytes_t'(MIN_BURST_CHARGE)) begin
       charge_r <= charge_r + CHARGE_W'(bytes_t'(MIN_BURST_CHARGE) - blen);
     end
   end
@@ -271,7 +273,7 @@ module ocn_dma_front
   assert property (@(posedge i_clk) disable iff (!i_rst_n) seg_pop |-> seg_in.length != '0)
   else $error("ocn_dma_front: empty segment");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      burst_fire && !skip_now && blen < bytes_t'(MIN_BURST_CHARGE) |->
+      chunk_burst_fire && !skip_now && blen < bytes_t'(MIN_BURST_CHARGE) |->
       charge_r < CHARGE_W'(2 ** (CHARGE_W - 1) - MIN_BURST_CHARGE))
   else $error("ocn_dma_front: burst charge overflow");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
