@@ -819,7 +819,7 @@ module ocn_fw_if
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s1_resend_r && s1_type_r == EVT_CC_CHANGE |-> kept_cc_info == kept_model[s1_fidx_r])
+      s1_send_r && s1_resend_r && s1_type_r == EVT_CC_CHANGE |-> kept_cc_info == kept_model[s1_fidx_r])
   else $error("ocn_fw_if: resent CC change lost its kept info");
 
   // output streams hold until taken
