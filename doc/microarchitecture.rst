@@ -699,7 +699,9 @@ The pipe front takes one ready chunk at a time, PRP, SGL and terminators in
 turn. It reads the chunk table, issues the chunk's buffer job, and splits the
 segments into host bursts within 512-byte blocks. When the chunk is done it
 charges the function the shortfall of every burst under 256 bytes, less the
-refund of a cut chunk, and frees the chunk id.
+refund of a cut chunk, and frees the chunk id. A terminator leaves as a
+marker, on the job port for H2B and on the burst port for B2H, and is
+neither split nor charged.
 
 ==============  ==========================================================
 Pipe            Stages after the front
